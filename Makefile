@@ -1,0 +1,60 @@
+# Gakyid-TM build and test
+SHELL := /bin/bash
+BUILD ?= default
+OUT ?= build
+export TMPDIR ?= /tmp
+
+BUILDS := small mid default
+BUILD_DEFS_small := +define+GK_NUM_SLICES=8 +define+GK_NUM_FLOWS=1024 +define+GK_NUM_CONTEXTS=64 +define+GK_NUM_CELLS=1024
+BUILD_DEFS_mid := +define+GK_NUM_SLICES=16 +define+GK_NUM_FLOWS=4096 +define+GK_NUM_CONTEXTS=256 +define+GK_NUM_CELLS=4096
+BUILD_DEFS_default :=
+DEFS = $(BUILD_DEFS_$(BUILD))
+SLANG_DEFS = $(subst +define+,-D ,$(BUILD_DEFS_$(1)))
+
+VERILATOR ?= verilator
+VJOBS ?= 2
+VFLAGS := --binary --timing --assert -j $(VJOBS) -Wno-fatal --x-initial unique --x-assign unique \
+          -O2 -CFLAGS -O1 --error-limit 20
+RUN_FLAGS := +verilator+rand+reset+2
+
+TOP_F := rtl/top/tm.f
+UNITS := $(notdir $(wildcard dv/unit/*))
+
+.PHONY: all lint elab test unit-tests model synth pnr clean $(addprefix unit-,$(UNITS))
+all: lint elab test
+
+# Lint: Verilator -Wall and slang on every build; waivers are inline with reasons
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall $(BUILD_DEFS_$$b) -F $(TOP_F) --top-module gk_tm; \
+	  echo "lint: slang $$b"; \
+	  slang -q $(subst +define+,-D ,$(BUILD_DEFS_$$b)) -F $(TOP_F) --top gk_tm; \
+	done; echo "lint: clean at $(BUILDS)"
+
+# Elaboration: Yosys with read_slang, no latch, loop, undriven or multiply driven net
+elab:
+	@set -e; mkdir -p $(OUT)/elab; for b in $(BUILDS); do \
+	  echo "elab: yosys $$b"; \
+	  yosys -q -l $(OUT)/elab/$$b.log -p "read_slang -D SYNTHESIS $(subst +define+,-D ,$(BUILD_DEFS_$$b)) -F $(TOP_F) --top gk_tm; \
+	    hierarchy -check -top gk_tm; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    check -assert" >/dev/null; \
+	done; echo "elab: clean at $(BUILDS)"
+
+# Unit testbenches: dv/unit/<name>/tb.f lists the RTL and bench, top is tb_<name>
+$(addprefix unit-,$(UNITS)): unit-%:
+	@mkdir -p $(OUT)/$(BUILD)/unit/$*
+	@echo "unit-$*: build $(BUILD)"
+	@cd dv/unit/$* && $(VERILATOR) $(VFLAGS) $(DEFS) -F tb.f --top-module tb_$* \
+	  -Mdir $(abspath $(OUT))/$(BUILD)/unit/$* -o Vtb >$(abspath $(OUT))/$(BUILD)/unit/$*/build.log 2>&1 \
+	  || { tail -40 $(abspath $(OUT))/$(BUILD)/unit/$*/build.log; exit 1; }
+	@set -o pipefail; $(OUT)/$(BUILD)/unit/$*/Vtb $(RUN_FLAGS) +verilator+seed+1 | tee $(OUT)/$(BUILD)/unit/$*/run.log
+	@grep -E "[0-9]+ passed, [0-9]+ failed" $(OUT)/$(BUILD)/unit/$*/run.log | tail -1 | grep -q " 0 failed"
+
+unit-tests: $(addprefix unit-,$(UNITS))
+
+-include dv/tests.mk
+
+clean:
+	rm -rf $(OUT)

@@ -1,0 +1,81 @@
+// Testbench transactions
+package gk_txn_pkg;
+
+  import gk_pkg::*;
+
+  // Packet seen at s_axis or m_axis
+  class gk_packet;
+    byte unsigned data[$];
+    bit [TU_FLOW_W-1:0] flow;
+    bit [TU_SLICE_W-1:0] slice;
+    bit [CLASS_W-1:0] cls;
+    bit [TU_CTX_W-1:0] ctx;
+    bit reorder_en;
+    bit [LEN_W-1:0] length;
+    // Raw tkeep of every beat, to build malformed frames
+    bit [KEEP_W-1:0] keep[$];
+    // Cycle numbers, counted from the first cycle with rst_ni high
+    longint first_cycle;
+    longint decision_cycle;
+    longint last_cycle;
+    // Stimulus bookkeeping
+    int unsigned id;
+    bit has_seq;
+    bit [SEQ_W-1:0] seq;
+    gk_drop_e expected_drop;
+
+    function bit [TUSER_IN_W-1:0] tuser_in();
+      gk_tuser_in_t tu;
+      tu.flow = flow;
+      tu.slice = slice;
+      tu.cls = cls;
+      tu.ctx = ctx;
+      tu.reorder_en = reorder_en;
+      tu.length = length;
+      return tu;
+    endfunction
+
+    function void set_tuser_in(bit [TUSER_IN_W-1:0] raw);
+      gk_tuser_in_t tu;
+      tu = raw;
+      flow = tu.flow;
+      slice = tu.slice;
+      cls = tu.cls;
+      ctx = tu.ctx;
+      reorder_en = tu.reorder_en;
+      length = tu.length;
+    endfunction
+
+    function void set_tuser_out(bit [TUSER_OUT_W-1:0] raw);
+      gk_tuser_out_t tu;
+      tu = raw;
+      flow = tu.flow;
+      slice = tu.slice;
+      cls = tu.cls;
+      length = tu.length;
+    endfunction
+
+    function string sprint();
+      return $sformatf("pkt id=%0d flow=%0d slice=%0d cls=%0d ctx=%0d en=%0d len=%0d bytes=%0d",
+                       id, flow, slice, cls, ctx, reorder_en, length, data.size());
+    endfunction
+  endclass
+
+  // APB access seen at the port
+  class gk_apb_txn;
+    bit write;
+    bit [APB_ADDR_W-1:0] addr;
+    bit [APB_DATA_W-1:0] wdata;
+    bit [3:0] strb;
+    bit [APB_DATA_W-1:0] rdata;
+    bit slverr;
+    longint cycle;
+  endclass
+
+  // Credit return seen at the port
+  class gk_credit_txn;
+    int unsigned units;
+    longint cycle;
+  endclass
+
+endpackage

@@ -1,0 +1,4 @@
++incdir+.
+gk_pkg.sv
+gk_ram_1rw.sv
+gk_ram_1r1w.sv

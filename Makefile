@@ -20,14 +20,14 @@ RUN_FLAGS := +verilator+rand+reset+2
 TOP_F := rtl/top/tm.f
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test unit-tests model synth pnr clean $(addprefix unit-,$(UNITS))
+.PHONY: FORCE all lint elab test unit-tests model synth pnr clean $(addprefix unit-,$(UNITS))
 all: lint elab test
 
 # Lint: Verilator -Wall and slang on every build; waivers are inline with reasons
 lint:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint: verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall $(BUILD_DEFS_$$b) -F $(TOP_F) --top-module gk_tm; \
+	  $(VERILATOR) --lint-only -Wall $(BUILD_DEFS_$$b) rtl/common/lint.vlt -F $(TOP_F) --top-module gk_tm; \
 	  echo "lint: slang $$b"; \
 	  slang -q $(subst +define+,-D ,$(BUILD_DEFS_$$b)) -F $(TOP_F) --top gk_tm; \
 	done; echo "lint: clean at $(BUILDS)"
@@ -43,14 +43,20 @@ elab:
 	done; echo "elab: clean at $(BUILDS)"
 
 # Unit testbenches: dv/unit/<name>/tb.f lists the RTL and bench, top is tb_<name>
-$(addprefix unit-,$(UNITS)): unit-%:
-	@mkdir -p $(OUT)/$(BUILD)/unit/$*
+UNIT_DIR = $(abspath $(OUT))/$(BUILD)/unit
+
+$(UNIT_DIR)/%/Vtb: FORCE
+	@mkdir -p $(UNIT_DIR)/$*
 	@echo "unit-$*: build $(BUILD)"
 	@cd dv/unit/$* && $(VERILATOR) $(VFLAGS) $(DEFS) -F tb.f --top-module tb_$* \
-	  -Mdir $(abspath $(OUT))/$(BUILD)/unit/$* -o Vtb >$(abspath $(OUT))/$(BUILD)/unit/$*/build.log 2>&1 \
-	  || { tail -40 $(abspath $(OUT))/$(BUILD)/unit/$*/build.log; exit 1; }
-	@set -o pipefail; $(OUT)/$(BUILD)/unit/$*/Vtb $(RUN_FLAGS) +verilator+seed+1 | tee $(OUT)/$(BUILD)/unit/$*/run.log
-	@grep -E "[0-9]+ passed, [0-9]+ failed" $(OUT)/$(BUILD)/unit/$*/run.log | tail -1 | grep -q " 0 failed"
+	  -Mdir $(UNIT_DIR)/$* -o Vtb >$(UNIT_DIR)/$*/build.log 2>&1 \
+	  || { tail -40 $(UNIT_DIR)/$*/build.log; exit 1; }
+
+$(addprefix unit-,$(UNITS)): unit-%: $(UNIT_DIR)/%/Vtb
+	@set -o pipefail; $(UNIT_DIR)/$*/Vtb $(RUN_FLAGS) +verilator+seed+1 | tee $(UNIT_DIR)/$*/run.log
+	@grep -E "[0-9]+ passed, [0-9]+ failed" $(UNIT_DIR)/$*/run.log | tail -1 | grep -q " 0 failed"
+
+FORCE:
 
 unit-tests: $(addprefix unit-,$(UNITS))
 

@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+"""Draw the mutant table: RTL lines picked once with shuf, one fault each."""
+import csv
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+SEED_FILE = ROOT / "dv" / "mutants" / "draw_seed.txt"
+
+# Units and the test that runs against each unit's mutants
+UNITS = {
+    "ingress": "unit-ingress",
+    "admit": "unit-admit",
+    "bufmgr": "unit-bufmgr",
+    "reorder": "unit-reorder",
+    "qmgr": "unit-qmgr",
+    "sched": "unit-sched",
+    "egress": "unit-egress",
+    "csr": "unit-csr",
+}
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"<=(?=\s*[^=])", None),  # assignment or compare, handled below
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"\+ 1\b", "+ 2"),
+    (r"- 1\b", "- 2"),
+    (r"(?<![\w'])1'b1\b", "1'b0"),
+    (r"(?<![\w'])1'b0\b", "1'b1"),
+    (r"\+(?!\+)", "-"),
+    (r"(?<![=!<>])!(?!=)", ""),
+    (r"~", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|full|empty|afull|done|en|slot|stall|"
+                     r"grant|req|pop|push|last|first|hit|match|eligible|commit)\w*\b")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typedef|input|output|"
+                  r"logic|assign\s+\w+\s*=\s*\w+\s*;|end|begin|else\s*$|\.|\)|\()")
+
+
+def candidates():
+    rows = []
+    for unit in UNITS:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            if path.name.endswith("_pkg.sv"):
+                continue
+            text = path.read_text().splitlines()
+            in_assert = False
+            for number, line in enumerate(text, 1):
+                code = line.split("//")[0]
+                if "GK_ASSERT" in code or "GK_COVER" in code or "`ifndef SYNTHESIS" in code:
+                    continue
+                if not code.strip() or SKIP.match(code):
+                    continue
+                if not any(re.search(op, code) for op, _ in OPERATORS):
+                    continue
+                kind = "control" if CONTROL.search(code) else "data"
+                rows.append((unit, str(path.relative_to(ROOT)), number, kind, line))
+    return rows
+
+
+def mutate(line):
+    code, sep, comment = line.partition("//")
+    for op, new in OPERATORS:
+        if new is None:
+            continue
+        match = re.search(op, code)
+        if match:
+            mutated = code[:match.start()] + new + code[match.end():]
+            return mutated + sep + comment
+    return None
+
+
+def shuf(items, count, seed):
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
+                            capture_output=True, check=True).stdout
+    Path("/tmp/gk_mutant_seed").write_bytes(source)
+    listing = "\n".join(items) + "\n"
+    out = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/gk_mutant_seed"],
+                         input=listing, capture_output=True, text=True, check=True).stdout
+    return out.splitlines()
+
+
+def main():
+    if TABLE.exists():
+        print(f"{TABLE.name} exists; the draw is done once and rows are only added")
+        return 1
+    seed = SEED_FILE.read_text().strip()
+    rows = candidates()
+    keyed = {f"{r[1]}:{r[2]}": r for r in rows}
+    table = []
+    for kind in ("control", "data"):
+        keys = [k for k, r in keyed.items() if r[3] == kind]
+        print(f"draw: {len(keys)} {kind} lines")
+        for key in shuf(keys, 15, f"{seed}-{kind}"):
+            unit, path, number, kind_, line = keyed[key]
+            new = mutate(line)
+            table.append([len(table) + 1, unit, path, number, kind_, line.strip(),
+                          new.strip() if new else "", UNITS[unit]])
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
+        writer.writerow(["id", "unit", "file", "line", "kind", "old", "new", "test"])
+        writer.writerows(table)
+    print(f"draw: wrote {len(table)} rows to {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

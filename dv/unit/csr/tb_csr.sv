@@ -1,0 +1,969 @@
+// Register and counter unit testbench
+`timescale 1ns / 1ps
+
+module tb_csr;
+
+  import gk_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned INIT_UNITS = 5;
+  localparam int unsigned SLICE_REGS = 32;
+  localparam logic [15:0] SLICE_BASE = 16'h1000;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // DUT signals
+  logic psel, penable, pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [           3:0] pstrb;
+  logic [           2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready, pslverr;
+  logic                            irq;
+  gk_slice_cfg_t  [NUM_SLICES-1:0] slice_cfg;
+  gk_global_cfg_t                  global_cfg;
+  logic                            commit;
+  logic           [INIT_UNITS-1:0] unit_init_done;
+  logic                            init_done;
+  logic                            commit_busy;
+  logic ing_drop_valid, ro_drop_valid;
+  gk_drop_t ing_drop, ro_drop;
+  logic   drop_afull;
+  logic   tx_valid;
+  gk_tx_t tx;
+  logic   timeout_skip;
+  logic   credit_overflow;
+  logic cap_req_valid, cap_req_ready, cap_req_write;
+  logic [    FLOW_W-1:0] cap_req_flow;
+  logic [CELL_CNT_W-1:0] cap_req_value;
+  logic                  cap_rsp_valid;
+  logic [CELL_CNT_W-1:0] cap_rsp_value;
+
+  gk_csr dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pprot_i          (pprot),
+      .prdata_o         (prdata),
+      .pready_o         (pready),
+      .pslverr_o        (pslverr),
+      .irq_o            (irq),
+      .slice_cfg_o      (slice_cfg),
+      .global_cfg_o     (global_cfg),
+      .commit_o         (commit),
+      .unit_init_done_i (unit_init_done),
+      .init_done_o      (init_done),
+      .commit_busy_i    (commit_busy),
+      .ing_drop_valid_i (ing_drop_valid),
+      .ing_drop_i       (ing_drop),
+      .ro_drop_valid_i  (ro_drop_valid),
+      .ro_drop_i        (ro_drop),
+      .drop_afull_o     (drop_afull),
+      .tx_valid_i       (tx_valid),
+      .tx_i             (tx),
+      .timeout_skip_i   (timeout_skip),
+      .credit_overflow_i(credit_overflow),
+      .cap_req_valid_o  (cap_req_valid),
+      .cap_req_ready_i  (cap_req_ready),
+      .cap_req_write_o  (cap_req_write),
+      .cap_req_flow_o   (cap_req_flow),
+      .cap_req_value_o  (cap_req_value),
+      .cap_rsp_valid_i  (cap_rsp_valid),
+      .cap_rsp_value_i  (cap_rsp_value)
+  );
+
+  // Results
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned errors = 0;
+
+  function automatic void error(string msg);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, msg);
+  endfunction
+
+  task automatic finish_test(string name, int unsigned errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("[%0d] PASS %s", cycle, name);
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s", cycle, name);
+    end
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR: watchdog expired at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  // APB master, driven on the falling edge and checked before the next rising edge
+  logic        [31:0] last_rdata;
+  bit                 last_error;
+  int unsigned        last_waits;
+
+  task automatic apb(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = write ? wdata : 32'($urandom);
+    pstrb   = write ? strb : 4'd0;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    last_waits = 0;
+    forever begin
+      #0.2;
+      if (pready) break;
+      last_waits++;
+      if (last_waits > 5000) begin
+        error($sformatf("APB transfer to %h hangs", addr));
+        break;
+      end
+      @(negedge clk);
+    end
+    last_rdata = prdata;
+    last_error = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_read(logic [15:0] addr);
+    apb(1'b0, addr, '0, '0);
+  endtask
+
+  task automatic apb_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    apb(1'b1, addr, data, strb);
+  endtask
+
+  task automatic expect_read(logic [15:0] addr, logic [31:0] value, string what);
+    apb_read(addr);
+    if (last_error) error($sformatf("%s: read of %h got pslverr", what, addr));
+    else if (last_rdata !== value)
+      error($sformatf("%s: read of %h got %h, expected %h", what, addr, last_rdata, value));
+  endtask
+
+  task automatic expect_error(bit write, logic [15:0] addr, logic [31:0] data, string what);
+    apb(write, addr, data, 4'hF);
+    if (!last_error)
+      error($sformatf("%s: %s of %h not refused", what, write ? "write" : "read", addr));
+  endtask
+
+  // Register model from the register map
+  typedef struct {
+    logic [31:0] reset;
+    logic [31:0] mask;
+    bit          read_only;
+  } reg_info_t;
+
+  logic [31:0] model_regs[logic [15:0]];
+
+  function automatic logic [15:0] slice_addr(int unsigned s, int unsigned offset);
+    return SLICE_BASE + 16'(s * 128 + offset);
+  endfunction
+
+  function automatic bit slice_offset_mapped(int unsigned offset);
+    return (offset <= 16'h34) || ((offset >= 16'h40) && (offset <= 16'h54));
+  endfunction
+
+  function automatic reg_info_t slice_info(int unsigned offset);
+    reg_info_t info;
+    info.read_only = 1'b0;
+    case (offset)
+      'h00: begin
+        info.reset = 256;
+        info.mask  = 'hFFFF;
+      end
+      'h04: begin
+        info.reset = 0;
+        info.mask  = 'hFFFF;
+      end
+      'h08, 'h10, 'h18, 'h20: begin
+        info.reset = (offset == 'h08) ? 0 : 32'h8000_0000;
+        info.mask  = (offset == 'h08) ? 32'hFF_FFFF : 32'h80FF_FFFF;
+      end
+      'h0C, 'h14, 'h1C, 'h24: begin
+        info.reset = 0;
+        info.mask  = 'hF_FFFF;
+      end
+      'h28: begin
+        info.reset = 0;
+        info.mask  = 'hFFFF;
+      end
+      'h2C: begin
+        info.reset = 0;
+        info.mask  = 'h7;
+      end
+      'h30: begin
+        info.reset = NUM_CELLS;
+        info.mask  = 'hFFFF;
+      end
+      'h34: begin
+        info.reset = 1;
+        info.mask  = 'h1;
+      end
+      default: begin
+        info.reset = MAX_PKT_BYTES;
+        info.mask  = 'hFFFF;
+      end
+    endcase
+    return info;
+  endfunction
+
+  // Whether the map refuses a value
+  function automatic bit slice_refused(int unsigned offset, logic [31:0] value);
+    case (offset)
+      'h00: return value[15:0] == 0;
+      'h2C: return value[2:0] == 3'b100;
+      'h28, 'h30: return value[15:0] > NUM_CELLS;
+      default: return (offset >= 'h40) && (value[15:0] < MAX_PKT_BYTES);
+    endcase
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  function automatic void model_reset();
+    model_regs.delete();
+    model_regs[16'h0018] = 0;
+    model_regs[16'h0024] = 0;
+    model_regs[16'h0040] = 256 / NUM_SLICES;
+    model_regs[16'h0044] = MAX_PKT_BYTES;
+    model_regs[16'h0048] = 4;
+    model_regs[16'h004C] = 16;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int o = 0; o < 128; o += 4) begin
+        if (slice_offset_mapped(o)) model_regs[slice_addr(s, o)] = slice_info(o).reset;
+      end
+    end
+  endfunction
+
+  // Active set expected from the model
+  function automatic gk_slice_cfg_t model_slice(int unsigned s);
+    gk_slice_cfg_t cfg;
+    cfg.inv_weight      = model_regs[slice_addr(s, 'h00)][15:0];
+    cfg.commit_inv_rate = model_regs[slice_addr(s, 'h04)][15:0];
+    cfg.commit.rate     = model_regs[slice_addr(s, 'h08)][23:0];
+    cfg.commit.depth    = model_regs[slice_addr(s, 'h0C)][19:0];
+    cfg.peak.rate       = model_regs[slice_addr(s, 'h10)][23:0];
+    cfg.peak_unlimited  = model_regs[slice_addr(s, 'h10)][31];
+    cfg.peak.depth      = model_regs[slice_addr(s, 'h14)][19:0];
+    cfg.cap0.rate       = model_regs[slice_addr(s, 'h18)][23:0];
+    cfg.cap0_unlimited  = model_regs[slice_addr(s, 'h18)][31];
+    cfg.cap0.depth      = model_regs[slice_addr(s, 'h1C)][19:0];
+    cfg.cap1.rate       = model_regs[slice_addr(s, 'h20)][23:0];
+    cfg.cap1_unlimited  = model_regs[slice_addr(s, 'h20)][31];
+    cfg.cap1.depth      = model_regs[slice_addr(s, 'h24)][19:0];
+    cfg.reserved        = CELL_CNT_W'(model_regs[slice_addr(s, 'h28)]);
+    cfg.alpha_shift     = signed'(model_regs[slice_addr(s, 'h2C)][2:0]);
+    cfg.held_cap        = CELL_CNT_W'(model_regs[slice_addr(s, 'h30)]);
+    cfg.reorder_enable  = model_regs[slice_addr(s, 'h34)][0];
+    for (int c = 0; c < NUM_DRR_CLASSES; c++) begin
+      cfg.class_quantum[c] = model_regs[slice_addr(s, 'h40+4*c)][15:0];
+    end
+    return cfg;
+  endfunction
+
+  function automatic gk_global_cfg_t model_global();
+    gk_global_cfg_t cfg;
+    cfg.link_inv      = model_regs[16'h0040][15:0];
+    cfg.flow_quantum  = model_regs[16'h0044][15:0];
+    cfg.tick_factor   = model_regs[16'h0048][7:0];
+    cfg.timeout_ticks = model_regs[16'h004C][5:0];
+    return cfg;
+  endfunction
+
+  gk_slice_cfg_t  active_slice  [NUM_SLICES];
+  gk_global_cfg_t active_global;
+
+  function automatic void check_active(string what);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (slice_cfg[s] !== active_slice[s]) begin
+        error($sformatf(
+              "%s: slice %0d active set %h, expected %h", what, s, slice_cfg[s], active_slice[s]));
+        return;
+      end
+    end
+    if (global_cfg !== active_global) error($sformatf("%s: global active set", what));
+  endfunction
+
+  // Neighbour models: init sweeps, admission busy and cap RAM
+  int unsigned                      init_delay        [INIT_UNITS];
+  int unsigned                      commit_pulses;
+  int unsigned                      busy_left;
+  bit                               busy_enable;
+  logic            [CELL_CNT_W-1:0] cap_ram           [ NUM_FLOWS];
+  int unsigned                      cap_delay;
+  bit                               cap_pending;
+  bit                               cap_pending_write;
+  logic            [    FLOW_W-1:0] cap_pending_flow;
+  longint unsigned                  cap_requests;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_init_done <= '0;
+      commit_busy    <= 1'b0;
+      cap_req_ready  <= 1'b0;
+      cap_rsp_valid  <= 1'b0;
+      cap_rsp_value  <= '0;
+      cap_pending = 1'b0;
+      busy_left   = 0;
+    end else begin
+      for (int u = 0; u < INIT_UNITS; u++) begin
+        if (init_delay[u] > 0) init_delay[u]--;
+        else unit_init_done[u] <= 1'b1;
+      end
+
+      // Raise busy for a while in the cycle after a commit
+      if (commit) begin
+        commit_pulses++;
+        if (busy_enable) busy_left = $urandom_range(0, 20);
+      end
+      commit_busy <= (busy_left > 0);
+      if (busy_left > 0) busy_left--;
+
+      // Accept cap requests and answer a few cycles later
+      cap_rsp_valid <= 1'b0;
+      if (cap_req_valid && cap_req_ready) begin
+        if (cap_pending) error("second cap request before the response");
+        cap_pending       = 1'b1;
+        cap_pending_write = cap_req_write;
+        cap_pending_flow  = cap_req_flow;
+        cap_delay         = $urandom_range(1, 6);
+        cap_requests++;
+        if (cap_req_write) cap_ram[cap_req_flow] = cap_req_value;
+      end else if (cap_pending) begin
+        if (cap_delay > 0) cap_delay--;
+        else begin
+          cap_rsp_valid <= 1'b1;
+          cap_rsp_value <= cap_ram[cap_pending_flow];
+          cap_pending = 1'b0;
+        end
+      end
+      cap_req_ready <= ($urandom_range(99) < 40);
+    end
+  end
+
+  // Event sources and counter model
+  bit tx_enable;
+  bit tx_every_cycle;
+  bit hot;
+  bit drop_enable;
+  int unsigned drop_rate;
+  longint unsigned model_tx_bytes[NUM_SLICES];
+  longint unsigned model_tx_pkts[NUM_SLICES];
+  longint unsigned model_drops[NUM_SLICES][16];
+  longint unsigned model_tuser;
+  longint unsigned drop_events;
+  logic [14:0] model_int_set;
+  bit tx_phase;
+  bit afull_prev;
+  int unsigned after_afull;
+  int unsigned events_last;
+  int unsigned max_after_afull;
+
+  function automatic gk_drop_t random_drop();
+    gk_drop_t d;
+    d.slice  = SLICE_W'($urandom_range(NUM_SLICES - 1));
+    d.reason = gk_drop_e'($urandom_range(1, 10));
+    // Aim half of the events at one counter to exercise forwarding
+    if (hot && $urandom_range(1)) begin
+      d.slice  = '0;
+      d.reason = DROP_ETH;
+    end
+    return d;
+  endfunction
+
+  function automatic void count_drop(gk_drop_t d);
+    if (d.reason == DROP_TUSER) model_tuser++;
+    else model_drops[d.slice][d.reason]++;
+    model_int_set[d.reason] = 1'b1;
+    drop_events++;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_valid       <= 1'b0;
+      tx             <= '0;
+      ing_drop_valid <= 1'b0;
+      ro_drop_valid  <= 1'b0;
+      ing_drop       <= '0;
+      ro_drop        <= '0;
+      tx_phase    = 1'b0;
+      afull_prev  = 1'b0;
+      after_afull = 0;
+      events_last = 0;
+    end else begin
+      int unsigned budget;
+      bit ing_fire, ro_fire;
+      gk_drop_t d;
+
+      // Send a transmit event every other cycle. With hot counters, also send bursts of 60
+      // back-to-back events, the longest run the egress can produce while draining its buffer.
+      tx_phase = !tx_phase;
+      tx_every_cycle = hot && (((cycle / 60) % 2) == 0);
+      if (tx_enable && (tx_phase || tx_every_cycle)) begin
+        gk_tx_t t;
+        t.slice = SLICE_W'($urandom_range(NUM_SLICES - 1));
+        if (hot && $urandom_range(1)) t.slice = SLICE_W'(1);
+        t.len = LEN_W'($urandom_range(60, MAX_PKT_BYTES));
+        tx_valid <= 1'b1;
+        tx       <= t;
+        model_tx_bytes[t.slice] += t.len;
+        model_tx_pkts[t.slice]++;
+      end else begin
+        tx_valid <= 1'b0;
+      end
+
+      // Flood drops, sending at most 6 events from the first cycle of drop_afull_o
+      if (drop_afull && !afull_prev) after_afull = events_last;
+      else if (drop_afull) after_afull += 0;
+      afull_prev = drop_afull;
+      budget = drop_afull ? ((after_afull < 6) ? 6 - after_afull : 0) : 2;
+      ing_fire = drop_enable && (budget > 0) && ($urandom_range(99) < drop_rate);
+      if (ing_fire) budget--;
+      ro_fire = drop_enable && (budget > 0) && ($urandom_range(99) < drop_rate);
+      ing_drop_valid <= ing_fire;
+      ro_drop_valid  <= ro_fire;
+      if (ing_fire) begin
+        d = random_drop();
+        ing_drop <= d;
+        count_drop(d);
+      end
+      if (ro_fire) begin
+        d = random_drop();
+        ro_drop <= d;
+        count_drop(d);
+      end
+      events_last = int'(ing_fire) + int'(ro_fire);
+      if (drop_afull) begin
+        after_afull += events_last;
+        if (after_afull > max_after_afull) max_after_afull = after_afull;
+      end
+    end
+  end
+
+  // Other status inputs
+  initial begin
+    timeout_skip    = 1'b0;
+    credit_overflow = 1'b0;
+  end
+
+  // Reset with random neighbour sweep times
+  task automatic apply_reset();
+    #0.3 rst_n = 1'b0;
+    tx_enable   = 1'b0;
+    drop_enable = 1'b0;
+    busy_enable = 1'b0;
+    repeat (3) @(posedge clk);
+    for (int u = 0; u < INIT_UNITS; u++) init_delay[u] = $urandom_range(10, 3000);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      model_tx_bytes[s] = 0;
+      model_tx_pkts[s]  = 0;
+      for (int r = 0; r < 16; r++) model_drops[s][r] = 0;
+    end
+    model_tuser   = 0;
+    drop_events   = 0;
+    model_int_set = '0;
+    commit_pulses = 0;
+    model_reset();
+    for (int s = 0; s < NUM_SLICES; s++) active_slice[s] = model_slice(s);
+    active_global = model_global();
+    rst_n <= 1'b1;
+  endtask
+
+  // Register accesses right after reset, before and after initialization
+  task automatic test_reset_access();
+    int unsigned errors_before;
+    longint unsigned all_done;
+    errors_before = errors;
+    $display("[%0d] RUN access in the first cycle after reset", cycle);
+
+    // Setup cycle is the first cycle after reset
+    #0.3 rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int u = 0; u < INIT_UNITS; u++) init_delay[u] = $urandom_range(10, 2000);
+    rst_n <= 1'b1;
+    apb_read(16'h0000);
+    if (last_error || last_rdata != 32'h474B_544D) error("ID read in the first cycle after reset");
+    if (last_waits != 0) error($sformatf("ID read took %0d wait states", last_waits));
+
+    // Access phase in the first cycle after reset, its setup fell inside reset
+    #0.3 rst_n = 1'b0;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= 16'h0018;
+    pwdata  <= 32'hA5A5_0001;
+    pstrb   <= 4'hF;
+    repeat (2) @(posedge clk);
+    rst_n   <= 1'b1;
+    penable <= 1'b1;
+    last_waits = 0;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      last_waits++;
+    end
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    if (pslverr || last_waits != 1)
+      error($sformatf("access without setup took %0d waits", last_waits));
+    expect_read(16'h0018, 32'hA5A5_0001, "scratch after first-cycle write");
+
+    // A counter read waits for initialization
+    expect_read(16'h0010, 32'h0, "status before init");
+    apb_read(16'h3000);
+    all_done = cycle;
+    if (!init_done) error("counter read completed before init_done_o");
+    if (last_error || last_rdata != 0) error("counter not cleared by the sweep");
+    $display("[%0d]   counter read waited %0d cycles for initialization", cycle, last_waits);
+    expect_read(16'h0010, 32'h1, "status after init");
+    apb_read(16'h3008);
+    if (last_waits != 4)
+      error($sformatf("idle transmit counter read took %0d wait states", last_waits));
+    apb_read(16'h4008);
+    if (last_waits != 4)
+      error($sformatf("idle drop counter read took %0d wait states", last_waits));
+    apb_read(16'h300C);
+    if (last_waits != 0) error($sformatf("high word read took %0d wait states", last_waits));
+    expect_read(16'h0020, 32'h2000, "INIT_DONE interrupt");
+    finish_test("first-cycle access", errors_before);
+  endtask
+
+  // init_done_o follows the slowest unit
+  task automatic test_init_order();
+    int unsigned errors_before;
+    longint unsigned last_unit;
+    errors_before = errors;
+    $display("[%0d] RUN initialization order", cycle);
+    apply_reset();
+    last_unit = 0;
+    while (!init_done) begin
+      @(negedge clk);
+      if (!(&unit_init_done) && init_done) error("init_done_o before every unit");
+      if (!(&unit_init_done)) last_unit = cycle;
+    end
+    $display("[%0d]   init_done_o high %0d cycles after the last unit", cycle, cycle - last_unit);
+    if (cycle < 3 + NUM_SLICES * 16) error("init_done_o before the counter sweep");
+    finish_test("initialization order", errors_before);
+  endtask
+
+  // Reset values of every register
+  task automatic test_reset_values();
+    int unsigned errors_before;
+    errors_before = errors;
+    $display("[%0d] RUN reset values", cycle);
+    apply_reset();
+    while (!init_done) @(posedge clk);
+    expect_read(16'h0000, 32'h474B_544D, "ID");
+    expect_read(16'h0004, 32'h0001_0000, "VERSION");
+    expect_read(16'h0008, {16'(NUM_FLOWS), 16'(NUM_SLICES)}, "BUILD0");
+    expect_read(16'h000C, {16'(NUM_CELLS), 16'(NUM_CONTEXTS)}, "BUILD1");
+    expect_read(16'h0010, 32'h1, "STATUS");
+    expect_read(16'h0014, 32'h0, "COMMIT");
+    expect_read(16'h0020, 32'h2000, "INT_STATUS");
+    expect_read(16'h0028, 32'h0, "CREDIT_OVERFLOWS");
+    expect_read(16'h0060, 32'h0, "CAP_INDEX");
+    expect_read(16'h0064, 32'h0, "CAP_VALUE");
+    expect_read(16'h0068, 32'h0, "CAP_CMD");
+    foreach (model_regs[a]) expect_read(a, model_regs[a], "reset value");
+    check_active("reset");
+    if (irq) error("irq_o with nothing enabled");
+    finish_test("reset values", errors_before);
+  endtask
+
+  // Random writes with strobes, refusals and readback
+  task automatic test_read_write();
+    int unsigned errors_before;
+    int unsigned writes, refusals;
+    errors_before = errors;
+    $display("[%0d] RUN read/write with strobes over %0d registers", cycle, model_regs.size());
+    writes   = 0;
+    refusals = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (model_regs[a]) begin
+        logic [31:0] value, merged, mask;
+        logic [3:0] strb;
+        bit refuse;
+        int unsigned offset;
+        reg_info_t info;
+        value = $urandom;
+        if ($urandom_range(1)) value[31:16] = 0;
+        if ($urandom_range(1)) value[15:0] = 16'($urandom_range(0, 2 * MAX_PKT_BYTES));
+        strb   = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
+        merged = (model_regs[a] & ~strobe_mask(strb)) | (value & strobe_mask(strb));
+        if (a >= SLICE_BASE) begin
+          offset = (a - SLICE_BASE) % 128;
+          info   = slice_info(offset);
+          refuse = slice_refused(offset, merged);
+        end else begin
+          case (a)
+            16'h0018: info.mask = 32'hFFFF_FFFF;
+            16'h0024: info.mask = 32'h7FFE;
+            16'h0040, 16'h0044: info.mask = 32'hFFFF;
+            16'h0048: info.mask = 32'hFF;
+            default: info.mask = 32'h3F;
+          endcase
+          refuse = ((a == 16'h0044) && (merged[15:0] < MAX_PKT_BYTES)) ||
+              ((a == 16'h0048) && (merged[7:0] == 0)) || ((a == 16'h004C) && (merged[5:0] == 0));
+        end
+        apb_write(a, value, strb);
+        writes++;
+        if (last_error != refuse) begin
+          error($sformatf(
+                "write %h to %h strobes %b: pslverr %0d, expected %0d",
+                value,
+                a,
+                strb,
+                last_error,
+                refuse
+                ));
+        end
+        if (!refuse) model_regs[a] = merged & info.mask;
+        else refusals++;
+        if (last_waits != 0) error("write to a flop register with wait states");
+      end
+      foreach (model_regs[a]) expect_read(a, model_regs[a], "readback");
+      $display("[%0d]   pass %0d: %0d writes, %0d refused", cycle, pass, writes, refusals);
+    end
+    check_active("before commit");
+    finish_test("read/write", errors_before);
+  endtask
+
+  // Commit copies every shadow in one cycle
+  task automatic test_commit();
+    int unsigned errors_before;
+    int unsigned pulses_before;
+    errors_before = errors;
+    $display("[%0d] RUN commit", cycle);
+    pulses_before = commit_pulses;
+    apb_write(16'h0024, 32'h4000);
+    model_regs[16'h0024] = 32'h4000;
+    busy_enable = 1'b1;
+    check_active("before commit");
+    apb_write(16'h0014, 32'h1);
+    if (last_error) error("commit refused");
+    for (int s = 0; s < NUM_SLICES; s++) active_slice[s] = model_slice(s);
+    active_global = model_global();
+    // Back to back with the first, so COMMIT_BUSY is still set
+    apb_write(16'h0014, 32'h1);
+    if (!last_error) error("commit while busy accepted");
+    check_active("after commit");
+    if (commit_pulses != pulses_before + 1) error("commit_o pulse count");
+    while (dut.commit_busy) @(posedge clk);
+    repeat (3) @(posedge clk);
+    apb_read(16'h0020);
+    if (!last_rdata[14]) error("COMMIT_DONE not set");
+    if (!irq) error("irq_o low with COMMIT_DONE enabled");
+    apb_write(16'h0020, 32'h4000, 4'b0001);
+    expect_read(16'h0020, last_rdata | 32'h4000, "W1C without the strobe");
+    apb_write(16'h0020, 32'h4000, 4'b0010);
+    repeat (2) @(posedge clk);
+    apb_read(16'h0020);
+    if (last_rdata[14]) error("COMMIT_DONE not cleared");
+    if (irq) error("irq_o after clear");
+    apb_write(16'h0014, 32'h0);
+    if (last_error || commit_pulses != pulses_before + 1) error("commit of 0 had an effect");
+    for (int i = 0; i < 5; i++) begin
+      apb_write(slice_addr($urandom_range(NUM_SLICES - 1), 'h00), 32'($urandom_range(1, 65535)));
+      apb_write(16'h0040, 32'($urandom_range(0, 65535)));
+      apb_read(16'h0014);
+      while (dut.commit_busy) @(posedge clk);
+      apb_read(16'h0010);
+      model_regs[16'h0040] = 0;
+    end
+    model_reset_from_dut();
+    apb_write(16'h0014, 32'h1);
+    if (last_error) error("commit refused");
+    for (int s = 0; s < NUM_SLICES; s++) active_slice[s] = model_slice(s);
+    active_global = model_global();
+    check_active("second commit");
+    finish_test("commit", errors_before);
+  endtask
+
+  // Re-read the shadow set through APB after writes the loop did not model
+  task automatic model_reset_from_dut();
+    foreach (model_regs[a]) begin
+      if (a >= 16'h0040) begin
+        apb_read(a);
+        model_regs[a] = last_rdata;
+      end
+    end
+  endtask
+
+  // Refused and unmapped accesses
+  task automatic test_errors();
+    int unsigned errors_before;
+    errors_before = errors;
+    $display("[%0d] RUN pslverr cases", cycle);
+    expect_error(1'b0, 16'h0030, 0, "unmapped global");
+    expect_error(1'b0, 16'h0FFC, 0, "unmapped global");
+    expect_error(1'b0, slice_addr(0, 'h38), 0, "unmapped slice offset");
+    expect_error(1'b0, slice_addr(0, 'h58), 0, "unmapped slice offset");
+    expect_error(1'b0, slice_addr(3, 'h7C), 0, "unmapped slice offset");
+    expect_error(1'b0, 16'h4000, 0, "drop reason 0");
+    expect_error(1'b0, 16'h4000 + 6 * 8, 0, "drop reason TUSER");
+    expect_error(1'b0, 16'h4000 + 11 * 8, 0, "drop reason 11");
+    expect_error(1'b0, 16'hF000, 0, "top of the map");
+    if (NUM_SLICES < 64) begin
+      expect_error(1'b0, slice_addr(NUM_SLICES, 0), 0, "slice beyond the build");
+      expect_error(1'b0, 16'h3000 + 16'(NUM_SLICES * 16), 0, "transmit counter beyond the build");
+      expect_error(1'b0, 16'h4000 + 16'(NUM_SLICES * 128 + 8), 0, "drop counter beyond the build");
+    end
+    expect_error(1'b1, 16'h0000, 1, "ID");
+    expect_error(1'b1, 16'h0004, 1, "VERSION");
+    expect_error(1'b1, 16'h0008, 1, "BUILD0");
+    expect_error(1'b1, 16'h0010, 1, "STATUS");
+    expect_error(1'b1, 16'h0028, 1, "CREDIT_OVERFLOWS");
+    expect_error(1'b1, 16'h3000, 1, "transmit counter");
+    expect_error(1'b1, 16'h3804, 1, "TUSER counter");
+    expect_error(1'b1, 16'h4008, 1, "drop counter");
+    expect_error(1'b1, slice_addr(1, 'h40), MAX_PKT_BYTES - 1, "class quantum 9,215");
+    expect_error(1'b1, 16'h0044, 1500, "flow quantum 1,500");
+    expect_error(1'b1, slice_addr(0, 'h00), 0, "inverse weight 0");
+    expect_error(1'b1, slice_addr(0, 'h2C), 4, "alpha shift -4");
+    expect_error(1'b1, slice_addr(0, 'h28), NUM_CELLS + 1, "reservation above NUM_CELLS");
+    expect_error(1'b1, slice_addr(0, 'h30), NUM_CELLS + 1, "held cap above NUM_CELLS");
+    expect_error(1'b1, 16'h0048, 0, "tick factor 0");
+    expect_error(1'b1, 16'h004C, 0, "timeout 0");
+    expect_error(1'b1, 16'h0060, NUM_FLOWS, "cap index NUM_FLOWS");
+    expect_error(1'b1, 16'h0064, NUM_CELLS + 1, "cap value above NUM_CELLS");
+    expect_error(1'b1, 16'h0068, 3, "cap command 3");
+    apb(1'b1, slice_addr(1, 'h40), 32'h0000_0000, 4'b0000);
+    if (last_error) error("write with no strobes refused");
+    // Upper byte only: 0x2400 merged with 0x..00 stays legal, 0x1000 does not
+    apb(1'b1, slice_addr(1, 'h44), 32'h0000_1000, 4'b0010);
+    if (!last_error) error("strobed quantum below 9,216 accepted");
+    foreach (model_regs[a]) expect_read(a, model_regs[a], "after refusals");
+    finish_test("pslverr", errors_before);
+  endtask
+
+  // Indirect per-flow caps
+  task automatic test_caps();
+    int unsigned errors_before;
+    logic [CELL_CNT_W-1:0] written[int unsigned];
+    errors_before = errors;
+    $display("[%0d] RUN flow cap window", cycle);
+    for (int i = 0; i < NUM_FLOWS; i++) cap_ram[i] = CELL_CNT_W'(NUM_CELLS);
+    for (int i = 0; i < 40; i++) begin
+      int unsigned flow;
+      int unsigned value;
+      flow  = $urandom_range(NUM_FLOWS - 1);
+      value = $urandom_range(NUM_CELLS);
+      apb_write(16'h0060, flow);
+      apb_write(16'h0064, value);
+      apb_write(16'h0068, 2);
+      if (last_error) error("cap write refused");
+      apb_write(16'h0064, 0);
+      if (!last_error) error("CAP_VALUE write while busy accepted");
+      do apb_read(16'h0068); while (last_rdata[0]);
+      written[flow] = CELL_CNT_W'(value);
+    end
+    foreach (written[f]) begin
+      apb_write(16'h0060, f);
+      apb_write(16'h0068, 1);
+      do apb_read(16'h0068); while (last_rdata[0]);
+      expect_read(16'h0064, 32'(written[f]), "cap readback");
+    end
+    finish_test("flow caps", errors_before);
+  endtask
+
+  // Timeout skip and credit overflow inputs
+  task automatic test_status_inputs();
+    int unsigned errors_before;
+    logic [31:0] base;
+    errors_before = errors;
+    $display("[%0d] RUN timeout skip and credit overflow status", cycle);
+    apb_write(16'h0020, 32'h7FFE);
+    apb_write(16'h0024, 32'h1800);
+    apb_read(16'h0028);
+    base = last_rdata;
+    repeat (2) @(posedge clk);
+    if (irq) error("irq_o before any event");
+    for (int i = 0; i < 5; i++) begin
+      @(posedge clk);
+      credit_overflow <= 1'b1;
+      timeout_skip    <= (i < 2);
+      @(posedge clk);
+      credit_overflow <= 1'b0;
+      timeout_skip    <= 1'b0;
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end
+    expect_read(16'h0028, base + 5, "CREDIT_OVERFLOWS");
+    apb_read(16'h0020);
+    if (last_rdata[12:11] != 2'b11) error($sformatf("status bits %h", last_rdata));
+    if (!irq) error("irq_o low with both bits enabled");
+    apb_write(16'h0020, 32'h1000);
+    apb_read(16'h0020);
+    if (last_rdata[12:11] != 2'b01) error("W1C of CREDIT_OVERFLOW");
+    if (!irq) error("irq_o low with TIMEOUT_SKIP still set");
+    apb_write(16'h0020, 32'h0800);
+    repeat (2) @(posedge clk);
+    if (irq) error("irq_o high after clearing");
+    apb_write(16'h0024, 32'h0);
+    finish_test("status inputs", errors_before);
+  endtask
+
+  // Counters under a flood of drops with transmit events every other cycle
+  task automatic read_counter(logic [15:0] low, output logic [63:0] value);
+    apb_read(low);
+    value[31:0] = last_rdata;
+    if (last_error) error($sformatf("counter %h read refused", low));
+    apb_read(low + 4);
+    value[63:32] = last_rdata;
+  endtask
+
+  task automatic test_counters(int unsigned cycles);
+    int unsigned errors_before;
+    logic [63:0] value;
+    longint unsigned bound_low, bound_high;
+    int unsigned tx_reads;
+    errors_before = errors;
+    $display("[%0d] RUN counters: drop flood on both ports, transmit every other cycle", cycle);
+    apply_reset();
+    while (!init_done) @(posedge clk);
+
+    // Start some counters just below a 32-bit carry
+    for (int s = 0; s < NUM_SLICES; s += 3) begin
+      model_tx_bytes[s] = 64'h0000_0000_FFFF_0000 - 64'($urandom_range(0, 50000));
+      model_tx_pkts[s] = 64'h0000_0000_FFFF_FFF0;
+      dut.u_tx_counter.u_ram.mem_q[s] = {model_tx_pkts[s], model_tx_bytes[s]};
+      model_drops[s][9] = 64'h0000_0001_FFFF_FFF8;
+      dut.u_drop_counter.u_ram.mem_q[{SLICE_W'(s), 4'd9}] = model_drops[s][9];
+    end
+
+    apb_write(16'h0024, 32'h07FE);
+    drop_rate = 95;
+    tx_enable = 1'b1;
+    drop_enable = 1'b1;
+    max_after_afull = 0;
+    tx_reads = 0;
+
+    // Read counters while events flow
+    while (drop_events < cycles) begin
+      int unsigned s;
+      s = $urandom_range(NUM_SLICES - 1);
+      bound_low = model_tx_bytes[s];
+      read_counter(16'h3000 + 16'(s * 16), value);
+      bound_high = model_tx_bytes[s];
+      if (value < bound_low || value > bound_high) begin
+        error($sformatf("slice %0d bytes %0d outside %0d..%0d", s, value, bound_low, bound_high));
+      end
+      tx_reads++;
+      bound_high = model_drops[s][2];
+      read_counter(16'h4000 + 16'(s * 128 + 2 * 8), value);
+      if (value > model_drops[s][2]) error($sformatf("slice %0d IP drops ahead of the model", s));
+      // Second half: hot counters, and transmit events in every cycle for a while
+      hot = (drop_events > cycles / 2);
+      if ((tx_reads % 200) == 0) begin
+        $display("[%0d]   %0d drop events, %0d reads, afull now %0d", cycle, drop_events, tx_reads,
+                 drop_afull);
+      end
+    end
+    tx_enable = 1'b0;
+    drop_enable = 1'b0;
+    tx_every_cycle = 1'b0;
+    hot = 1'b0;
+    repeat (40) @(posedge clk);
+    $display("[%0d]   most events after drop_afull_o rose: %0d", cycle, max_after_afull);
+
+    // Compare every counter with the model
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      read_counter(16'h3000 + 16'(s * 16), value);
+      if (value != model_tx_bytes[s])
+        error($sformatf("slice %0d bytes %h model %h", s, value, model_tx_bytes[s]));
+      read_counter(16'h3008 + 16'(s * 16), value);
+      if (value != model_tx_pkts[s])
+        error($sformatf("slice %0d packets %h model %h", s, value, model_tx_pkts[s]));
+      for (int r = 1; r <= 10; r++) begin
+        if (r == 6) continue;
+        read_counter(16'h4000 + 16'(s * 128 + r * 8), value);
+        if (value != model_drops[s][r]) begin
+          error($sformatf("slice %0d reason %0d drops %h model %h", s, r, value, model_drops[s][r]
+                ));
+        end
+      end
+    end
+    read_counter(16'h3800, value);
+    if (value != model_tuser) error($sformatf("TUSER drops %0d model %0d", value, model_tuser));
+
+    // The high word comes from the last low-word read
+    apb_read(16'h3000);
+    apb_read(16'h4000 + 9 * 8);
+    apb_read(16'h3004);
+    if (last_rdata != model_drops[0][9][63:32])
+      error("high word not captured by the last low read");
+
+    // Interrupt status holds every drop reason seen
+    apb_read(16'h0020);
+    if (last_rdata[10:1] != model_int_set[10:1]) begin
+      error($sformatf("drop interrupt bits %h model %h", last_rdata[10:1], model_int_set[10:1]));
+    end
+    if (!irq) error("irq_o low with drop bits enabled");
+    apb_write(16'h0020, 32'h07FE);
+    repeat (2) @(posedge clk);
+    if (irq) error("irq_o high after clearing");
+    finish_test("counters", errors_before);
+  endtask
+
+  initial begin
+    rst_n   = 1'b0;
+    cycle   = 0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = '0;
+    tx_enable = 1'b0;
+    tx_every_cycle = 1'b0;
+    hot = 1'b0;
+    drop_enable = 1'b0;
+    busy_enable = 1'b0;
+    for (int u = 0; u < INIT_UNITS; u++) init_delay[u] = 100;
+    repeat (2) @(posedge clk);
+
+    test_reset_access();
+    test_init_order();
+    test_reset_values();
+    test_read_write();
+    test_commit();
+    test_errors();
+    test_caps();
+    test_status_inputs();
+    test_counters(NUM_SLICES * 400);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/admit/admit.f
+tb_admit.sv

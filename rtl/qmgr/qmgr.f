@@ -1,0 +1,2 @@
+gk_qmgr_pkg.sv
+gk_qmgr.sv

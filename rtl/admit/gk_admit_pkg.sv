@@ -5,8 +5,8 @@ package gk_admit_pkg;
 
   // Release FIFO
   localparam int unsigned NUM_REL_PORTS = 3;
-  localparam int unsigned REL_DEPTH = 16;
-  localparam int unsigned REL_LATE = 8;
+  localparam int unsigned REL_DEPTH = 32;
+  localparam int unsigned REL_LATE = 24;
   localparam int unsigned REL_AFULL_LEVEL = REL_DEPTH - REL_LATE - NUM_REL_PORTS + 1;
   localparam int unsigned PEND_W = PKT_CELLS_W + $clog2(REL_DEPTH);
 

@@ -47,8 +47,8 @@ module gk_csr
 
   localparam int unsigned HALF_W = COUNTER_W / 2;
   localparam int unsigned DROP_DEPTH = NUM_SLICES * NUM_DROP_REASONS;
-  localparam int unsigned DROP_FIFO_DEPTH = 16;
-  localparam int unsigned DROP_AFULL_LEVEL = 9;
+  localparam int unsigned DROP_FIFO_DEPTH = 64;
+  localparam int unsigned DROP_AFULL_LEVEL = 24;
   localparam int unsigned COMMIT_HOLD = 2;
   localparam logic [APB_ADDR_W-1:0] SLICE_END = APB_ADDR_W'(32'(SLICE_BASE) + NUM_SLICES * 128);
   localparam logic [APB_ADDR_W-1:0] TX_END = APB_ADDR_W'(32'(TX_BASE) + NUM_SLICES * 16);

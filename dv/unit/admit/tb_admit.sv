@@ -10,7 +10,7 @@ module tb_admit;
   localparam int RSP_LAT = 3;
   localparam int CAP_RSP_LAT = 2;
   localparam int PAUSE = 4;
-  localparam int REL_DEPTH = 16;
+  localparam int REL_DEPTH = 32;
   localparam int REL_AFULL_LEVEL = 6;
 
   typedef struct {

@@ -1,0 +1,3 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/ingress/ingress.f
+tb_ingress.sv

@@ -20,27 +20,30 @@ RUN_FLAGS := +verilator+rand+reset+2
 TOP_F := rtl/top/tm.f
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: FORCE all lint elab test unit-tests model synth pnr clean $(addprefix unit-,$(UNITS))
+.PHONY: FORCE all lint elab $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) test unit-tests model synth pnr clean $(addprefix unit-,$(UNITS))
 all: lint elab test
 
-# Lint: Verilator -Wall and slang on every build; waivers are inline with reasons
-lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint: verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall $(BUILD_DEFS_$$b) rtl/common/lint.vlt -F $(TOP_F) --top-module gk_tm; \
-	  echo "lint: slang $$b"; \
-	  slang -q $(subst +define+,-D ,$(BUILD_DEFS_$$b)) -F $(TOP_F) --top gk_tm; \
-	done; echo "lint: clean at $(BUILDS)"
+# Lint: Verilator -Wall and slang on every build; waivers are inline or in lint.vlt with reasons
+lint: $(addprefix lint-,$(BUILDS))
+	@echo "lint: clean at $(BUILDS)"
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) --lint-only -Wall $(BUILD_DEFS_$*) rtl/common/lint.vlt -F $(TOP_F) --top-module gk_tm
+	@echo "lint: slang $*"
+	@slang -q $(subst +define+,-D ,$(BUILD_DEFS_$*)) -F $(TOP_F) --top gk_tm
 
 # Elaboration: Yosys with read_slang, no latch, loop, undriven or multiply driven net
-elab:
-	@set -e; mkdir -p $(OUT)/elab; for b in $(BUILDS); do \
-	  echo "elab: yosys $$b"; \
-	  yosys -q -l $(OUT)/elab/$$b.log -p "read_slang -D SYNTHESIS $(subst +define+,-D ,$(BUILD_DEFS_$$b)) -F $(TOP_F) --top gk_tm; \
-	    hierarchy -check -top gk_tm; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    check -assert" >/dev/null; \
-	done; echo "elab: clean at $(BUILDS)"
+elab: $(addprefix elab-,$(BUILDS))
+	@echo "elab: clean at $(BUILDS)"
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(OUT)/elab
+	@echo "elab: yosys $*"
+	@yosys -q -l $(OUT)/elab/$*.log -p "read_slang -D SYNTHESIS $(subst +define+,-D ,$(BUILD_DEFS_$*)) \
+	  -F $(TOP_F) --top gk_tm; hierarchy -check -top gk_tm; proc; flatten; opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert" >/dev/null \
+	  || { echo "elab: $* failed, see $(OUT)/elab/$*.log"; exit 1; }
 
 # Unit testbenches: dv/unit/<name>/tb.f lists the RTL and bench, top is tb_<name>
 UNIT_DIR = $(abspath $(OUT))/$(BUILD)/unit

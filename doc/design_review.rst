@@ -1,0 +1,210 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written by reviewers who had no part in it and
+were given only the requirements and the plan. Each finding below came with a failing case that
+was worked through the plan step by step. The plan was changed for every finding, and the last
+column names the test, assertion or run that shows the fix. A second reading of the plan found
+cases D1 to D6, which were settled in the same way.
+
+Severity is Serious for a fault that loses, duplicates or misorders packets, breaks a guarantee
+or hangs the block, and Minor otherwise.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - After a committed dequeue, S and F still described the packet just sent, so a slice that
+       moved back to the excess set was charged for it again. Each hand-over gave another slice
+       an extra packet, and with weights 1 and 4,095, S − V passed 2^31 after four hand-overs.
+     - Serious
+     - S is the finish of the last excess packet and moves only on excess dequeues. A committed
+       dequeue reloads F = S + cost of the new head. Entry to the excess set takes
+       S = max(S, V).
+     - ``make unit-sched`` (tier hand-over case); weighted-sharing run ``uc3_share``
+   * - R2
+     - With D = max(D, now) + cost, a slice that burst alone led now by its whole bucket. A later
+       slice then won every committed decision and the first was short of its committed bytes by
+       about six maximum packets in a 65,536-cycle window.
+     - Serious
+     - D never leads now by more than one packet cost (see the committed-deadline rule in the
+       interface specification).
+     - ``make unit-sched`` (two-phase committed case); ``uc2_guarantee``
+   * - R3
+     - E = 100 missing, 101 and 102 held, 164 arrives. E moved to 101 with slot 101 still held, so
+       a retransmitted 101 was released twice or the held 101 leaked its cells.
+     - Serious
+     - Every advance of E also releases the held run at the new E. A d = 0 packet whose slot is
+       held is a DUPLICATE. An assertion checks that slot E is never held between operations.
+     - ``make unit-reorder``; Murphi models (``make model``)
+   * - R4
+     - A frame with a tuser length of 200 bytes that ran to 9,216 bytes was written in full and
+       took 35 cells of an idle slice's reservation before tlast.
+     - Serious
+     - The byte count is checked on every beat. Writing stops at the first beat past the tuser
+       length and the rest is drained.
+     - ``make unit-ingress``; ``overlong_reserve``
+   * - R5
+     - A context stayed synced with E = 1,000 while its slice's reordering was off for 40,000
+       packets. Once re-enabled, every packet read as behind the window and was dropped as LATE.
+     - Serious
+     - A packet handled with reordering off, or without a sequence number, clears the context's
+       synced flag after flushing its held packets.
+     - ``make unit-reorder``
+   * - R6
+     - An internal reset synchronizer held the logic in reset for two cycles after rst_ni rose.
+       Credits returned then were lost and egress hung, and the ports accepted transfers while
+       the logic behind them was in reset.
+     - Serious
+     - No internal synchronizer. Every register leaves reset in the same cycle, and the credit
+       and APB ports accept transfers from the first cycle with rst_ni high.
+     - ``make unit-egress``, ``make unit-csr``; ``reset_first``
+   * - R7
+     - Two arrivals on one context two cycles apart both read the old context row, and the second
+       write erased the first hold.
+     - Serious
+     - Every stage of the context read-modify-write pipeline forwards its row to later operations
+       on the same context.
+     - ``make unit-reorder`` (back-to-back arrivals); Murphi pipeline model
+   * - R8
+     - A two-cell admission and a one-cell release of one flow overlapped in the flow-occupancy
+       RAM, and two back-to-back admissions of one flow both read zero, so the count wrapped and
+       the flow was dropped as FLOW_CAP for good.
+     - Serious
+     - One read-modify-write pipeline with same-flow forwarding, and admission adds pending
+       releases of its flow by lookup in the release FIFO.
+     - ``make unit-admit`` (one flow at full rate with interleaved releases); underflow assertion
+   * - R9
+     - Held-cell counters could not be decremented, and a packet that joined a flow bound to
+       another slice was released from the wrong slice at egress.
+     - Serious
+     - Packet info carries the packet's own slice and cell count, and accounting always uses it.
+       Held-cell counts are kept in the context row (see D5).
+     - ``make unit-qmgr`` (flow rebinding); ``make unit-reorder`` (held cap)
+   * - R10
+     - A 1,500-byte packet then three 150-byte packets: each 3-beat packet needs two read slots,
+       so the egress idled one beat per packet while credits allowed.
+     - Serious
+     - Rows are read ahead of the credit check into a 128-beat data FIFO.
+     - ``make unit-egress`` (long then short, zero idle beats); ``long_short``
+   * - R11
+     - Transmit bytes, transmit packets and drops shared one counter RAM at one update per cycle,
+       so counts were lost or the egress stalled on 78-byte traffic.
+     - Serious
+     - Transmit bytes and packets share one word per slice in their own RAM. Drops have their own
+       RAM behind an event FIFO that lowers s_axis_tready when nearly full.
+     - ``make unit-csr`` (drop flood with transmit events every other cycle)
+   * - R12
+     - With the free list holding only cell A, a splice wrote link[A] = B through the write queue
+       and a pop of A in the next cycle read the old link, so a live cell was allocated twice.
+     - Serious
+     - A pop takes a pending or same-cycle link write to its address by forwarding.
+     - ``make unit-bufmgr`` (splices and pops near empty); ``make formal``
+   * - R13
+     - Buckets refilled once per 256 cycles clipped a 2,000-byte depth, so a 40 Gb/s slice got
+       26 Gb/s.
+     - Serious
+     - Every bucket is refilled every 8 cycles, and a depth below rate × 8 + 9,216 bytes is
+       treated as that minimum.
+     - ``make unit-sched``; ``uc2_guarantee``
+   * - R14
+     - With a flow quantum of 1,500 bytes, a flow of 9,216-byte packets got six times the bytes
+       of a 78-byte flow and its deficit fell without bound.
+     - Serious
+     - Flow and class quanta are at least 9,216 bytes. Smaller writes are refused with
+       pslverr.
+     - ``make unit-csr`` (refusal); ``make unit-qmgr`` (mixed sizes)
+   * - R15
+     - Raising a reservation while the shared pool was full pushed U past NUM_CELLS, and the
+       slice was admitted for cells that did not exist.
+     - Serious
+     - Every admission also needs n ≤ NUM_CELLS − Σ occ.
+     - ``make unit-admit`` (commit with a full shared pool); ``raise_reserve``
+   * - R16
+     - DUPLICATE and LATE drops released occupancy when a drain engine reached them, which
+       depended on hidden backlog, so the model and the design disagreed near the threshold.
+     - Serious
+     - Classification is a fixed-latency read-modify-write, releases are queued as jobs with
+       copies of their handles, and every release has a fixed time after tlast.
+     - ``uc1_dup``
+   * - m1
+     - Several class 0 picks in flight each saw positive cap tokens and overdrew the cap.
+     - Minor
+     - A class 0 or 1 pick debits 9,216 bytes at once and is corrected when the length returns.
+     - ``make unit-sched`` (capped class)
+   * - m2
+     - The reorder input FIFO was checked only at tlast, so two descriptors in flight could find
+       it full.
+     - Minor
+     - s_axis_tready falls early enough for every descriptor in flight.
+     - ``make unit-ingress`` (transfers after each almost-full input)
+   * - m3
+     - The flow-occupancy budget counted duplicate and length drops separately.
+     - Minor
+     - Each packet drops at most once, so the peak is 1.5 operations per cycle.
+     - Budget only, no test
+   * - m4
+     - "Within two maximum costs of V" allowed two finish times 4C apart, past 2^31.
+     - Minor
+     - S within [V − C, V + C] and F within [V − C, V + 2C], asserted.
+     - Assertion in gk_sched; ``make unit-sched`` (weights 1 and 4,095)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Capping V at the served packet's finish moved V backwards. A weight-63 slice of 78-byte
+       packets against 63 weight-1 slices of jumbo packets got about 5 kB where fluid GPS gives
+       290 kB.
+     - Serious
+     - V is capped at min S + C instead and never decreases.
+     - ``make unit-sched`` (heavy slice against jumbo slices)
+   * - D2
+     - The committed key left out the head packet's cost, so 63 low-rate slices with jumbo heads
+       went ahead of a 50 Gb/s slice for 18,600 cycles.
+     - Serious
+     - The key is the head packet's own deadline (see the committed-deadline rule).
+     - ``make unit-sched``
+   * - D3
+     - One classification can release 64 handles, but a release queue that takes one handle per
+       cycle could not absorb 128 such jobs arriving at line rate.
+     - Serious
+     - The release queue accepts a job of up to 64 handles in one cycle.
+     - ``make unit-reorder`` (bursts of 64-handle releases)
+   * - D4
+     - A packet without reordering whose unused context field was zero flushed and unsynced
+       context 0, which belonged to another tunnel.
+     - Serious
+     - With the tuser enable bit clear, the context field is ignored, including its range check.
+     - ``make unit-ingress``; ``make unit-reorder``
+   * - D5
+     - Held-cell counts fell only after the release queue drained, so the cap skipped a hole that
+       was one position out of order and dropped the packet as LATE.
+     - Serious
+     - Each slot keeps its slice and cell count in the context row, and the counters fall at
+       classification.
+     - ``make unit-reorder`` (held cap)
+   * - D6
+     - Enabling reordering under traffic started the window at the first packet seen, so a
+       packet swapped across the change was dropped as LATE.
+     - Serious
+     - See the enable rule in the interface specification.
+     - ``make unit-reorder``

@@ -1,0 +1,803 @@
+// Reorder engine unit test
+module tb_reorder;
+
+  import gk_pkg::*;
+
+  localparam int unsigned DROP_LATENCY = 40;
+  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned QUIET_FACTOR = 255;
+  localparam int unsigned QUIET_TICKS = 63;
+
+  logic clk;
+  logic rst_n;
+  logic init_done;
+  gk_slice_cfg_t [NUM_SLICES-1:0] slice_cfg;
+  gk_global_cfg_t global_cfg;
+  logic desc_valid;
+  gk_desc_t desc;
+  logic desc_afull;
+  logic enq_valid;
+  logic enq_ready;
+  logic [CELL_W-1:0] enq_head;
+  logic splice_valid;
+  logic splice_ready;
+  gk_chain_t splice;
+  logic rel_valid;
+  gk_occ_t rel;
+  logic drop_valid;
+  gk_drop_t drop;
+  logic timeout_skip;
+
+  gk_reorder u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .init_done_o   (init_done),
+      .slice_cfg_i   (slice_cfg),
+      .global_cfg_i  (global_cfg),
+      .desc_valid_i  (desc_valid),
+      .desc_i        (desc),
+      .desc_afull_o  (desc_afull),
+      .enq_valid_o   (enq_valid),
+      .enq_ready_i   (enq_ready),
+      .enq_head_o    (enq_head),
+      .splice_valid_o(splice_valid),
+      .splice_ready_i(splice_ready),
+      .splice_o      (splice),
+      .rel_valid_o   (rel_valid),
+      .rel_o         (rel),
+      .drop_valid_o  (drop_valid),
+      .drop_o        (drop),
+      .timeout_skip_o(timeout_skip)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Reference model of one context
+  typedef struct {
+    bit synced;
+    bit [SEQ_W-1:0] e;
+    bit held[WINDOW];
+    int handle[WINDOW];
+    int cells[WINDOW];
+    bit released[WINDOW];
+    bit forward[WINDOW];
+    int hold_slice;
+  } ctx_model_t;
+
+  typedef struct {
+    longint due;
+    int flow;
+    int slice;
+    int ncells;
+    gk_drop_e reason;
+    int head;
+  } drop_exp_t;
+
+  ctx_model_t ctxs[NUM_CONTEXTS];
+  int held_cells[NUM_SLICES];
+  int exp_enq[$];
+  drop_exp_t exp_drop[$];
+  int exp_splice[$];
+  int free_handles[$];
+  longint cycle;
+  int errors;
+  int passed_cases;
+  int failed_cases;
+  int skips_seen;
+  int skips_expected;
+  int enq_seen;
+  int enq_gap;
+  int enq_ready_pattern;
+  bit splice_random;
+  longint first_enq_cycle;
+  bit track_first_enq;
+
+  // Serial helpers
+  function automatic int slot_of(bit [SEQ_W-1:0] seq);
+    return int'(seq) % WINDOW;
+  endfunction
+
+  function automatic void model_release(int handle);
+    exp_enq.push_back(handle);
+  endfunction
+
+  function automatic void model_step(int c);
+    int slot = slot_of(ctxs[c].e);
+    if (ctxs[c].held[slot]) begin
+      model_release(ctxs[c].handle[slot]);
+      ctxs[c].held[slot] = 0;
+      ctxs[c].released[slot] = 1;
+      held_cells[ctxs[c].hold_slice] -= ctxs[c].cells[slot];
+    end else begin
+      ctxs[c].released[slot] = 0;
+    end
+    ctxs[c].forward[slot] = 0;
+    ctxs[c].e = ctxs[c].e + 1;
+  endfunction
+
+  function automatic void model_run(int c);
+    while (ctxs[c].held[slot_of(ctxs[c].e)]) model_step(c);
+  endfunction
+
+  function automatic void model_release_at_e(int c, int handle);
+    int slot = slot_of(ctxs[c].e);
+    model_release(handle);
+    ctxs[c].released[slot] = 1;
+    ctxs[c].forward[slot] = 0;
+    ctxs[c].e = ctxs[c].e + 1;
+    model_run(c);
+  endfunction
+
+  function automatic int model_held_count(int c);
+    int n = 0;
+    foreach (ctxs[c].held[i]) n += ctxs[c].held[i];
+    return n;
+  endfunction
+
+  function automatic void model_flush(int c);
+    while (model_held_count(c) != 0) model_step(c);
+    ctxs[c].synced = 0;
+  endfunction
+
+  // Classify one descriptor, returns 1 when it is dropped
+  function automatic void model_classify(gk_desc_t d, longint arrival);
+    int c = int'(d.ctx);
+    int slot = slot_of(d.seq);
+    bit [SEQ_W-1:0] offset;
+    bit cap_fail;
+    bit enabled = slice_cfg[d.slice].reorder_enable;
+    drop_exp_t drop_item;
+    drop_item = '{
+        due: arrival + DROP_LATENCY,
+        flow : int'(d.flow),
+        slice: int'(d.slice),
+        ncells: int'(d.ncells),
+        reason: DROP_DUPLICATE,
+        head: int'(d.head)
+    };
+    if (!d.reorder_en) begin
+      model_release(int'(d.head));
+      return;
+    end
+    if (!enabled || !d.has_seq) begin
+      model_flush(c);
+      model_release(int'(d.head));
+      return;
+    end
+    if (!ctxs[c].synced) begin
+      ctxs[c].synced = 1;
+      ctxs[c].e = d.seq;
+      foreach (ctxs[c].held[i]) begin
+        ctxs[c].held[i] = 0;
+        ctxs[c].released[i] = 0;
+        ctxs[c].forward[i] = 1;
+      end
+      model_release_at_e(c, int'(d.head));
+      return;
+    end
+    offset = d.seq - ctxs[c].e;
+    cap_fail = (held_cells[d.slice] + int'(d.ncells) > int'(slice_cfg[d.slice].held_cap)) ||
+               (model_held_count(c) != 0 && ctxs[c].hold_slice != int'(d.slice));
+    if (offset == 0 || offset < WINDOW) begin
+      if (ctxs[c].held[slot]) begin
+        drop_item.reason = DROP_DUPLICATE;
+        exp_drop.push_back(drop_item);
+        exp_splice.push_back(int'(d.head));
+        return;
+      end
+      if (offset == 0) begin
+        model_release_at_e(c, int'(d.head));
+        return;
+      end
+    end else if (offset < 16'h8000) begin
+      bit [SEQ_W-1:0] target = d.seq - (WINDOW - 1);
+      while (ctxs[c].e != target) model_step(c);
+      model_run(c);
+      if (ctxs[c].e == d.seq) begin
+        model_release_at_e(c, int'(d.head));
+        return;
+      end
+    end else begin
+      int behind = 65536 - int'(offset);
+      if (behind <= WINDOW && ctxs[c].released[slot]) begin
+        drop_item.reason = DROP_DUPLICATE;
+      end else if (behind <= WINDOW && ctxs[c].forward[slot]) begin
+        model_release(int'(d.head));
+        ctxs[c].released[slot] = 1;
+        ctxs[c].forward[slot]  = 0;
+        return;
+      end else begin
+        drop_item.reason = DROP_LATE;
+      end
+      exp_drop.push_back(drop_item);
+      exp_splice.push_back(int'(d.head));
+      return;
+    end
+    // Hold, or advance to the packet at the cap
+    if (cap_fail) begin
+      while (ctxs[c].e != d.seq) model_step(c);
+      model_release_at_e(c, int'(d.head));
+    end else begin
+      ctxs[c].held[slot]   = 1;
+      ctxs[c].handle[slot] = int'(d.head);
+      ctxs[c].cells[slot]  = int'(d.ncells);
+      ctxs[c].hold_slice   = int'(d.slice);
+      held_cells[d.slice] += int'(d.ncells);
+    end
+  endfunction
+
+  // Timeout: skip to the first held number, release the run
+  function automatic void model_timeout(int c);
+    if (model_held_count(c) == 0) return;
+    while (!ctxs[c].held[slot_of(ctxs[c].e)]) model_step(c);
+    model_run(c);
+    skips_expected++;
+  endfunction
+
+  // Check helpers
+  task automatic check(bit cond, string what);
+    if (!cond) begin
+      errors++;
+      $display("[%0d] ERROR: %s", cycle, what);
+    end
+  endtask
+
+  // Cycle count and output monitors
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (cycle > WATCHDOG_CYCLES) begin
+        $display("[%0d] ERROR: watchdog expired", cycle);
+        $display("%0d passed, %0d failed", passed_cases, failed_cases + 1);
+        $finish;
+      end
+      if (enq_valid && enq_ready) begin
+        enq_seen++;
+        if (track_first_enq) begin
+          first_enq_cycle = cycle;
+          track_first_enq = 0;
+        end
+        if (exp_enq.size() == 0) begin
+          check(0, $sformatf("unexpected enqueue of handle %0d", enq_head));
+        end else begin
+          int expected;
+          expected = exp_enq.pop_front();
+          check(int'(enq_head) == expected, $sformatf(
+                "enqueue handle %0d, expected %0d", enq_head, expected));
+          free_handles.push_back(int'(enq_head));
+        end
+      end
+      if (rel_valid) begin
+        if (exp_drop.size() == 0) begin
+          check(0, "unexpected occupancy release");
+        end else begin
+          drop_exp_t item;
+          item = exp_drop.pop_front();
+          check(cycle == item.due, $sformatf("release at %0d, expected at %0d", cycle, item.due));
+          check(
+              int'(rel.flow) == item.flow && int'(rel.slice) == item.slice &&
+                int'(rel.ncells) == item.ncells,
+              "occupancy release fields");
+          check(drop_valid && drop.reason == item.reason && int'(drop.slice) == item.slice,
+                $sformatf("drop event %s, expected %s", drop.reason.name(), item.reason.name()));
+        end
+      end
+      check(rel_valid == drop_valid, "drop event without occupancy release");
+      if (splice_valid && splice_ready) begin
+        if (exp_splice.size() == 0) begin
+          check(0, "unexpected splice");
+        end else begin
+          int expected;
+          expected = exp_splice.pop_front();
+          check(int'(splice.head) == expected, $sformatf(
+                "splice head %0d, expected %0d", splice.head, expected));
+          free_handles.push_back(int'(splice.head));
+        end
+      end
+      if (timeout_skip) skips_seen++;
+    end
+  end
+
+  // Queue-manager pace: one handle every second cycle, with optional stalls
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enq_ready <= 1'b0;
+      enq_gap <= 0;
+      splice_ready <= 1'b0;
+    end else begin
+      if (enq_ready && enq_valid) begin
+        enq_ready <= 1'b0;
+      end else begin
+        enq_ready <= (enq_ready_pattern == 0) ? 1'b1 : ($urandom_range(0, 99) >= enq_ready_pattern);
+      end
+      splice_ready <= splice_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+    end
+  end
+
+  // Descriptor driver: the model classifies each descriptor in the cycle the design takes it
+  gk_desc_t send_q[$];
+  int unsigned popped_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_valid <= 1'b0;
+      popped_count = 0;
+    end else begin
+      if (desc_valid) begin
+        model_classify(desc, cycle);
+      end
+      if (send_q.size() != 0 && !desc_afull) begin
+        desc <= send_q.pop_front();
+        desc_valid <= 1'b1;
+        popped_count = popped_count + 1;
+      end else begin
+        desc_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Queue one descriptor and wait until the design has taken it
+  task automatic send(int c, int seq, bit en = 1, bit has_seq = 1, int slice_index = 0,
+                      int ncells = 1, int gap = 1);
+    gk_desc_t d;
+    int unsigned index;
+    if (free_handles.size() == 0) begin
+      check(0, "testbench ran out of handles");
+      return;
+    end
+    d = '0;
+    d.head = CELL_W'(free_handles.pop_front());
+    d.tail = d.head;
+    d.ncells = PKT_CELLS_W'(ncells);
+    d.len = LEN_W'(ncells * CELL_BYTES);
+    d.flow = FLOW_W'(c);
+    d.slice = SLICE_W'(slice_index);
+    d.ctx = CTX_W'(c);
+    d.reorder_en = en;
+    d.has_seq = has_seq;
+    d.seq = SEQ_W'(seq);
+    index = popped_count + send_q.size();
+    send_q.push_back(d);
+    while (popped_count <= index) @(posedge clk);
+    repeat (gap - 1) @(posedge clk);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Wait until every expected output has appeared
+  task automatic drain();
+    int guard = 0;
+    while ((exp_enq.size() != 0 || exp_drop.size() != 0 || exp_splice.size() != 0) &&
+           guard < 200000) begin
+      @(posedge clk);
+      guard++;
+    end
+    idle(DROP_LATENCY + 8);
+    check(exp_enq.size() == 0, $sformatf("%0d enqueues missing", exp_enq.size()));
+    check(exp_drop.size() == 0, $sformatf("%0d drops missing", exp_drop.size()));
+    check(exp_splice.size() == 0, $sformatf("%0d splices missing", exp_splice.size()));
+  endtask
+
+  // Flush every context so that the next case starts clean
+  task automatic flush_all();
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      if (ctxs[c].synced) send(c, 0, 1, 0, 0, 1, 2);
+    end
+    drain();
+  endtask
+
+  task automatic set_timer(int factor, int ticks);
+    global_cfg.tick_factor   = TICK_FACTOR_W'(factor);
+    global_cfg.timeout_ticks = TIMEOUT_W'(ticks);
+  endtask
+
+  task automatic begin_case(string name, output int errors_before);
+    $display("[%0d] case %s", cycle, name);
+    errors_before = errors;
+  endtask
+
+  task automatic end_case(string name, int errors_before);
+    flush_all();
+    check(skips_seen == skips_expected, $sformatf(
+          "%0d timeout skips, expected %0d", skips_seen, skips_expected));
+    skips_seen = 0;
+    skips_expected = 0;
+    if (errors == errors_before) begin
+      passed_cases++;
+      $display("[%0d] case %s passed", cycle, name);
+    end else begin
+      failed_cases++;
+      $display("[%0d] case %s FAILED", cycle, name);
+    end
+  endtask
+
+  // Apply timeouts once the wheel must have fired them
+  task automatic wait_timeouts(int contexts[$]);
+    int ticks = int'(global_cfg.timeout_ticks) + 2;
+    int tick_len = 256 * ((global_cfg.tick_factor == 0) ? 1 : int'(global_cfg.tick_factor));
+    bit any;
+    idle(2);
+    do begin
+      any = 0;
+      foreach (contexts[i]) begin
+        if (model_held_count(contexts[i]) != 0) begin
+          model_timeout(contexts[i]);
+          any = 1;
+        end
+      end
+      idle(ticks * tick_len + 64);
+    end while (any);
+  endtask
+
+  // Directed cases
+  task automatic case_in_order_latency();
+    int eb;
+    longint start;
+    int off_latency;
+    int on_latency;
+    begin_case("in-order latency", eb);
+    send(1, 500);
+    drain();
+    track_first_enq = 1;
+    start = cycle + 1;
+    send(2, 7, 0);
+    drain();
+    off_latency = int'(first_enq_cycle - start);
+    track_first_enq = 1;
+    start = cycle + 1;
+    send(1, 501);
+    drain();
+    on_latency = int'(first_enq_cycle - start);
+    $display("[%0d] in-order latency %0d cycles with reordering, %0d without", cycle, on_latency,
+             off_latency);
+    check(on_latency <= off_latency + 4, "in-order packet gains more than 4 cycles");
+    end_case("in-order latency", eb);
+  endtask
+
+  task automatic case_displaced();
+    int eb;
+    int order[$];
+    begin_case("displaced by up to 63", eb);
+    for (int round = 0; round < 4; round++) begin
+      int base = 1000 + round * 64;
+      order.delete();
+      for (int i = 1; i < 64; i++) order.push_back(base + i);
+      order.shuffle();
+      send(3, base - 1 + ((round == 0) ? 0 : 64));
+      foreach (order[i]) send(3, order[i], 1, 1, 0, 1, 2);
+      send(3, base, 1, 1, 0, 1, 2);
+    end
+    drain();
+    end_case("displaced by up to 63", eb);
+  endtask
+
+  task automatic case_duplicates();
+    int eb;
+    begin_case("duplicates before and after release", eb);
+    send(4, 10);
+    send(4, 12, 1, 1, 0, 1, 2);
+    send(4, 12, 1, 1, 0, 1, 2);
+    send(4, 11, 1, 1, 0, 1, 2);
+    send(4, 11, 1, 1, 0, 1, 2);
+    send(4, 12, 1, 1, 0, 1, 2);
+    send(4, 10, 1, 1, 0, 1, 2);
+    send(4, 13, 1, 1, 0, 1, 2);
+    send(4, 13, 1, 1, 0, 1, 2);
+    drain();
+    end_case("duplicates before and after release", eb);
+  endtask
+
+  task automatic case_late();
+    int eb;
+    begin_case("late packets", eb);
+    send(5, 200);
+    send(5, 202, 1, 1, 0, 1, 2);
+    send(5, 300, 1, 1, 0, 1, 2);
+    send(5, 201, 1, 1, 0, 1, 2);
+    send(5, 150, 1, 1, 0, 1, 2);
+    send(5, 236, 1, 1, 0, 1, 2);
+    send(5, 237, 1, 1, 0, 1, 2);
+    drain();
+    end_case("late packets", eb);
+  endtask
+
+  task automatic case_jumps();
+    int eb;
+    begin_case("jumps beyond the window", eb);
+    send(6, 100);
+    send(6, 102, 1, 1, 0, 1, 2);
+    send(6, 103, 1, 1, 0, 1, 2);
+    send(6, 165, 1, 1, 0, 1, 2);
+    send(6, 101, 1, 1, 0, 1, 2);
+    send(6, 300, 1, 1, 0, 1, 2);
+    send(6, 5300, 1, 1, 0, 1, 2);
+    send(6, 5301 + 32766, 1, 1, 0, 1, 2);
+    send(6, 5310, 1, 1, 0, 1, 2);
+    for (int i = 1; i < 64; i++) send(7, 2000 + i, 1, 1, 0, 1, 2);
+    send(7, 1999 + 64, 1, 1, 0, 1, 2);
+    send(8, 3000);
+    for (int i = 2; i < 64; i++) send(8, 3000 + i, 1, 1, 0, 1, 2);
+    send(8, 3064, 1, 1, 0, 1, 2);
+    drain();
+    end_case("jumps beyond the window", eb);
+  endtask
+
+  // Held-cap advance, and the R3 sequence: E=100 missing, 101 and 102 held, 164 arrives
+  task automatic case_held_cap();
+    int eb;
+    begin_case("held-cap advance", eb);
+    slice_cfg[1].held_cap = CELL_CNT_W'(5);
+    send(9, 99, 1, 1, 1);
+    send(9, 101, 1, 1, 1, 2, 2);
+    send(9, 102, 1, 1, 1, 2, 2);
+    send(9, 104, 1, 1, 1, 2, 2);
+    send(9, 106, 1, 1, 1, 1, 2);
+    send(9, 101, 1, 1, 1, 1, 2);
+    send(9, 103, 1, 1, 1, 1, 2);
+    send(10, 99, 1, 1, 1);
+    send(10, 101, 1, 1, 1, 1, 2);
+    send(10, 102, 1, 1, 1, 1, 2);
+    send(10, 164, 1, 1, 1, 1, 2);
+    send(10, 101, 1, 1, 1, 1, 2);
+    send(11, 5, 1, 1, 2);
+    send(11, 7, 1, 1, 2, 1, 2);
+    send(11, 9, 1, 1, 3, 1, 2);
+    drain();
+    idle(DROP_LATENCY);
+    slice_cfg[1].held_cap = CELL_CNT_W'(NUM_CELLS);
+    end_case("held-cap advance", eb);
+  endtask
+
+  task automatic case_flush_and_enable();
+    int eb;
+    begin_case("flushes and enable changes", eb);
+    send(12, 40);
+    send(12, 42, 1, 1, 0, 1, 2);
+    send(12, 43, 1, 1, 0, 1, 2);
+    send(12, 0, 1, 0, 0, 1, 2);
+    send(12, 41, 1, 1, 0, 1, 2);
+    send(12, 45, 1, 1, 0, 1, 2);
+    send(12, 44, 0, 1, 0, 1, 2);
+    idle(DROP_LATENCY);
+    slice_cfg[2].reorder_enable = 1'b0;
+    send(13, 10, 1, 1, 2);
+    send(13, 12, 1, 1, 2, 1, 2);
+    send(13, 11, 1, 1, 2, 1, 2);
+    idle(DROP_LATENCY);
+    slice_cfg[2].reorder_enable = 1'b1;
+    send(13, 14, 1, 1, 2, 1, 2);
+    send(13, 13, 1, 1, 2, 1, 2);
+    send(13, 13, 1, 1, 2, 1, 2);
+    send(13, 16, 1, 1, 2, 1, 2);
+    send(13, 15, 1, 1, 2, 1, 2);
+    drain();
+    end_case("flushes and enable changes", eb);
+  endtask
+
+  task automatic case_wrap();
+    int eb;
+    begin_case("sequence wrap inside a window", eb);
+    send(14, 65530);
+    send(14, 2, 1, 1, 0, 1, 2);
+    send(14, 65535, 1, 1, 0, 1, 2);
+    send(14, 0, 1, 1, 0, 1, 2);
+    send(14, 65532, 1, 1, 0, 1, 2);
+    send(14, 65531, 1, 1, 0, 1, 2);
+    send(14, 65533, 1, 1, 0, 1, 2);
+    send(14, 65534, 1, 1, 0, 1, 2);
+    send(14, 1, 1, 1, 0, 1, 2);
+    send(14, 65535, 1, 1, 0, 1, 2);
+    drain();
+    end_case("sequence wrap inside a window", eb);
+  endtask
+
+  task automatic case_timeouts();
+    int eb;
+    int list[$];
+    begin_case("timeouts", eb);
+    set_timer(1, 2);
+    send(15, 300);
+    send(15, 303, 1, 1, 0, 1, 2);
+    send(15, 304, 1, 1, 0, 1, 2);
+    send(15, 307, 1, 1, 0, 1, 2);
+    send(16, 50);
+    send(16, 52, 1, 1, 0, 1, 2);
+    list = '{15, 16};
+    wait_timeouts(list);
+    drain();
+    send(15, 301, 1, 1, 0, 1, 2);
+    send(15, 308, 1, 1, 0, 1, 2);
+    drain();
+    set_timer(QUIET_FACTOR, QUIET_TICKS);
+    end_case("timeouts", eb);
+  endtask
+
+  // A packet exactly 64 ahead in the cycle of the context's timeout, swept across the tick edge
+  task automatic case_timeout_collision();
+    int eb;
+    int tick_len;
+    int list[$];
+    longint edge_cycle;
+    begin_case("64 ahead at the timeout", eb);
+    set_timer(1, 1);
+    tick_len = 256;
+    for (int offset = -6; offset <= 8; offset++) begin
+      int c = 17 + (offset + 6) % 8;
+      send(c, 100);
+      send(c, 102, 1, 1, 0, 1, 2);
+      // Arm in one tick, then aim the arrival at the edge where the deadline falls
+      edge_cycle = u_dut_tick_edge(2);
+      while (cycle < edge_cycle + offset - 1) @(posedge clk);
+      send(c, 165);
+      list = '{c};
+      wait_timeouts(list);
+      drain();
+      send(c, 0, 1, 0);
+      drain();
+      skips_seen = 0;
+      skips_expected = 0;
+    end
+    set_timer(QUIET_FACTOR, QUIET_TICKS);
+    end_case("64 ahead at the timeout", eb);
+  endtask
+
+  // Cycle of the n-th tick edge from now, from the tick length and the init time
+  longint init_cycle;
+  function automatic longint u_dut_tick_edge(int ahead);
+    longint tick_len = 256 * ((global_cfg.tick_factor == 0) ? 1 : longint'(global_cfg.tick_factor));
+    longint since = cycle - init_cycle;
+    return init_cycle + (since / tick_len + ahead) * tick_len;
+  endfunction
+
+  task automatic case_back_to_back();
+    int eb;
+    begin_case("back-to-back arrivals on one context", eb);
+    send(25, 102);
+    send(25, 104, 1, 1, 0, 1, 1);
+    send(25, 103, 1, 1, 0, 1, 1);
+    send(25, 103, 1, 1, 0, 1, 2);
+    send(25, 106, 1, 1, 0, 1, 1);
+    send(25, 105, 1, 1, 0, 1, 1);
+    send(25, 107, 1, 1, 0, 1, 2);
+    send(25, 200, 1, 1, 0, 1, 1);
+    send(25, 137, 1, 1, 0, 1, 1);
+    send(25, 201, 1, 1, 0, 1, 2);
+    drain();
+    end_case("back-to-back arrivals on one context", eb);
+  endtask
+
+  task automatic case_bursts();
+    int eb;
+    begin_case("bursts of 64-handle releases", eb);
+    enq_ready_pattern = 0;
+    for (int c = 26; c < 30; c++) begin
+      send(c, 1000 * c);
+      for (int i = 2; i < 65; i++) send(c, 1000 * c + i, 1, 1, 0, 1, 2);
+    end
+    for (int c = 26; c < 30; c++) send(c, 1000 * c + 1, 1, 1, 0, 1, 2);
+    drain();
+    end_case("bursts of 64-handle releases", eb);
+  endtask
+
+  // Murphi traces replayed at full width
+  task automatic case_model_traces();
+    int eb;
+    int list[$];
+    begin_case("model counterexamples", eb);
+    set_timer(1, 2);
+    send(30, 13);
+    send(30, 13 + 1 + 32767, 1, 1, 0, 1, 2);
+    list = '{30};
+    wait_timeouts(list);
+    drain();
+    send(31, 0);
+    send(31, 0, 1, 1, 0, 1, 1);
+    send(32, 0);
+    send(32, 65, 1, 1, 0, 1, 1);
+    send(32, 1, 1, 1, 0, 1, 1);
+    drain();
+    set_timer(QUIET_FACTOR, QUIET_TICKS);
+    end_case("model counterexamples", eb);
+  endtask
+
+  task automatic case_random(int ops, int seed_offset);
+    int eb;
+    int base[8];
+    begin_case($sformatf("random traffic %0d", seed_offset), eb);
+    enq_ready_pattern = 40;
+    splice_random = 1;
+    foreach (base[i]) base[i] = $urandom_range(0, 65535);
+    for (int n = 0; n < ops; n++) begin
+      int c = $urandom_range(0, 7) + 33;
+      int kind = $urandom_range(0, 99);
+      int seq;
+      int slice_index = (c % 3);
+      if (kind < 70) begin
+        seq = base[c-33] + $urandom_range(0, 40);
+        if ($urandom_range(0, 3) == 0) base[c-33] += $urandom_range(1, 8);
+      end else if (kind < 80) begin
+        seq = base[c-33] + $urandom_range(60, 200);
+      end else if (kind < 90) begin
+        seq = base[c-33] - $urandom_range(1, 100);
+      end else if (kind < 93) begin
+        seq = base[c-33] + $urandom_range(0, 65535);
+      end else begin
+        seq = base[c-33];
+      end
+      if (kind == 97) begin
+        idle(DROP_LATENCY);
+        slice_cfg[slice_index].reorder_enable = !slice_cfg[slice_index].reorder_enable;
+      end
+      send(c, seq & 16'hffff, (kind != 98), (kind != 99), slice_index, $urandom_range(1, 6),
+           $urandom_range(1, 3));
+    end
+    idle(DROP_LATENCY);
+    for (int s = 0; s < NUM_SLICES; s++) slice_cfg[s].reorder_enable = 1'b1;
+    drain();
+    enq_ready_pattern = 0;
+    splice_random = 0;
+    end_case($sformatf("random traffic %0d", seed_offset), eb);
+  endtask
+
+  initial begin
+    int handle_count;
+    errors = 0;
+    passed_cases = 0;
+    failed_cases = 0;
+    skips_seen = 0;
+    skips_expected = 0;
+    enq_ready_pattern = 0;
+    splice_random = 0;
+    track_first_enq = 0;
+    desc = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      slice_cfg[s] = '0;
+      slice_cfg[s].reorder_enable = 1'b1;
+      slice_cfg[s].held_cap = CELL_CNT_W'(NUM_CELLS);
+      held_cells[s] = 0;
+    end
+    global_cfg = '0;
+    set_timer(QUIET_FACTOR, QUIET_TICKS);
+    foreach (ctxs[c]) begin
+      ctxs[c].synced = 0;
+      foreach (ctxs[c].held[i]) ctxs[c].held[i] = 0;
+    end
+    handle_count = NUM_CELLS;
+    for (int h = 0; h < handle_count; h++) free_handles.push_back(h);
+    free_handles.shuffle();
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    $display("[%0d] waiting for init", cycle);
+    while (!init_done) @(posedge clk);
+    init_cycle = cycle;
+    $display("[%0d] init done", cycle);
+
+    case_in_order_latency();
+    case_displaced();
+    case_duplicates();
+    case_late();
+    case_jumps();
+    case_held_cap();
+    case_flush_and_enable();
+    case_wrap();
+    case_back_to_back();
+    case_bursts();
+    case_timeouts();
+    case_timeout_collision();
+    case_model_traces();
+    case_random(3000, 1);
+    case_random(3000, 2);
+
+    $display("%0d passed, %0d failed", passed_cases, failed_cases);
+    $finish;
+  end
+
+endmodule

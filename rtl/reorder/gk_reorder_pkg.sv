@@ -1,0 +1,123 @@
+// Reorder engine types
+package gk_reorder_pkg;
+
+  import gk_pkg::*;
+
+  localparam int unsigned TICK_W = 7;
+  localparam int unsigned BUCKET_W = 6;
+  localparam int unsigned NUM_BUCKETS = 64;
+  localparam int unsigned POS_W = WIN_W + 1;
+  localparam int unsigned STAMP_W = 8;
+  localparam int unsigned HELD_SUM_W = PKT_CELLS_W + WIN_W;
+
+  // Context row
+  typedef struct packed {
+    logic [WINDOW-1:0][CELL_W-1:0]      handle;
+    logic [WINDOW-1:0][PKT_CELLS_W-1:0] cells;
+    logic [SLICE_W-1:0]                 hold_slice;
+    logic [TICK_W-1:0]                  deadline;
+    logic                               armed;
+    logic                               on_wheel;
+    logic [WINDOW-1:0]                  forward;
+    logic [WINDOW-1:0]                  released;
+    logic [WINDOW-1:0]                  held;
+    logic [SEQ_W-1:0]                   expected;
+    logic                               synced;
+  } gk_ctx_row_t;
+
+  localparam int unsigned CTX_ROW_W = $bits(gk_ctx_row_t);
+
+  // Operation in the classification pipeline
+  typedef struct packed {
+    logic               valid;
+    logic               timer;
+    logic               touch;
+    logic               slice_en;
+    logic [STAMP_W-1:0] stamp;
+    gk_desc_t           desc;
+  } gk_ro_op_t;
+
+  // Outcome of a classification
+  typedef enum logic [3:0] {
+    ACT_PASS,
+    ACT_FLUSH,
+    ACT_SYNC,
+    ACT_RELEASE,
+    ACT_HOLD,
+    ACT_CAP,
+    ACT_JUMP_HOLD,
+    ACT_JUMP_RELEASE,
+    ACT_JUMP_CAP,
+    ACT_FORWARD,
+    ACT_DUPLICATE,
+    ACT_LATE,
+    ACT_TIMER_DROP,
+    ACT_TIMER_WAIT,
+    ACT_TIMEOUT
+  } gk_ro_act_e;
+
+  // Results of the first classification stage
+  typedef struct packed {
+    logic [SEQ_W-1:0]  offset;
+    logic              dist_zero;
+    logic              in_window;
+    logic              jump;
+    logic              behind_near;
+    logic              held_at_seq;
+    logic              released_at_seq;
+    logic              forward_at_seq;
+    logic [WINDOW-1:0] held_rot;
+    logic [WINDOW-1:0] released_rot;
+    logic [WINDOW-1:0] forward_rot;
+    logic              any_held;
+    logic [POS_W-1:0]  adv_zero;
+    logic [POS_W-1:0]  adv_cap;
+    logic [POS_W-1:0]  adv_timeout;
+    logic [SEQ_W-1:0]  adv_jump;
+    logic              jump_through;
+  } gk_ro_scan_t;
+
+  // Release job, handles still in slot order
+  typedef struct packed {
+    logic                          valid;
+    logic [WIN_W-1:0]              start;
+    logic [WINDOW-1:0]             mask;
+    logic [WINDOW-1:0][CELL_W-1:0] handle;
+    logic                          pkt_valid;
+    logic [WIN_W-1:0]              pkt_index;
+    logic [CELL_W-1:0]             pkt_handle;
+  } gk_ro_job_t;
+
+  // Rotate so that bit i of the result is bit (i + amount) of the input
+  function automatic logic [WINDOW-1:0] rot_down(logic [WINDOW-1:0] value,
+                                                 logic [WIN_W-1:0] amount);
+    return WINDOW'({value, value} >> amount);
+  endfunction
+
+  // Inverse of rot_down
+  function automatic logic [WINDOW-1:0] rot_up(logic [WINDOW-1:0] value, logic [WIN_W-1:0] amount);
+    return WINDOW'({value, value} >> (WIN_W'(WINDOW) - amount));
+  endfunction
+
+  // Index of the lowest zero bit, WINDOW when there is none
+  function automatic logic [POS_W-1:0] first_zero(logic [WINDOW-1:0] value);
+    logic [POS_W-1:0] index;
+    index = POS_W'(WINDOW);
+    for (int i = WINDOW - 1; i >= 0; i--) begin
+      if (!value[i]) begin
+        index = POS_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Bits below a count, saturating at WINDOW
+  function automatic logic [WINDOW-1:0] below(logic [SEQ_W-1:0] count);
+    logic [WINDOW-1:0] mask;
+    for (int i = 0; i < WINDOW; i++) begin
+      mask[i] = SEQ_W'(i) < count;
+    end
+    return mask;
+  endfunction
+
+endpackage

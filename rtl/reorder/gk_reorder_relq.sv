@@ -1,0 +1,241 @@
+// Reorder release queue
+module gk_reorder_relq
+  import gk_pkg::*;
+  import gk_reorder_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  gk_ro_job_t                  job_i,
+    output logic                        enq_valid_o,
+    input  logic                        enq_ready_i,
+    output logic       [    CELL_W-1:0] enq_head_o,
+    output logic       [CELL_CNT_W-1:0] used_o
+);
+
+  `include "gk_assert.svh"
+
+  localparam int unsigned BANK_DEPTH = NUM_CELLS / WINDOW;
+  localparam int unsigned BANK_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  localparam int unsigned LEVELS = WIN_W;
+  localparam int unsigned OUT_DEPTH = 2;
+
+  typedef logic [WINDOW-1:0][CELL_W-1:0] handle_vec_t;
+  typedef logic [WINDOW-1:0][WIN_W-1:0] shift_vec_t;
+
+  // Serial-order stage
+  logic order_valid_q;
+  logic [WINDOW-1:0] order_mask_q;
+  handle_vec_t order_handle_q;
+  handle_vec_t order_handle_d;
+
+  always_comb begin
+    for (int j = 0; j < WINDOW; j++) begin
+      order_handle_d[j] = job_i.handle[WIN_W'(job_i.start+WIN_W'(j))];
+      if (job_i.pkt_valid && (job_i.pkt_index == WIN_W'(j))) begin
+        order_handle_d[j] = job_i.pkt_handle;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_valid_q  <= 1'b0;
+      order_mask_q   <= '0;
+      order_handle_q <= '0;
+    end else begin
+      order_valid_q <= job_i.valid;
+      if (job_i.valid) begin
+        order_mask_q   <= job_i.mask;
+        order_handle_q <= order_handle_d;
+      end
+    end
+  end
+
+  // Count stage: gaps below every entry
+  logic count_valid_q;
+  logic [WINDOW-1:0] count_mask_q;
+  handle_vec_t count_handle_q;
+  shift_vec_t count_shift_q;
+  logic [POS_W-1:0] count_total_q;
+  shift_vec_t shift_d;
+  logic [POS_W-1:0] total_d;
+
+  always_comb begin
+    logic [POS_W-1:0] gaps;
+    gaps = '0;
+    for (int j = 0; j < WINDOW; j++) begin
+      shift_d[j] = WIN_W'(gaps);
+      gaps = gaps + POS_W'(!order_mask_q[j]);
+    end
+    total_d = POS_W'(WINDOW) - gaps;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_valid_q  <= 1'b0;
+      count_mask_q   <= '0;
+      count_handle_q <= '0;
+      count_shift_q  <= '0;
+      count_total_q  <= '0;
+    end else begin
+      count_valid_q <= order_valid_q;
+      if (order_valid_q) begin
+        count_mask_q   <= order_mask_q;
+        count_handle_q <= order_handle_q;
+        count_shift_q  <= shift_d;
+        count_total_q  <= total_d;
+      end
+    end
+  end
+
+  // Compact stage: shift every entry down by its gap count, one bit per level
+  logic pack_valid_q;
+  handle_vec_t pack_handle_q;
+  logic [POS_W-1:0] pack_total_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The last level mask is implied by the total count
+  logic [LEVELS:0][WINDOW-1:0] level_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  handle_vec_t level_handle[LEVELS+1];
+  shift_vec_t level_shift[LEVELS+1];
+
+  assign level_mask[0]   = count_mask_q;
+  assign level_handle[0] = count_handle_q;
+  assign level_shift[0]  = count_shift_q;
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned STEP = 1 << level;
+    for (genvar p = 0; p < WINDOW; p++) begin : g_pos
+      logic stay;
+      logic arrive;
+      assign stay = level_mask[level][p] && !level_shift[level][p][level];
+      if (p + STEP < WINDOW) begin : g_from
+        assign arrive = level_mask[level][p+STEP] && level_shift[level][p+STEP][level];
+        assign level_handle[level+1][p] = stay ? level_handle[level][p] : level_handle[level][p+STEP];
+        assign level_shift[level+1][p] = stay ? level_shift[level][p] : level_shift[level][p+STEP];
+      end else begin : g_edge
+        assign arrive = 1'b0;
+        assign level_handle[level+1][p] = level_handle[level][p];
+        assign level_shift[level+1][p] = level_shift[level][p];
+      end
+      assign level_mask[level+1][p] = stay || arrive;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pack_valid_q  <= 1'b0;
+      pack_handle_q <= '0;
+      pack_total_q  <= '0;
+    end else begin
+      pack_valid_q <= count_valid_q;
+      if (count_valid_q) begin
+        pack_handle_q <= level_handle[LEVELS];
+        pack_total_q  <= count_total_q;
+      end
+    end
+  end
+
+  // Bank write: rotate the packed entries to the write pointer
+  logic [CELL_W-1:0] write_ptr_q;
+  logic [CELL_W-1:0] read_ptr_q;
+  logic [CELL_CNT_W-1:0] stored_q;
+  logic [WINDOW-1:0] bank_wr_en;
+  logic [WINDOW-1:0][BANK_W-1:0] bank_wr_addr;
+  handle_vec_t bank_wr_data;
+  logic [WIN_W-1:0] write_lane;
+  logic [CELL_W-WIN_W-1:0] write_row;
+
+  assign write_lane = write_ptr_q[WIN_W-1:0];
+  assign write_row  = write_ptr_q[CELL_W-1:WIN_W];
+
+  always_comb begin
+    for (int b = 0; b < WINDOW; b++) begin
+      logic [WIN_W-1:0] offset;
+      offset = WIN_W'(b) - write_lane;
+      bank_wr_en[b] = pack_valid_q && (POS_W'(offset) < pack_total_q);
+      bank_wr_addr[b] = BANK_W'(write_row + ((WIN_W'(b) < write_lane) ? 1 : 0));
+      bank_wr_data[b] = pack_handle_q[offset];
+    end
+  end
+
+  // Bank read for the output buffer
+  logic read_issue;
+  logic read_pending_q;
+  logic [WIN_W-1:0] read_bank_q;
+  logic [WINDOW-1:0][CELL_W-1:0] bank_rd_data;
+  logic [OUT_DEPTH-1:0][CELL_W-1:0] out_q;
+  logic [1:0] out_count_q;
+  logic out_pop;
+  logic [CELL_W-1:0] read_data;
+
+  assign out_pop = enq_valid_o && enq_ready_i;
+  assign read_issue = (stored_q != '0) &&
+                      ((2'(out_count_q) + 2'(read_pending_q) - 2'(out_pop)) < 2'(OUT_DEPTH));
+  assign read_data = bank_rd_data[read_bank_q];
+
+  for (genvar b = 0; b < WINDOW; b++) begin : g_bank
+    gk_ram_1r1w #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(CELL_W)
+    ) u_bank (
+        .clk_i    (clk_i),
+        .rd_en_i  (read_issue && (read_ptr_q[WIN_W-1:0] == WIN_W'(b))),
+        .rd_addr_i(BANK_W'(read_ptr_q[CELL_W-1:WIN_W])),
+        .rd_data_o(bank_rd_data[b]),
+        .wr_en_i  (bank_wr_en[b]),
+        .wr_addr_i(bank_wr_addr[b]),
+        .wr_data_i(bank_wr_data[b])
+    );
+  end
+
+  // Pointers and counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      stored_q <= '0;
+      read_pending_q <= 1'b0;
+      read_bank_q <= '0;
+    end else begin
+      if (pack_valid_q) begin
+        write_ptr_q <= write_ptr_q + CELL_W'(pack_total_q);
+      end
+      if (read_issue) begin
+        read_ptr_q  <= read_ptr_q + CELL_W'(1);
+        read_bank_q <= read_ptr_q[WIN_W-1:0];
+      end
+      stored_q <= stored_q + (pack_valid_q ? CELL_CNT_W'(pack_total_q) : '0) -
+                  CELL_CNT_W'(read_issue);
+      read_pending_q <= read_issue;
+    end
+  end
+
+  // Output buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (out_pop) begin
+        out_q[0] <= out_q[1];
+      end
+      if (read_pending_q) begin
+        out_q[out_count_q-2'(out_pop)] <= read_data;
+      end
+      out_count_q <= out_count_q + 2'(read_pending_q) - 2'(out_pop);
+    end
+  end
+
+  assign enq_valid_o = out_count_q != '0;
+  assign enq_head_o = out_q[0];
+  assign used_o = stored_q + CELL_CNT_W'(read_pending_q) + CELL_CNT_W'(out_count_q);
+
+  `GK_ASSERT_STATIC(cells_fill_banks, (NUM_CELLS % WINDOW) == 0)
+  `GK_ASSERT(
+      relq_no_overflow,
+      {1'b0, used_o} + (pack_valid_q ? (CELL_CNT_W + 1)'(pack_total_q) : '0) <= (CELL_CNT_W + 1)'(NUM_CELLS))
+  `GK_ASSERT(relq_enq_stable, enq_valid_o && !enq_ready_i |=> enq_valid_o && $stable(enq_head_o))
+  `GK_ASSERT_KNOWN(relq_enq_known, enq_valid_o ? enq_head_o : '0)
+
+endmodule

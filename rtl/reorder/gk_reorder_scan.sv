@@ -1,0 +1,78 @@
+// Reorder classification, first stage
+module gk_reorder_scan
+  import gk_pkg::*;
+  import gk_reorder_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The scan reads the maps and the sequence number only
+    input  gk_ctx_row_t row_i,
+    input  gk_ro_op_t   op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output gk_ro_scan_t scan_o
+);
+
+  `include "gk_assert.svh"
+
+  logic [ SEQ_W-1:0] seq;
+  logic [ WIN_W-1:0] slot;
+  logic [ WIN_W-1:0] base;
+  logic [ SEQ_W-1:0] jump_excess;
+  logic [WINDOW-1:0] held_above;
+  logic [ POS_W-1:0] jump_run;
+
+  assign seq = op_i.desc.seq;
+  assign slot = seq[WIN_W-1:0];
+  assign base = row_i.expected[WIN_W-1:0];
+
+  // Serial distance and its class
+  assign scan_o.offset = seq - row_i.expected;
+  assign scan_o.dist_zero = scan_o.offset == '0;
+  assign scan_o.in_window = !scan_o.dist_zero && (scan_o.offset < SEQ_W'(WINDOW));
+  assign scan_o.jump = !scan_o.offset[SEQ_W-1] && (scan_o.offset >= SEQ_W'(WINDOW));
+  assign scan_o.behind_near = &scan_o.offset[SEQ_W-1:WIN_W];
+
+  // Slot lookups
+  assign scan_o.held_at_seq = row_i.held[slot];
+  assign scan_o.released_at_seq = row_i.released[slot];
+  assign scan_o.forward_at_seq = row_i.forward[slot];
+
+  // Rotate the maps so that bit i is number E + i
+  assign scan_o.held_rot = rot_down(row_i.held, base);
+  assign scan_o.released_rot = rot_down(row_i.released, base);
+  assign scan_o.forward_rot = rot_down(row_i.forward, base);
+  assign scan_o.any_held = |row_i.held;
+
+  // End of the held run after E
+  assign scan_o.adv_zero = first_zero(scan_o.held_rot | WINDOW'(1));
+
+  // End of the held run after the packet
+  assign scan_o.adv_cap = first_zero(scan_o.held_rot | below(scan_o.offset + SEQ_W'(1)));
+
+  // End of the first held run, for a timeout
+  always_comb begin
+    scan_o.adv_timeout = POS_W'(WINDOW);
+    for (int i = WINDOW - 1; i >= 1; i--) begin
+      if (scan_o.held_rot[i-1] && !scan_o.held_rot[i]) begin
+        scan_o.adv_timeout = POS_W'(i);
+      end
+    end
+  end
+
+  // Jump target E = seq - 63 and the held run that starts there
+  assign jump_excess = scan_o.offset - SEQ_W'(WINDOW - 1);
+  assign held_above = scan_o.held_rot >> jump_excess[WIN_W-1:0];
+  assign jump_run = first_zero(held_above);
+
+  always_comb begin
+    if (jump_excess >= SEQ_W'(WINDOW)) begin
+      scan_o.adv_jump = jump_excess;
+      scan_o.jump_through = 1'b0;
+    end else begin
+      scan_o.adv_jump = jump_excess + SEQ_W'(jump_run);
+      scan_o.jump_through = (jump_excess == SEQ_W'(1)) && (jump_run == POS_W'(WINDOW - 1));
+    end
+  end
+
+  `GK_ASSERT_STATIC(window_is_64, WINDOW == 64)
+
+endmodule

@@ -26,18 +26,18 @@ module gk_reorder
 
   `include "gk_assert.svh"
 
-  localparam int unsigned IN_DEPTH = 12;
+  localparam int unsigned IN_DEPTH = 24;
   localparam int unsigned IN_CNT_W = $clog2(IN_DEPTH + 1);
   localparam int unsigned IN_PTR_W = $clog2(IN_DEPTH);
-  localparam int unsigned INGRESS_SLACK = 4;
+  localparam int unsigned INGRESS_SLACK = 14;
   localparam int unsigned GUARD = 3;
-  localparam int unsigned DROP_DEPTH = 32;
+  localparam int unsigned DROP_DEPTH = 64;
   localparam int unsigned DROP_PTR_W = $clog2(DROP_DEPTH);
-  localparam int unsigned SPLICE_DEPTH = 32;
+  localparam int unsigned SPLICE_DEPTH = 64;
   localparam int unsigned SPLICE_PTR_W = $clog2(SPLICE_DEPTH);
   localparam int unsigned PIPE_OPS = 2;
   // Fixed drop latency, above the worst input-FIFO wait plus the pipeline
-  localparam int unsigned DROP_LAT = 40;
+  localparam int unsigned DROP_LAT = 80;
   localparam int unsigned SWEEP_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1;
 
   typedef struct packed {

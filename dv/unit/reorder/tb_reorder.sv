@@ -3,7 +3,7 @@ module tb_reorder;
 
   import gk_pkg::*;
 
-  localparam int unsigned DROP_LATENCY = 40;
+  localparam int unsigned DROP_LATENCY = 80;
   localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned QUIET_FACTOR = 255;
   localparam int unsigned QUIET_TICKS = 63;

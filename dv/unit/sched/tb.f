@@ -1,0 +1,3 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/sched/sched.f
+tb_sched.sv

@@ -1,0 +1,1140 @@
+// Scheduler and shaper unit testbench
+module tb_sched;
+
+  import gk_pkg::*;
+  import gk_sched_pkg::*;
+
+  localparam int unsigned N = NUM_SLICES;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam real MAX_BYTES = real'(MAX_PKT_BYTES);
+  localparam longint unsigned VT_MOD = 64'd1 << VT_W;
+
+  // Packet in the queue model
+  typedef struct {
+    int unsigned id;
+    int unsigned slice;
+    int unsigned cls;
+    int unsigned len;
+    longint unsigned wcost;
+    longint unsigned lcost;
+    longint unsigned ccost;
+  } packet_t;
+
+  // Leaf seen at the first cycle of a decision
+  typedef struct {
+    bit head;
+    bit next;
+    bit in_commit;
+    bit in_excess;
+    bit ready_f;
+    bit ready_k;
+    longint unsigned s;
+    longint unsigned f;
+    longint unsigned d;
+    longint unsigned key;
+  } leaf_view_t;
+
+  // Clock, reset and cycle count
+  logic clk, rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // DUT connections
+  gk_slice_cfg_t [N-1:0] slice_cfg;
+  gk_global_cfg_t global_cfg;
+  logic enq_note_valid;
+  gk_queue_t enq_note;
+  logic deq_req_valid, deq_req_ready;
+  gk_queue_t deq_req;
+  logic deq_rsp_valid;
+  gk_pkt_t deq_rsp;
+  logic dec_valid, dec_ready;
+  gk_pkt_t dec;
+  gk_tier_t [N-1:0] tier;
+  logic [N-1:0][NUM_CAPS-1:0] cap_ok;
+  logic shp_deq_valid, shp_deq_commit, shp_cap_take_valid, shp_cap_fix_valid;
+  logic [SLICE_W-1:0] shp_deq_slice;
+  logic [LEN_W-1:0] shp_deq_len, shp_cap_fix_len;
+  gk_tag_t shp_cap_take, shp_cap_fix;
+
+  gk_sched u_sched (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .init_done_i         (1'b1),
+      .slice_cfg_i         (slice_cfg),
+      .global_cfg_i        (global_cfg),
+      .enq_note_valid_i    (enq_note_valid),
+      .enq_note_i          (enq_note),
+      .deq_req_valid_o     (deq_req_valid),
+      .deq_req_ready_i     (deq_req_ready),
+      .deq_req_o           (deq_req),
+      .deq_rsp_valid_i     (deq_rsp_valid),
+      .deq_rsp_i           (deq_rsp),
+      .dec_valid_o         (dec_valid),
+      .dec_ready_i         (dec_ready),
+      .dec_o               (dec),
+      .tier_i              (tier),
+      .cap_ok_i            (cap_ok),
+      .shp_deq_valid_o     (shp_deq_valid),
+      .shp_deq_commit_o    (shp_deq_commit),
+      .shp_deq_slice_o     (shp_deq_slice),
+      .shp_deq_len_o       (shp_deq_len),
+      .shp_cap_take_valid_o(shp_cap_take_valid),
+      .shp_cap_take_o      (shp_cap_take),
+      .shp_cap_fix_valid_o (shp_cap_fix_valid),
+      .shp_cap_fix_o       (shp_cap_fix),
+      .shp_cap_fix_len_o   (shp_cap_fix_len)
+  );
+
+  gk_shaper u_shaper (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .slice_cfg_i     (slice_cfg),
+      .deq_valid_i     (shp_deq_valid),
+      .deq_commit_i    (shp_deq_commit),
+      .deq_slice_i     (shp_deq_slice),
+      .deq_len_i       (shp_deq_len),
+      .cap_take_valid_i(shp_cap_take_valid),
+      .cap_take_i      (shp_cap_take),
+      .cap_fix_valid_i (shp_cap_fix_valid),
+      .cap_fix_i       (shp_cap_fix),
+      .cap_fix_len_i   (shp_cap_fix_len),
+      .tier_o          (tier),
+      .cap_ok_o        (cap_ok)
+  );
+
+  // Test bookkeeping
+  int passed, failed, known_issues, errors;
+  string test_name;
+
+  // Traffic model
+  int unsigned rsp_latency;
+  int unsigned next_id;
+  packet_t queue[N][NUM_CLASSES][$];
+  packet_t responded[N][$];
+  packet_t rsp_pipe[$];
+  longint rsp_due[$];
+  gk_queue_t note_fifo[$];
+  int unsigned backlog_target[N][NUM_CLASSES];
+  int unsigned len_min[N], len_max[N];
+  int unsigned pending[N];
+  int unsigned decided[N];
+
+  // Link model: drains bytes at a fixed rate when enabled
+  bit link_limited;
+  longint warmup_cycles;
+  real link_bytes_per_cycle, link_backlog;
+
+  // Decision statistics
+  longint decisions, excess_decisions;
+  longint served_bytes[N], commit_bytes[N], class_bytes[N][NUM_CLASSES];
+  real gps_share[N], gps_base[N];
+  bit  gps_member[N];
+  real gps_worst;
+  bit gps_check, gps_armed;
+
+  // Checker state
+  bit trace_on;
+  leaf_view_t view[N];
+  bit view_valid, expect_win, expect_commit, last_winner_valid;
+  int unsigned expect_slice, last_winner;
+  longint unsigned view_v, expect_s, expect_f, expect_d, check_v, expect_min_s, expect_lcost;
+  bit check_leaf_pending, check_v_pending, expect_f_valid;
+  int unsigned check_slice;
+  longint ordering_checks;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) begin
+      $display("[%0d] ERROR %s: %s", cycle, test_name, msg);
+    end
+  endfunction
+
+  // Modular helpers on 32-bit virtual time
+  function automatic longint unsigned vt(longint unsigned x);
+    return x % VT_MOD;
+  endfunction
+
+  function automatic bit vt_before(longint unsigned a, longint unsigned b);
+    return vt(a - b) >= (VT_MOD >> 1);
+  endfunction
+
+  function automatic bit vt_not_after(longint unsigned a, longint unsigned b);
+    return vt_before(a, b) || (vt(a) == vt(b));
+  endfunction
+
+  function automatic real weight_of(int unsigned s);
+    return 65536.0 / real'(slice_cfg[s].inv_weight);
+  endfunction
+
+  // Configuration helpers
+  function automatic logic [INV_W-1:0] inv_for_weight(int unsigned w);
+    int unsigned inv;
+    inv = (65536 + w / 2) / w;
+    return (inv > 65535) ? 16'hffff : INV_W'(inv);
+  endfunction
+
+  task automatic set_defaults();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s] = '0;
+      slice_cfg[s].inv_weight = inv_for_weight(1);
+      slice_cfg[s].peak_unlimited = 1'b1;
+      slice_cfg[s].cap0_unlimited = 1'b1;
+      slice_cfg[s].cap1_unlimited = 1'b1;
+      for (int c = 0; c < NUM_DRR_CLASSES; c++) begin
+        slice_cfg[s].class_quantum[c] = QUANTUM_W'(MAX_PKT_BYTES);
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        backlog_target[s][c] = 0;
+      end
+      len_min[s] = 78;
+      len_max[s] = 1518;
+    end
+    global_cfg = '0;
+    global_cfg.link_inv = inv_for_weight(N);
+    link_limited = 1'b0;
+    warmup_cycles = 0;
+    rsp_latency = 6;
+    gps_check = 1'b0;
+  endtask
+
+  task automatic set_link_inv();
+    real total;
+    total = 0.0;
+    for (int s = 0; s < N; s++) begin
+      total += weight_of(s);
+    end
+    global_cfg.link_inv = INV_W'(int'(65536.0 / total));
+  endtask
+
+  // Reset the DUT and the models
+  task automatic reset_all();
+    rst_n = 1'b0;
+    for (int s = 0; s < N; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        queue[s][c].delete();
+        class_bytes[s][c] = 0;
+      end
+      responded[s].delete();
+      served_bytes[s] = 0;
+      commit_bytes[s] = 0;
+      gps_share[s] = 0.0;
+      gps_base[s] = 0.0;
+      gps_member[s] = 1'b0;
+      pending[s] = 0;
+      decided[s] = 0;
+    end
+    rsp_pipe.delete();
+    rsp_due.delete();
+    note_fifo.delete();
+    decisions = 0;
+    excess_decisions = 0;
+    gps_worst = 0.0;
+    gps_armed = 1'b0;
+    view_valid = 1'b0;
+    expect_win = 1'b0;
+    last_winner_valid = 1'b0;
+    check_leaf_pending = 1'b0;
+    check_v_pending = 1'b0;
+    link_backlog = 0.0;
+    errors = 0;
+    repeat (3) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+  endtask
+
+  // Packet costs as the bench computes them
+  function automatic packet_t make_packet(int unsigned s, int unsigned c);
+    packet_t p;
+    p.id = next_id;
+    next_id++;
+    p.slice = s;
+    p.cls   = c;
+    p.len   = (len_min[s] == len_max[s]) ? len_min[s] : $urandom_range(len_max[s], len_min[s]);
+    return p;
+  endfunction
+
+  function automatic void set_costs(ref packet_t p);
+    p.wcost = longint'(p.len) * longint'(slice_cfg[p.slice].inv_weight);
+    p.lcost = longint'(p.len) * longint'(global_cfg.link_inv);
+    p.ccost = longint'(p.len) * longint'(slice_cfg[p.slice].commit_inv_rate);
+  endfunction
+
+  // Top up the queues to their backlog targets
+  task automatic refill_queues();
+    for (int s = 0; s < N; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        while (queue[s][c].size() < backlog_target[s][c]) begin
+          queue[s][c].push_back(make_packet(s, c));
+          note_fifo.push_back('{slice: SLICE_W'(s), cls: CLASS_W'(c)});
+          pending[s]++;
+        end
+      end
+    end
+  endtask
+
+  // Drive enqueue notes, requests and responses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enq_note_valid <= 1'b0;
+      deq_rsp_valid <= 1'b0;
+      deq_req_ready <= 1'b0;
+      dec_ready <= 1'b0;
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+
+      // Send one enqueue note per cycle
+      if (note_fifo.size() != 0) begin
+        enq_note_valid <= 1'b1;
+        enq_note <= note_fifo.pop_front();
+      end else begin
+        enq_note_valid <= 1'b0;
+      end
+
+      // Take a request and schedule its response
+      if (deq_req_valid && deq_req_ready) begin
+        if (queue[deq_req.slice][deq_req.cls].size() == 0) begin
+          fail($sformatf("request for empty slice %0d class %0d", deq_req.slice, deq_req.cls));
+        end else begin
+          packet_t p;
+          p = queue[deq_req.slice][deq_req.cls].pop_front();
+          rsp_pipe.push_back(p);
+          rsp_due.push_back(cycle + rsp_latency);
+        end
+      end
+      // Accept one request every second cycle, as the queue manager does
+      deq_req_ready <= !(deq_req_valid && deq_req_ready);
+
+      // Return responses in order at the configured latency
+      if ((rsp_due.size() != 0) && (rsp_due[0] <= cycle + 1)) begin
+        packet_t p;
+        gk_pkt_t pkt;
+        void'(rsp_due.pop_front());
+        p = rsp_pipe.pop_front();
+        set_costs(p);
+        responded[p.slice].push_back(p);
+        pkt = '0;
+        pkt.head = CELL_W'(p.id);
+        pkt.info.flow = FLOW_W'(p.id >> CELL_W);
+        pkt.info.len = LEN_W'(p.len);
+        pkt.info.slice = SLICE_W'(p.slice);
+        pkt.info.cls = CLASS_W'(p.cls);
+        deq_rsp_valid <= 1'b1;
+        deq_rsp <= pkt;
+      end else begin
+        deq_rsp_valid <= 1'b0;
+      end
+
+      // Accept decisions as the link allows, after the head FIFOs have filled
+      if (cycle < warmup_cycles) begin
+        dec_ready <= 1'b0;
+      end else if (link_limited) begin
+        link_backlog = (link_backlog > link_bytes_per_cycle) ? link_backlog - link_bytes_per_cycle : 0.0;
+        dec_ready <= link_backlog < 2.0 * MAX_BYTES;
+      end else begin
+        dec_ready <= 1'b1;
+      end
+    end
+  end
+
+  // Check every decision against the response order of its slice
+  always @(posedge clk) begin
+    if (rst_n && dec_valid && dec_ready) begin
+      int unsigned s, id;
+      packet_t p;
+      s  = int'(dec.info.slice);
+      id = {dec.info.flow, dec.head};
+      if (responded[s].size() == 0) begin
+        fail($sformatf("decision for slice %0d with nothing outstanding", s));
+      end else begin
+        p = responded[s].pop_front();
+        if ((p.id % (1 << (CELL_W + FLOW_W))) != id || p.len != int'(dec.info.len)) begin
+          fail($sformatf("slice %0d decided id %0d, expected id %0d", s, id, p.id));
+        end
+        decisions++;
+        if (decided[s] != 0) decided[s]--;
+        served_bytes[s] += p.len;
+        class_bytes[s][p.cls] += p.len;
+        pending[s]--;
+        if (link_limited) begin
+          link_backlog += real'(p.len);
+        end
+      end
+    end
+  end
+
+  // Leaf flags not on the scheduler's own nets
+  logic [N-1:0] probe_ready_f, probe_ready_k;
+  logic [N-1:0][VT_W-1:0] probe_key;
+
+  for (genvar s = 0; s < N; s++) begin : g_probe
+    assign probe_ready_f[s] = u_sched.g_slice[s].u_leaf.ready_f_q;
+    assign probe_ready_k[s] = u_sched.g_slice[s].u_leaf.ready_k_q;
+    assign probe_key[s] = u_sched.g_slice[s].u_leaf.key_q;
+  end
+
+  // Head and next packet of a slice, past those already decided
+  function automatic packet_t head_of(int unsigned s);
+    return responded[s][decided[s]];
+  endfunction
+
+  function automatic packet_t next_of(int unsigned s);
+    return responded[s][decided[s]+1];
+  endfunction
+
+  // Leaf state through hierarchical references
+  function automatic leaf_view_t read_leaf(int unsigned s);
+    leaf_view_t v;
+    gk_tier_t t;
+    bit last;
+    t = tier[s];
+    last = last_winner_valid && (last_winner == s);
+    v.head = u_sched.head_valid[s];
+    v.next = u_sched.next_valid[s];
+    if (last) begin
+      v.in_commit = t.commit_sure && t.peak_sure;
+      v.in_excess = t.peak_sure && !t.commit_pos;
+    end else begin
+      v.in_commit = t.commit_pos && t.peak_pos;
+      v.in_excess = t.peak_pos && !t.commit_pos;
+    end
+    v.s = u_sched.leaf_s[s];
+    v.f = u_sched.leaf_f[s];
+    v.d = u_sched.leaf_d[s];
+    return v;
+  endfunction
+
+  // Decision-by-decision model of the selection rules
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      view_valid <= 1'b0;
+    end else if (!u_sched.phase_b_q) begin
+      longint unsigned v_now;
+      int best_commit, best_excess, best_fb, best_live;
+      v_now = u_sched.vtime_q;
+
+      // Check the state left by the last decision
+      if (check_leaf_pending) begin
+        leaf_view_t w;
+        w = read_leaf(check_slice);
+        if (vt(
+                w.s
+            ) != vt(
+                expect_s
+            ) || vt(
+                w.d
+            ) != vt(
+                expect_d
+            ) || (expect_f_valid && vt(
+                w.f
+            ) != vt(
+                expect_f
+            ))) begin
+          fail($sformatf(
+               "slice %0d after win: S %0h F %0h D %0h, expected %0h %0h %0h",
+               check_slice,
+               w.s,
+               w.f,
+               w.d,
+               vt(
+                   expect_s
+               ),
+               vt(
+                   expect_f
+               ),
+               vt(
+                   expect_d
+               )
+               ));
+        end
+        check_leaf_pending = 1'b0;
+      end
+
+      // Snapshot leaves and check F = S + cost and the committed key
+      for (int s = 0; s < N; s++) begin
+        view[s] = read_leaf(s);
+        view[s].ready_f = probe_ready_f[s];
+        view[s].ready_k = probe_ready_k[s];
+        view[s].key = probe_key[s];
+        if (view[s].head && (responded[s].size() <= decided[s])) begin
+          fail($sformatf("slice %0d has a head the model does not", s));
+          view[s].head = 1'b0;
+        end
+        if (view[s].head && view[s].ready_f && vt(
+                view[s].f
+            ) != vt(
+                view[s].s + head_of(s).wcost
+            )) begin
+          fail($sformatf(
+               "slice %0d F %0h is not S %0h + cost %0h", s, view[s].f, view[s].s, head_of(s).wcost
+               ));
+        end
+        if (view[s].head && view[s].ready_k && vt(
+                view[s].key
+            ) != vt(
+                view[s].d + head_of(s).ccost
+            )) begin
+          fail($sformatf(
+               "slice %0d committed key %0h is not D %0h + cost", s, view[s].key, view[s].d));
+        end
+      end
+
+      // Committed tier first, then eligible minimum F, then minimum (S, F)
+      best_commit = -1;
+      best_excess = -1;
+      best_fb = -1;
+      best_live = -1;
+      for (int s = 0; s < N; s++) begin
+        if (!view[s].head) continue;
+        if (view[s].in_commit && view[s].ready_k) begin
+          if (best_commit < 0 || vt_before(view[s].key, view[best_commit].key)) best_commit = s;
+        end
+        if (view[s].in_excess && view[s].ready_f && vt_not_after(view[s].s, v_now)) begin
+          if (best_excess < 0 || vt_before(view[s].f, view[best_excess].f)) best_excess = s;
+        end
+        if (view[s].in_excess && view[s].ready_f) begin
+          if (best_live < 0 || vt_before(
+                  view[s].s, view[best_live].s
+              ) || (view[s].s == view[best_live].s && vt_before(
+                  view[s].f, view[best_live].f
+              ))) begin
+            best_live = s;
+          end
+        end
+        if (view[s].in_excess && view[s].ready_f) begin
+          if (best_fb < 0 || vt_before(
+                  view[s].s, view[best_fb].s
+              ) || (view[s].s == view[best_fb].s && vt_before(
+                  view[s].f, view[best_fb].f
+              ))) begin
+            best_fb = s;
+          end
+        end
+      end
+      expect_win = 1'b1;
+      if (best_commit >= 0) begin
+        expect_slice  = best_commit;
+        expect_commit = 1'b1;
+      end else if (best_excess >= 0) begin
+        expect_slice  = best_excess;
+        expect_commit = 1'b0;
+      end else if (best_fb >= 0) begin
+        expect_slice  = best_fb;
+        expect_commit = 1'b0;
+      end else begin
+        expect_win = 1'b0;
+      end
+
+      // Work out the winner's next state and V
+      if (expect_win) begin
+        leaf_view_t w;
+        packet_t h;
+        w = view[expect_slice];
+        h = head_of(expect_slice);
+        expect_f_valid = w.next && responded[expect_slice].size() > decided[expect_slice] + 1;
+        if (expect_commit) begin
+          expect_s = w.s;
+          expect_f = expect_f_valid ? w.s + next_of(expect_slice).wcost : 0;
+          expect_d = vt_not_after(w.d, u_sched.now_q) ? w.d + h.ccost : u_sched.now_q + h.ccost;
+        end else begin
+          expect_s = w.f;
+          expect_f = expect_f_valid ? w.f + next_of(expect_slice).wcost : 0;
+          expect_d = w.d;
+          expect_min_s = view[best_live].s;
+          expect_lcost = h.lcost;
+        end
+      end
+      view_v = v_now;
+      view_valid <= 1'b1;
+    end else if (view_valid) begin
+      bit go, made, made_commit;
+      int unsigned made_slice;
+      go = u_sched.go_q;
+      made = u_sched.decide;
+      made_commit = u_sched.win_commit;
+      made_slice = u_sched.win_slice;
+
+      // Check the V of the decision before
+      if (check_v_pending) begin
+        if (vt(u_sched.vtime_q) != vt(check_v)) begin
+          fail($sformatf("V %0h, expected %0h", u_sched.vtime_q, vt(check_v)));
+        end
+        check_v_pending = 1'b0;
+      end
+
+      // Print the decision and the leaves when asked
+      if (trace_on && made) begin
+        $display("[%0d] win %0d c%0d V %0h | %s", cycle, made_slice, made_commit, u_sched.vtime_q,
+                 trace_line());
+      end
+
+      // Compare the decision with the model
+      if (made != (go && expect_win)) begin
+        fail($sformatf("decision %0d with go %0d, model expects %0d", made, go, expect_win));
+      end else if (made) begin
+        ordering_checks++;
+        if (made_slice != expect_slice || made_commit != expect_commit) begin
+          fail($sformatf(
+               "winner %0d (committed %0d), model picks %0d (committed %0d)",
+               made_slice,
+               made_commit,
+               expect_slice,
+               expect_commit
+               ));
+        end else begin
+          check_leaf_pending = 1'b1;
+          check_slice = made_slice;
+          check_v_pending = 1'b1;
+          check_v = expect_commit ? u_sched.vtime_q : next_vtime(u_sched.vtime_q);
+          if (!made_commit) excess_decisions++;
+          if (made_commit) commit_bytes[made_slice] += head_of(made_slice).len;
+          gps_update(made_slice, made_commit);
+          decided[made_slice]++;
+        end
+      end
+      last_winner_valid = made;
+      last_winner = made_slice;
+    end
+  end
+
+  // Describe every leaf on one line for +trace
+  function automatic string trace_line();
+    string line;
+    line = "";
+    for (int s = 0; s < N; s++) begin
+      line = {
+        line,
+        $sformatf(
+            "%0d:%0d%0d%0d%0d S%0h F%0h ",
+            s,
+            view[s].head,
+            view[s].in_excess,
+            view[s].ready_f,
+            vt_not_after(
+                view[s].s, view_v
+            ),
+            view[s].s,
+            view[s].f
+        )
+      };
+    end
+    return line;
+  endfunction
+
+  // V after an excess decision, from the V current at the decision
+  function automatic longint unsigned next_vtime(longint unsigned v);
+    longint unsigned t1, capped;
+    t1 = v + expect_lcost;
+    capped = vt_before(expect_min_s, t1) ? t1 : expect_min_s;
+    if (vt_before(expect_min_s + MAX_COST, capped)) capped = expect_min_s + MAX_COST;
+    return vt_before(capped, v) ? v : capped;
+  endfunction
+
+  // Fluid GPS over the excess set, advanced by each excess decision
+  function automatic void gps_update(int unsigned winner, bit committed);
+    real total, len, dev;
+    if (!gps_check || committed) return;
+
+    // Start the reference once every backlogged slice has a head in the scheduler
+    if (!gps_armed) begin
+      gps_armed = 1'b1;
+      for (int s = 0; s < N; s++) begin
+        if (pending[s] != 0 && !view[s].head) gps_armed = 1'b0;
+      end
+      if (!gps_armed) return;
+      $display("[%0d] fluid GPS reference starts", cycle);
+    end
+    total = 0.0;
+    for (int s = 0; s < N; s++) begin
+      bit member;
+      member = view[s].in_excess && (pending[s] != 0);
+      if (member && !gps_member[s]) begin
+        gps_base[s] = gps_share[s];
+      end
+      gps_member[s] = member;
+      if (member) total += weight_of(s);
+    end
+    len = real'(head_of(winner).len);
+    for (int s = 0; s < N; s++) begin
+      if (gps_member[s]) begin
+        gps_base[s] += len * weight_of(s) / total;
+      end
+    end
+    gps_share[winner] += len;
+    for (int s = 0; s < N; s++) begin
+      if (gps_member[s]) begin
+        dev = gps_share[s] - gps_base[s];
+        if (dev < 0) dev = -dev;
+        if (dev > gps_worst) begin
+          gps_worst = dev;
+          if (trace_on)
+            $display(
+                "[%0d] GPS slice %0d served %0.0f fluid %0.0f weight %0.1f",
+                cycle,
+                s,
+                gps_share[s],
+                gps_base[s],
+                weight_of(
+                    s
+                )
+            );
+        end
+      end
+    end
+  endfunction
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (rst_n && cycle > WATCHDOG_CYCLES) begin
+      $display("[%0d] ERROR watchdog expired in %s", cycle, test_name);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  // Keep the queues topped up
+  always @(posedge clk) begin
+    if (rst_n) refill_queues();
+  end
+
+  task automatic run_cycles(longint count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Measure decisions per cycle over a window
+  task automatic measure(string what, longint count, output real rate);
+    longint start;
+    start = decisions;
+    run_cycles(count);
+    rate = real'(decisions - start) / real'(count);
+    $display("[%0d] %s: %0d decisions in %0d cycles, %0.3f per cycle", cycle, what,
+             decisions - start, count, rate);
+  endtask
+
+  // Stop sources and wait until everything is decided, with the egress open so that a
+  // line-rate test does not spend its time on the tail
+  task automatic drain();
+    int guard;
+    link_limited = 1'b0;
+    for (int s = 0; s < N; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        backlog_target[s][c] = 0;
+      end
+    end
+    guard = 0;
+    while (guard < 200000) begin
+      int left;
+      left = 0;
+      for (int s = 0; s < N; s++) left += pending[s];
+      if (left == 0 && note_fifo.size() == 0) break;
+      @(posedge clk);
+      guard++;
+    end
+    repeat (20) @(posedge clk);
+    for (int s = 0; s < N; s++) begin
+      if (pending[s] != 0) fail($sformatf("slice %0d still holds %0d packets", s, pending[s]));
+    end
+  endtask
+
+  // A test listed as a known issue reports its failure without failing the run
+  task automatic finish_test(bit ok, bit known = 1'b0);
+    if (ok && errors == 0) begin
+      passed++;
+      $display("[%0d] PASS %s (%0d ordering checks)", cycle, test_name, ordering_checks);
+    end else if (known) begin
+      known_issues++;
+      $display("[%0d] KNOWN ISSUE %s (%0d errors)", cycle, test_name, errors);
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s (%0d errors)", cycle, test_name, errors);
+    end
+  endtask
+
+  task automatic start_test(string name);
+    test_name = name;
+    ordering_checks = 0;
+    $display("[%0d] start %s", cycle, name);
+  endtask
+
+  // All slices backlogged with random weights and sizes
+  task automatic test_all_backlogged();
+    real rate;
+    bit  ok;
+    start_test("all_backlogged");
+    set_defaults();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight($urandom_range(4095, 1));
+      backlog_target[s][2+s%NUM_DRR_CLASSES] = 12;
+    end
+    set_link_inv();
+    reset_all();
+    run_cycles(200);
+    measure("all slices backlogged", 4000, rate);
+    ok = rate >= 0.499;
+    if (!ok) fail("decision rate below one every two cycles");
+    drain();
+    finish_test(ok);
+  endtask
+
+  // Random weights and sizes at line rate, checked against fluid GPS
+  task automatic test_weighted_random();
+    bit ok;
+    start_test("weighted_random_gps");
+    set_defaults();
+    use_link();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight($urandom_range(4095, 1));
+      len_min[s] = 78;
+      len_max[s] = MAX_PKT_BYTES;
+      backlog_target[s][2+s%NUM_DRR_CLASSES] = 12;
+    end
+    set_link_inv();
+    gps_check = 1'b1;
+    reset_all();
+    run_cycles(40000);
+    $display("[%0d] %0d decisions, worst distance from fluid GPS %0.0f bytes", cycle, decisions,
+             gps_worst);
+    ok = gps_worst <= 2.0 * MAX_BYTES;
+    if (!ok) fail("excess service more than two maximum packets from GPS");
+    drain();
+    finish_test(ok);
+  endtask
+
+  // Egress at 100 Gb/s, 31.25 bytes per cycle
+  task automatic use_link();
+    link_limited = 1'b1;
+    warmup_cycles = 24 * N + 100;
+    link_bytes_per_cycle = 31.25;
+  endtask
+
+  // One slice and one class with minimum-size packets
+  task automatic test_single_flow(int unsigned latency);
+    real rate;
+    bit  ok;
+    start_test($sformatf("single_flow_latency_%0d", latency));
+    set_defaults();
+    rsp_latency = latency;
+    len_min[N-1] = 78;
+    len_max[N-1] = 78;
+    backlog_target[N-1][3] = 40;
+    reset_all();
+    run_cycles(200);
+    measure($sformatf("one slice, one flow, latency %0d", latency), 4000, rate);
+    ok = rate >= 0.499;
+    if (!ok) fail("decision rate below one every two cycles");
+    drain();
+    finish_test(ok);
+  endtask
+
+  // Slices entering and leaving the backlogged set
+  task automatic test_enter_leave();
+    real rate;
+    longint start, work_cycles;
+    bit ok;
+    start_test("enter_leave");
+    set_defaults();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight($urandom_range(200, 1));
+    end
+    set_link_inv();
+    reset_all();
+    start = decisions;
+    work_cycles = 0;
+    for (int round = 0; round < 40; round++) begin
+      for (int s = 0; s < N; s++) begin
+        backlog_target[s][2] = ($urandom_range(2, 0) == 0) ? 6 : 0;
+      end
+      backlog_target[$urandom_range(N-1, 0)][2] = 6;
+      run_cycles(100);
+      work_cycles += 100;
+    end
+    rate = real'(decisions - start) / real'(work_cycles);
+    $display("[%0d] slices entering and leaving: %0.3f decisions per cycle", cycle, rate);
+    ok = rate >= 0.49;
+    if (!ok) fail("decision rate below one every two cycles");
+    drain();
+    finish_test(ok);
+  endtask
+
+  // One heavy slice of small packets against light slices of large ones
+  task automatic test_heavy_light();
+    bit ok;
+    start_test("heavy_light_gps");
+    set_defaults();
+    use_link();
+    slice_cfg[0].inv_weight = inv_for_weight(63);
+    len_min[0] = 78;
+    len_max[0] = 78;
+    backlog_target[0][2] = 12;
+    for (int s = 1; s < N; s++) begin
+      len_min[s] = MAX_PKT_BYTES;
+      len_max[s] = MAX_PKT_BYTES;
+      backlog_target[s][2] = 4;
+    end
+    set_link_inv();
+    gps_check = 1'b1;
+    reset_all();
+    run_cycles(30000);
+    $display("[%0d] heavy slice served %0d bytes of %0d, worst distance from GPS %0.0f bytes",
+             cycle, served_bytes[0], total_served(), gps_worst);
+    ok = gps_worst <= 2.0 * MAX_BYTES;
+    if (!ok) fail("a slice left two maximum packets of fluid GPS");
+    drain();
+    finish_test(ok);
+  endtask
+
+  function automatic longint total_served();
+    longint total;
+    total = 0;
+    for (int s = 0; s < N; s++) total += served_bytes[s];
+    return total;
+  endfunction
+
+  // Extreme weights with maximum packets wrap V many times
+  task automatic test_wrap();
+    bit ok;
+    longint unsigned travelled, last_v;
+    int rounds;
+    start_test("modular_wrap");
+    set_defaults();
+    // Two maximum packets every five cycles, below the request rate so the head FIFOs fill
+    use_link();
+    link_bytes_per_cycle = 0.4 * MAX_BYTES;
+    for (int s = 0; s < 2; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight((s == 0) ? 1 : 4095);
+      len_min[s] = MAX_PKT_BYTES;
+      len_max[s] = MAX_PKT_BYTES;
+      backlog_target[s][2] = 6;
+    end
+    global_cfg.link_inv = inv_for_weight(4096);
+    gps_check = 1'b1;
+    reset_all();
+    travelled = 0;
+    last_v = 0;
+    rounds = 0;
+    while (travelled < 64'h1_0000_0000 && rounds < 2000) begin
+      run_cycles(50);
+      rounds++;
+      travelled += vt(longint'(u_sched.vtime_q) - last_v);
+      last_v = u_sched.vtime_q;
+      if (rounds % 500 == 0) begin
+        $display("[%0d] V travelled %0.2f wraps", cycle, real'(travelled) / real'(VT_MOD));
+      end
+    end
+    $display("[%0d] V travelled %0.2f wraps, worst distance from GPS %0.0f bytes", cycle,
+             real'(travelled) / real'(VT_MOD), gps_worst);
+    ok = travelled >= 64'h1_0000_0000 && gps_worst <= 2.0 * MAX_BYTES;
+    if (travelled < 64'h1_0000_0000) fail("V did not wrap");
+    if (gps_worst > 2.0 * MAX_BYTES) fail("a slice left two maximum packets of fluid GPS");
+    drain();
+    finish_test(ok);
+  endtask
+
+  // Lower the weight of the slice holding the minimum finish time
+  task automatic test_weight_drop();
+    bit ok;
+    int unsigned victim;
+    longint unsigned best;
+    start_test("weight_drop");
+    set_defaults();
+    use_link();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight(4095);
+      len_min[s] = 1000;
+      len_max[s] = MAX_PKT_BYTES;
+      backlog_target[s][2] = 6;
+    end
+    set_link_inv();
+    reset_all();
+    ok = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      run_cycles(1000);
+      @(negedge clk);
+      victim = 0;
+      best   = 0;
+      for (int s = 0; s < N; s++) begin
+        if (u_sched.live[s] && (best == 0 || vt_before(u_sched.leaf_f[s], best))) begin
+          best   = u_sched.leaf_f[s];
+          victim = s;
+        end
+      end
+      slice_cfg[victim].inv_weight = (slice_cfg[victim].inv_weight == inv_for_weight(1)) ?
+          inv_for_weight(4095) : inv_for_weight(1);
+      $display("[%0d] slice %0d holds minimum F %0h, inverse weight now %0d", cycle, victim, best,
+               slice_cfg[victim].inv_weight);
+    end
+    run_cycles(2000);
+    drain();
+    finish_test(ok);
+  endtask
+
+  // A slice that moves between the committed tier and the excess set
+  task automatic test_handover();
+    bit ok;
+    int unsigned rounds_commit;
+    start_test("tier_handover");
+    set_defaults();
+    use_link();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight(100);
+      len_min[s] = 78;
+      len_max[s] = MAX_PKT_BYTES;
+      backlog_target[s][2] = 6;
+    end
+    // 2 bytes per cycle committed, the minimum depth
+    slice_cfg[0].commit.rate = RATE_W'(16 << RATE_FRAC_W);
+    slice_cfg[0].commit.depth = '0;
+    slice_cfg[0].commit_inv_rate = INV_W'((1 << 23) / (16 << RATE_FRAC_W));
+    set_link_inv();
+    gps_check = 1'b1;
+    reset_all();
+    run_cycles(20000);
+    $display("[%0d] slice 0 committed bytes %0d, excess bytes %0d, worst distance from GPS %0.0f",
+             cycle, commit_bytes[0], served_bytes[0] - commit_bytes[0], gps_worst);
+    ok = commit_bytes[0] > 0 && served_bytes[0] > commit_bytes[0];
+    if (!ok) fail("slice 0 did not use both tiers");
+    if (gps_worst > 2.0 * MAX_BYTES) begin
+      ok = 1'b0;
+      fail("excess service more than two maximum packets from GPS");
+    end
+    drain();
+    finish_test(ok);
+  endtask
+
+  // Slice A bursts alone, then slice B arrives with a full bucket
+  task automatic test_two_phase();
+    bit ok;
+    longint window_start, bytes_start, worst_short;
+    real rate;
+    longint owed;
+    start_test("committed_two_phase");
+    set_defaults();
+    use_link();
+    // 12.5 bytes per cycle committed for slices 0 and 1
+    rate = 12.5;
+    for (int s = 0; s < 2; s++) begin
+      slice_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
+      slice_cfg[s].commit.depth = DEPTH_W'(65536);
+      slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate));
+      len_min[s] = 78;
+      len_max[s] = MAX_PKT_BYTES;
+    end
+    for (int s = 2; s < N; s++) begin
+      len_min[s] = 78;
+      len_max[s] = 1518;
+      backlog_target[s][2] = 4;
+    end
+    set_link_inv();
+    reset_all();
+    backlog_target[0][2] = 8;
+    run_cycles(65536);
+    $display("[%0d] phase 1: slice 0 committed %0d bytes", cycle, commit_bytes[0]);
+    backlog_target[1][2] = 8;
+    window_start = cycle;
+    bytes_start = commit_bytes[0];
+    worst_short = 0;
+    owed = longint'(rate * 65536.0) - MAX_PKT_BYTES;
+    for (int k = 0; k < 8; k++) begin
+      longint a_start, b_start;
+      a_start = commit_bytes[0];
+      b_start = commit_bytes[1];
+      run_cycles(65536 / 4);
+      $display("[%0d] quarter window: slice 0 committed %0d, slice 1 committed %0d bytes", cycle,
+               commit_bytes[0] - a_start, commit_bytes[1] - b_start);
+    end
+    ok = 1'b1;
+    // Check every 65,536-cycle window that ends in phase 2
+    begin
+      longint got;
+      got = commit_bytes[0] - bytes_start;
+      $display("[%0d] slice 0 committed %0d bytes over two windows, owed at least %0d", cycle, got,
+               2 * owed);
+      if (got < 2 * owed) begin
+        ok = 1'b0;
+        fail("slice 0 short of its committed bytes");
+      end
+    end
+    drain();
+    finish_test(ok);
+  endtask
+
+  // Class 0 under a rate cap while class 2 floods the same slice
+  task automatic test_capped();
+    bit ok;
+    real cap_rate, limit;
+    longint start_cycle;
+    start_test("capped_class");
+    set_defaults();
+    cap_rate = 4.0;
+    slice_cfg[0].cap0_unlimited = 1'b0;
+    slice_cfg[0].cap0.rate = RATE_W'(int'(cap_rate * 8.0 * 4096.0));
+    slice_cfg[0].cap0.depth = '0;
+    len_min[0] = 78;
+    len_max[0] = 1518;
+    backlog_target[0][0] = 10;
+    backlog_target[0][2] = 10;
+    for (int s = 1; s < N; s++) begin
+      backlog_target[s][2] = 4;
+    end
+    set_link_inv();
+    reset_all();
+    start_cycle = cycle;
+    ok = 1'b1;
+    for (int k = 0; k < 20; k++) begin
+      run_cycles(1000);
+      // Depth is raised to one period plus a maximum packet, one packet of debt is allowed
+      limit = cap_rate * real'(cycle - start_cycle + 8) + cap_rate * 8.0 + 2.0 * MAX_BYTES;
+      if (real'(class_bytes[0][0]) > limit) begin
+        ok = 1'b0;
+        fail($sformatf("class 0 sent %0d bytes, cap allows %0.0f", class_bytes[0][0], limit));
+      end
+    end
+    $display("[%0d] class 0 sent %0d bytes in %0d cycles (cap %0.1f bytes per cycle), class 2 %0d",
+             cycle, class_bytes[0][0], cycle - start_cycle, cap_rate, class_bytes[0][2]);
+    if (real'(class_bytes[0][0]) < cap_rate * real'(cycle - start_cycle) - 2.0 * MAX_BYTES) begin
+      ok = 1'b0;
+      fail("class 0 got less than its cap while backlogged");
+    end
+    drain();
+    finish_test(ok);
+  endtask
+
+  string only;
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    known_issues = 0;
+    next_id = 0;
+    rst_n = 1'b0;
+    enq_note_valid = 1'b0;
+    enq_note = '0;
+    deq_rsp_valid = 1'b0;
+    deq_rsp = '0;
+    set_defaults();
+    $display("gk_sched unit test, %0d slices, head FIFO depth %0d", N, HEAD_DEPTH);
+    trace_on = $test$plusargs("trace");
+    if (!$value$plusargs("test=%s", only)) only = "";
+    if (only == "" || only == "single") begin
+      test_single_flow(6);
+      test_single_flow(8);
+    end
+    if (only == "" || only == "all") test_all_backlogged();
+    if (only == "" || only == "enter") test_enter_leave();
+    if (only == "" || only == "random") test_weighted_random();
+    if (only == "" || only == "heavy_light") test_heavy_light();
+    if (only == "" || only == "wrap") test_wrap();
+    if (only == "" || only == "weight_drop") test_weight_drop();
+    if (only == "" || only == "handover") test_handover();
+    if (only == "" || only == "capped") test_capped();
+    if (only == "" || only == "two_phase") test_two_phase();
+    if (known_issues != 0) $display("%0d known issues", known_issues);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

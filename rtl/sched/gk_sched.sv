@@ -1,0 +1,419 @@
+// Slice scheduler
+module gk_sched
+  import gk_pkg::*;
+  import gk_sched_pkg::*;
+(
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          init_done_i,
+    input  gk_slice_cfg_t  [NUM_SLICES-1:0]               slice_cfg_i,
+    input  gk_global_cfg_t                                global_cfg_i,
+    input  logic                                          enq_note_valid_i,
+    input  gk_queue_t                                     enq_note_i,
+    output logic                                          deq_req_valid_o,
+    input  logic                                          deq_req_ready_i,
+    output gk_queue_t                                     deq_req_o,
+    input  logic                                          deq_rsp_valid_i,
+    input  gk_pkt_t                                       deq_rsp_i,
+    output logic                                          dec_valid_o,
+    input  logic                                          dec_ready_i,
+    output gk_pkt_t                                       dec_o,
+    input  gk_tier_t       [NUM_SLICES-1:0]               tier_i,
+    input  logic           [NUM_SLICES-1:0][NUM_CAPS-1:0] cap_ok_i,
+    output logic                                          shp_deq_valid_o,
+    output logic                                          shp_deq_commit_o,
+    output logic           [   SLICE_W-1:0]               shp_deq_slice_o,
+    output logic           [     LEN_W-1:0]               shp_deq_len_o,
+    output logic                                          shp_cap_take_valid_o,
+    output gk_tag_t                                       shp_cap_take_o,
+    output logic                                          shp_cap_fix_valid_o,
+    output gk_tag_t                                       shp_cap_fix_o,
+    output logic           [     LEN_W-1:0]               shp_cap_fix_len_o
+);
+
+  `include "gk_assert.svh"
+
+  localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+
+  // Decision phase and time
+  logic phase_b_q;
+  logic [VT_W-1:0] now_q, vtime_q;
+
+  // Class pickers and requests
+  logic [NUM_SLICES-1:0] want, pick;
+  logic [NUM_SLICES-1:0][CLASS_W-1:0] pick_cls;
+  logic push_valid, debit_valid;
+  logic [SLICE_W-1:0] push_slice;
+  gk_head_t push_data;
+  gk_tag_t debit_tag;
+  logic [LEN_W-1:0] debit_len;
+
+  // Head FIFOs and leaves
+  logic [NUM_SLICES-1:0] head_valid, next_valid, leaf_win, live;
+  gk_head_t [NUM_SLICES-1:0] head;
+  gk_cost_t [NUM_SLICES-1:0] next_cost;
+  gk_pkt_t [NUM_SLICES-1:0] popped;
+  logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] head_count;
+  gk_cand_t [NUM_SLICES-1:0] cand;
+  logic [NUM_SLICES-1:0][VT_W-1:0] leaf_s, leaf_f, leaf_d;
+
+  // Tree
+  gk_best_t [NUM_GROUPS-1:0] group_key_q, group_fb_q;
+  logic [NUM_GROUPS-1:0][GROUP_SIZE-1:0] local_key_q, local_fb_q;
+  logic [NUM_GROUPS-1:0] final_key_onehot, final_fb_onehot;
+  // Only some fields of the tree results are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  gk_best_t final_key, final_fb, winner;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic use_key, decide, win_commit, go, go_q, work, work_q;
+  logic [SLICE_W-1:0] win_slice;
+  logic [VT_W-1:0] win_t1, win_min_sc;
+
+  // Results of a decision, applied in the following cycle
+  logic made_q, made_commit_q;
+  logic [SLICE_W-1:0] made_slice_q;
+  logic [  LEN_W-1:0] made_len_q;
+  logic [VT_W-1:0] made_t1_q, made_min_s_q, made_min_sc_q;
+
+  // Output FIFO
+  gk_pkt_t out_q[OUT_DEPTH];
+  logic [OUT_PTR_W-1:0] out_rd_q, out_wr_q;
+  logic [OUT_CNT_W-1:0] out_count_q;
+
+  // Alternate compare and update cycles, and count time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_b_q <= 1'b0;
+      now_q     <= '0;
+    end else begin
+      phase_b_q <= !phase_b_q;
+      now_q     <= now_q + NOW_STEP;
+    end
+  end
+
+  // Pick a class per slice
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_class
+    gk_sched_class u_class (
+        .clk_i,
+        .rst_ni,
+        .quantum_i    (slice_cfg_i[s].class_quantum),
+        .cap_ok_i     (cap_ok_i[s]),
+        .note_valid_i (enq_note_valid_i && (enq_note_i.slice == SLICE_W'(s))),
+        .note_cls_i   (enq_note_i.cls),
+        .pick_i       (pick[s]),
+        .debit_valid_i(debit_valid && (debit_tag.slice == SLICE_W'(s))),
+        .debit_cls_i  (debit_tag.cls),
+        .debit_len_i  (debit_len),
+        .want_o       (want[s]),
+        .cls_o        (pick_cls[s])
+    );
+  end
+
+  gk_sched_req u_req (
+      .clk_i,
+      .rst_ni,
+      .slice_cfg_i,
+      .global_cfg_i,
+      .want_i          (want),
+      .cls_i           (pick_cls),
+      .head_count_i    (head_count),
+      .pick_o          (pick),
+      .deq_req_valid_o,
+      .deq_req_ready_i,
+      .deq_req_o,
+      .deq_rsp_valid_i,
+      .deq_rsp_i,
+      .push_valid_o    (push_valid),
+      .push_slice_o    (push_slice),
+      .push_data_o     (push_data),
+      .debit_valid_o   (debit_valid),
+      .debit_tag_o     (debit_tag),
+      .debit_len_o     (debit_len),
+      .cap_take_valid_o(shp_cap_take_valid_o),
+      .cap_take_o      (shp_cap_take_o)
+  );
+
+  assign shp_cap_fix_valid_o = debit_valid && (debit_tag.cls < CLASS_W'(NUM_CAPS));
+  assign shp_cap_fix_o = debit_tag;
+  assign shp_cap_fix_len_o = debit_len;
+
+  // Hold picked packets and keep the leaf state per slice
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    gk_sched_head u_head (
+        .clk_i,
+        .rst_ni,
+        .push_i      (push_valid && (push_slice == SLICE_W'(s))),
+        .push_data_i (push_data),
+        .pop_i       (leaf_win[s]),
+        .head_valid_o(head_valid[s]),
+        .next_valid_o(next_valid[s]),
+        .head_o      (head[s]),
+        .next_cost_o (next_cost[s]),
+        .popped_o    (popped[s]),
+        .count_o     (head_count[s])
+    );
+
+    gk_sched_leaf u_leaf (
+        .clk_i,
+        .rst_ni,
+        .phase_b_i   (phase_b_q),
+        .head_valid_i(head_valid[s]),
+        .next_valid_i(next_valid[s]),
+        .head_i      (head[s]),
+        .next_cost_i (next_cost[s]),
+        .tier_i      (tier_i[s]),
+        .vtime_i     (vtime_q),
+        .now_i       (now_q),
+        .win_i       (leaf_win[s]),
+        .win_commit_i(win_commit),
+        .cand_o      (cand[s]),
+        .live_o      (live[s]),
+        .s_o         (leaf_s[s]),
+        .f_o         (leaf_f[s]),
+        .d_o         (leaf_d[s])
+    );
+  end
+
+  // First cycle: minimum key and minimum start within each group
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    gk_best_t [GROUP_SIZE-1:0] key_entry, fb_entry;
+    gk_best_t key_best, fb_best;
+    logic [GROUP_SIZE-1:0] key_onehot, fb_onehot;
+
+    for (genvar i = 0; i < GROUP_SIZE; i++) begin : g_entry
+      gk_cand_t c;
+      assign c = cand[g*GROUP_SIZE+i];
+      assign key_entry[i] = '{
+              valid: c.key_valid,
+              ready: 1'b1,
+              tier: c.key_tier,
+              key: c.key,
+              s: c.s,
+              f: c.f,
+              lcost: c.lcost,
+              len: c.len
+          };
+      assign fb_entry[i] = '{
+              valid: c.fb_valid && c.fb_ready,
+              ready: 1'b1,
+              tier: 1'b1,
+              key: c.f,
+              s: c.s,
+              f: c.f,
+              lcost: c.lcost,
+              len: c.len
+          };
+    end
+
+    gk_sched_argmin #(
+        .N       (GROUP_SIZE),
+        .BY_START(1'b0)
+    ) u_key (
+        .entries_i(key_entry),
+        .onehot_o (key_onehot),
+        .best_o   (key_best)
+    );
+
+    gk_sched_argmin #(
+        .N       (GROUP_SIZE),
+        .BY_START(1'b1)
+    ) u_fb (
+        .entries_i(fb_entry),
+        .onehot_o (fb_onehot),
+        .best_o   (fb_best)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        group_key_q[g] <= '0;
+        group_fb_q[g]  <= '0;
+        local_key_q[g] <= '0;
+        local_fb_q[g]  <= '0;
+      end else if (!phase_b_q) begin
+        group_key_q[g] <= key_best;
+        group_fb_q[g]  <= fb_best;
+        local_key_q[g] <= key_onehot;
+        local_fb_q[g]  <= fb_onehot;
+      end
+    end
+  end
+
+  // Leave room in the output FIFO for the decision in flight
+  assign go = init_done_i && ((32'(out_count_q) + 32'(made_q) + 1) <= OUT_DEPTH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      go_q <= 1'b0;
+    end else if (!phase_b_q) begin
+      go_q <= go;
+    end
+  end
+
+  // Second cycle: compare group winners and fall back to the minimum start
+  gk_sched_argmin #(
+      .N       (NUM_GROUPS),
+      .BY_START(1'b0)
+  ) u_final_key (
+      .entries_i(group_key_q),
+      .onehot_o (final_key_onehot),
+      .best_o   (final_key)
+  );
+
+  gk_sched_argmin #(
+      .N       (NUM_GROUPS),
+      .BY_START(1'b1)
+  ) u_final_fb (
+      .entries_i(group_fb_q),
+      .onehot_o (final_fb_onehot),
+      .best_o   (final_fb)
+  );
+
+  // Add the winner's link cost to V and C to the minimum start per group
+  always_comb begin
+    win_t1 = '0;
+    win_min_sc = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (use_key ? final_key_onehot[g] : final_fb_onehot[g]) begin
+        win_t1 |= vtime_q + cost_ext(use_key ? group_key_q[g].lcost : group_fb_q[g].lcost);
+      end
+      if (final_fb_onehot[g]) begin
+        win_min_sc |= group_fb_q[g].s + MAX_COST;
+      end
+    end
+  end
+
+
+  assign use_key = final_key.valid;
+  assign winner = use_key ? final_key : final_fb;
+  assign decide = phase_b_q && go_q && winner.valid;
+  assign win_commit = use_key && !final_key.tier;
+
+  always_comb begin
+    leaf_win  = '0;
+    win_slice = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int i = 0; i < GROUP_SIZE; i++) begin
+        if (use_key ? (final_key_onehot[g] && local_key_q[g][i])
+                    : (final_fb_onehot[g] && local_fb_q[g][i])) begin
+          leaf_win[g*GROUP_SIZE+i] = decide;
+          win_slice |= SLICE_W'(g * GROUP_SIZE + i);
+        end
+      end
+    end
+  end
+
+  // Keep what the V update and the shaper need from the decision
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      made_q        <= 1'b0;
+      made_commit_q <= 1'b0;
+      made_slice_q  <= '0;
+      made_len_q    <= '0;
+      made_t1_q     <= '0;
+      made_min_s_q  <= '0;
+      made_min_sc_q <= '0;
+    end else begin
+      made_q <= decide;
+      if (decide) begin
+        made_commit_q <= win_commit;
+        made_slice_q  <= win_slice;
+        made_len_q    <= winner.len;
+        made_t1_q     <= win_t1;
+        made_min_s_q  <= final_fb.s;
+        made_min_sc_q <= win_min_sc;
+      end
+    end
+  end
+
+  // Advance V after an excess decision, clamped to [min S, min S + C]
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vtime_q <= '0;
+    end else if (made_q && !made_commit_q) begin
+      if (vt_le(made_t1_q, made_min_s_q)) begin
+        vtime_q <= vt_le(made_min_s_q, vtime_q) ? vtime_q : made_min_s_q;
+      end else if (vt_le(made_t1_q, made_min_sc_q)) begin
+        vtime_q <= made_t1_q;
+      end else begin
+        vtime_q <= vt_le(made_min_sc_q, vtime_q) ? vtime_q : made_min_sc_q;
+      end
+    end
+  end
+
+  // Debit the shaper with the packet decided
+  assign shp_deq_valid_o = made_q;
+  assign shp_deq_commit_o = made_commit_q;
+  assign shp_deq_slice_o = made_slice_q;
+  assign shp_deq_len_o = made_len_q;
+
+  // Queue decided packets for the egress
+  always_ff @(posedge clk_i) begin
+    if (made_q) begin
+      out_q[out_wr_q] <= popped[made_slice_q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_rd_q    <= '0;
+      out_wr_q    <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (made_q) begin
+        out_wr_q <= out_wr_q + 1'b1;
+      end
+      if (dec_valid_o && dec_ready_i) begin
+        out_rd_q <= out_rd_q + 1'b1;
+      end
+      out_count_q <= out_count_q + OUT_CNT_W'(made_q) - OUT_CNT_W'(dec_valid_o && dec_ready_i);
+    end
+  end
+
+  assign dec_valid_o = out_count_q != '0;
+  assign dec_o = out_q[out_rd_q];
+
+  // Virtual times of live slices stay within the modular range. The check waits for the second
+  // cycle, because the winner's S moves one cycle before V does.
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_range
+    logic [VT_W-1:0] s_off, f_off;
+    assign s_off = leaf_s[s] - vtime_q + MAX_COST;
+    assign f_off = leaf_f[s] - vtime_q + MAX_COST;
+    `GK_ASSERT(s_range_a, phase_b_q && live[s] |-> s_off <= 2 * MAX_COST)
+    `GK_ASSERT(f_range_a, phase_b_q && live[s] |-> f_off <= 3 * MAX_COST)
+  end
+
+  // D never leads now by more than one committed cost
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_lead
+    logic [VT_W-1:0] lead;
+    assign lead = leaf_d[s] - now_q;
+    `GK_ASSERT(d_lead_a, lead[VT_W-1] || (lead <= MAX_COMMIT_COST + NOW_STEP))
+  end
+
+  // Serve every decision slot while a slice is ready in a tier
+  always_comb begin
+    work = 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      work |= cand[s].key_valid || (cand[s].fb_valid && cand[s].fb_ready);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_q <= 1'b0;
+    end else if (!phase_b_q) begin
+      work_q <= work;
+    end
+  end
+
+  `GK_ASSERT(decision_rate_a, phase_b_q && go_q && work_q |-> decide)
+  `GK_ASSERT(one_winner_a, $onehot0(leaf_win))
+  `GK_ASSERT_NEVER(
+      out_overflow_a,
+      made_q && (out_count_q == OUT_CNT_W'(OUT_DEPTH)) && !(dec_valid_o && dec_ready_i))
+  `GK_ASSERT(dec_stable_a, dec_valid_o && !dec_ready_i |=> dec_valid_o && $stable(dec_o))
+  `GK_ASSERT_KNOWN(dec_valid_known_a, dec_valid_o)
+  `GK_ASSERT_STATIC(group_fit_a, NUM_GROUPS * GROUP_SIZE == NUM_SLICES)
+  `GK_ASSERT_STATIC(out_depth_pow2_a, (1 << OUT_PTR_W) == OUT_DEPTH)
+
+endmodule

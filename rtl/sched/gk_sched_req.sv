@@ -1,0 +1,224 @@
+// Dequeue requests and cost pipeline
+module gk_sched_req
+  import gk_pkg::*;
+  import gk_sched_pkg::*;
+(
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  gk_slice_cfg_t  [NUM_SLICES-1:0]                 slice_cfg_i,
+    // Only the link inverse is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gk_global_cfg_t                                  global_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [NUM_SLICES-1:0]                 want_i,
+    input  logic           [NUM_SLICES-1:0][   CLASS_W-1:0] cls_i,
+    input  logic           [NUM_SLICES-1:0][HEAD_CNT_W-1:0] head_count_i,
+    output logic           [NUM_SLICES-1:0]                 pick_o,
+    output logic                                            deq_req_valid_o,
+    input  logic                                            deq_req_ready_i,
+    output gk_queue_t                                       deq_req_o,
+    input  logic                                            deq_rsp_valid_i,
+    input  gk_pkt_t                                         deq_rsp_i,
+    output logic                                            push_valid_o,
+    output logic           [   SLICE_W-1:0]                 push_slice_o,
+    output gk_head_t                                        push_data_o,
+    output logic                                            debit_valid_o,
+    output gk_tag_t                                         debit_tag_o,
+    output logic           [     LEN_W-1:0]                 debit_len_o,
+    output logic                                            cap_take_valid_o,
+    output gk_tag_t                                         cap_take_o
+);
+
+  `include "gk_assert.svh"
+
+  localparam int unsigned HALF_W = INV_W / 2;
+  localparam int unsigned PART_W = LEN_W + HALF_W;
+  localparam int unsigned TAG_PTR_W = $clog2(TAG_DEPTH);
+
+  typedef struct packed {
+    logic [PART_W-1:0] lo;
+    logic [PART_W-1:0] hi;
+  } gk_part_t;
+
+  logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] inflight_q;
+  logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] fill;
+  logic [NUM_SLICES-1:0] request, urgent, grant;
+  logic [SLICE_W-1:0] last_q, grant_idx;
+  logic any_grant, picked_q, take;
+
+  gk_tag_t tag_q[TAG_DEPTH];
+  logic [TAG_PTR_W-1:0] tag_rd_q, tag_wr_q;
+  logic [TAG_CNT_W-1:0] tag_count_q;
+  gk_tag_t rsp_tag;
+
+  logic rsp_valid_q;
+  gk_pkt_t rsp_pkt_q;
+  gk_tag_t rsp_tag_q;
+  gk_part_t part_w_q, part_l_q, part_c_q;
+
+  // Request for slices with a class to serve and room in the head FIFO
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      fill[s] = head_count_i[s] + inflight_q[s];
+      request[s] = want_i[s] && (32'(fill[s]) < HEAD_DEPTH)
+          && !(picked_q && (last_q == SLICE_W'(s)));
+    end
+  end
+
+  // Serve the emptiest head FIFOs first, so that a slice that wins many decisions in a row is
+  // refilled before slices that are merely topping up
+  always_comb begin
+    logic found;
+    found  = 1'b0;
+    urgent = '0;
+    for (int level = 0; level < HEAD_DEPTH; level++) begin
+      logic [NUM_SLICES-1:0] at_level;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        at_level[s] = request[s] && (32'(fill[s]) <= level);
+      end
+      if (!found && (at_level != '0)) begin
+        found  = 1'b1;
+        urgent = at_level;
+      end
+    end
+  end
+
+  // Grant round robin, and never to the slice granted in the cycle before, so that its class
+  // counts and cap debits are seen by its next pick
+  always_comb begin
+    grant = '0;
+    grant_idx = '0;
+    any_grant = 1'b0;
+    for (int k = 1; k <= NUM_SLICES; k++) begin
+      int unsigned idx;
+      idx = int'(last_q) + k;
+      if (idx >= NUM_SLICES) begin
+        idx -= NUM_SLICES;
+      end
+      if (!any_grant && urgent[idx]) begin
+        any_grant = 1'b1;
+        grant_idx = SLICE_W'(idx);
+      end
+    end
+    take = any_grant && (!deq_req_valid_o || deq_req_ready_i)
+        && (tag_count_q < TAG_CNT_W'(TAG_DEPTH));
+    grant[grant_idx] = take;
+  end
+
+  assign pick_o = grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deq_req_valid_o  <= 1'b0;
+      deq_req_o        <= '0;
+      last_q           <= '0;
+      picked_q         <= 1'b0;
+      cap_take_valid_o <= 1'b0;
+      cap_take_o       <= '0;
+    end else begin
+      picked_q         <= take;
+      cap_take_valid_o <= take && (cls_i[grant_idx] < CLASS_W'(NUM_CAPS));
+      cap_take_o       <= '{slice: grant_idx, cls: cls_i[grant_idx]};
+      if (take) begin
+        deq_req_valid_o <= 1'b1;
+        deq_req_o       <= '{slice: grant_idx, cls: cls_i[grant_idx]};
+        last_q          <= grant_idx;
+      end else if (deq_req_ready_i) begin
+        deq_req_valid_o <= 1'b0;
+      end
+    end
+  end
+
+  // Track each request until its response
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      tag_q[tag_wr_q] <= '{slice: grant_idx, cls: cls_i[grant_idx]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_rd_q    <= '0;
+      tag_wr_q    <= '0;
+      tag_count_q <= '0;
+    end else begin
+      if (take) begin
+        tag_wr_q <= tag_wr_q + 1'b1;
+      end
+      if (deq_rsp_valid_i) begin
+        tag_rd_q <= tag_rd_q + 1'b1;
+      end
+      tag_count_q <= tag_count_q + TAG_CNT_W'(take) - TAG_CNT_W'(deq_rsp_valid_i);
+    end
+  end
+
+  assign rsp_tag = tag_q[tag_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        inflight_q[s] <= inflight_q[s] + HEAD_CNT_W'(grant[s])
+                       - HEAD_CNT_W'(push_valid_o && (push_slice_o == SLICE_W'(s)));
+      end
+    end
+  end
+
+  // Multiply the low and high halves of each inverse
+  function automatic gk_part_t part_mul(logic [LEN_W-1:0] len, logic [INV_W-1:0] inv);
+    gk_part_t part;
+    part.lo = PART_W'(len) * PART_W'(inv[HALF_W-1:0]);
+    part.hi = PART_W'(len) * PART_W'(inv[INV_W-1:HALF_W]);
+    return part;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_pkt_q   <= '0;
+      rsp_tag_q   <= '0;
+      part_w_q    <= '0;
+      part_l_q    <= '0;
+      part_c_q    <= '0;
+    end else begin
+      rsp_valid_q <= deq_rsp_valid_i;
+      if (deq_rsp_valid_i) begin
+        rsp_pkt_q <= deq_rsp_i;
+        rsp_tag_q <= rsp_tag;
+        part_w_q  <= part_mul(deq_rsp_i.info.len, slice_cfg_i[rsp_tag.slice].inv_weight);
+        part_l_q  <= part_mul(deq_rsp_i.info.len, global_cfg_i.link_inv);
+        part_c_q  <= part_mul(deq_rsp_i.info.len, slice_cfg_i[rsp_tag.slice].commit_inv_rate);
+      end
+    end
+  end
+
+  // Add the halves on the way into the head FIFO
+  function automatic logic [COST_W-1:0] part_sum(gk_part_t part);
+    return COST_W'(part.lo) + (COST_W'(part.hi) << HALF_W);
+  endfunction
+
+  assign push_valid_o = rsp_valid_q;
+  assign push_slice_o = rsp_tag_q.slice;
+  assign push_data_o = '{
+          pkt: rsp_pkt_q,
+          cost: '{
+              wcost: part_sum(part_w_q),
+              lcost: part_sum(part_l_q),
+              ccost: part_sum(part_c_q)
+          }
+      };
+
+  // Return the length to the class picker and the caps
+  assign debit_valid_o = rsp_valid_q;
+  assign debit_tag_o = rsp_tag_q;
+  assign debit_len_o = rsp_pkt_q.info.len;
+
+  // Counts never underflow
+  `GK_ASSERT_NEVER(inflight_underflow_a, push_valid_o && (inflight_q[push_slice_o] == '0))
+  `GK_ASSERT_NEVER(rsp_without_request_a, deq_rsp_valid_i && (tag_count_q == '0))
+  `GK_ASSERT(req_stable_a, deq_req_valid_o && !deq_req_ready_i |=> $stable(deq_req_o))
+  `GK_ASSERT_KNOWN(req_valid_known_a, deq_req_valid_o)
+  `GK_ASSERT_STATIC(tag_depth_pow2_a, (1 << TAG_PTR_W) == TAG_DEPTH)
+
+endmodule

@@ -1,0 +1,127 @@
+// Committed, peak and class rate buckets
+module gk_shaper
+  import gk_pkg::*;
+  import gk_sched_pkg::*;
+(
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  gk_slice_cfg_t [NUM_SLICES-1:0]               slice_cfg_i,
+    input  logic                                         deq_valid_i,
+    input  logic                                         deq_commit_i,
+    input  logic          [   SLICE_W-1:0]               deq_slice_i,
+    input  logic          [     LEN_W-1:0]               deq_len_i,
+    input  logic                                         cap_take_valid_i,
+    input  gk_tag_t                                      cap_take_i,
+    input  logic                                         cap_fix_valid_i,
+    input  gk_tag_t                                      cap_fix_i,
+    input  logic          [     LEN_W-1:0]               cap_fix_len_i,
+    output gk_tier_t      [NUM_SLICES-1:0]               tier_o,
+    output logic          [NUM_SLICES-1:0][NUM_CAPS-1:0] cap_ok_o
+);
+
+  `include "gk_assert.svh"
+
+  localparam int unsigned PERIOD_W = $clog2(SHAPER_PERIOD);
+  localparam int unsigned FILL_CYCLES = 3;
+
+  typedef logic signed [LEN_W+1:0] take_t;
+
+  logic [PERIOD_W-1:0] period_q;
+  logic [1:0] fill_q;
+  logic refill, fill;
+
+  // Refill every bucket once per period, fill them after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_q <= '0;
+      fill_q   <= '0;
+    end else begin
+      period_q <= period_q + 1'b1;
+      if (fill_q != 2'(FILL_CYCLES)) begin
+        fill_q <= fill_q + 1'b1;
+      end
+    end
+  end
+
+  assign refill = period_q == '0;
+  assign fill   = fill_q != 2'(FILL_CYCLES);
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    take_t deq_take, cap_take[NUM_CAPS];
+    logic commit_pos, commit_sure, peak_pos, peak_sure, rate_set;
+
+    assign deq_take = (deq_valid_i && (deq_slice_i == SLICE_W'(s))) ? take_t'(deq_len_i) : '0;
+
+    // Take a maximum packet at the pick and return the rest with the length
+    for (genvar c = 0; c < NUM_CAPS; c++) begin : g_cap_take
+      assign cap_take[c] =
+          ((cap_take_valid_i && (cap_take_i.slice == SLICE_W'(s)) && (cap_take_i.cls == CLASS_W'(c)))
+          ? take_t'(MAX_PKT_BYTES) : take_t'(0))
+          - ((cap_fix_valid_i && (cap_fix_i.slice == SLICE_W'(s)) && (cap_fix_i.cls == CLASS_W'(c)))
+          ? take_t'(MAX_PKT_BYTES) - take_t'(cap_fix_len_i) : take_t'(0));
+    end
+
+    gk_shaper_bucket u_commit (
+        .clk_i,
+        .rst_ni,
+        .cfg_i      (slice_cfg_i[s].commit),
+        .unlimited_i(1'b0),
+        .fill_i     (fill),
+        .refill_i   (refill),
+        .take_i     (deq_commit_i ? deq_take : '0),
+        .pos_o      (commit_pos),
+        .sure_o     (commit_sure)
+    );
+
+    gk_shaper_bucket u_peak (
+        .clk_i,
+        .rst_ni,
+        .cfg_i      (slice_cfg_i[s].peak),
+        .unlimited_i(slice_cfg_i[s].peak_unlimited),
+        .fill_i     (fill),
+        .refill_i   (refill),
+        .take_i     (deq_take),
+        .pos_o      (peak_pos),
+        .sure_o     (peak_sure)
+    );
+
+    // Caps are only tested for tokens above zero
+    /* verilator lint_off PINCONNECTEMPTY */
+    gk_shaper_bucket u_cap0 (
+        .clk_i,
+        .rst_ni,
+        .cfg_i      (slice_cfg_i[s].cap0),
+        .unlimited_i(slice_cfg_i[s].cap0_unlimited),
+        .fill_i     (fill),
+        .refill_i   (refill),
+        .take_i     (cap_take[0]),
+        .pos_o      (cap_ok_o[s][0]),
+        .sure_o     ()
+    );
+
+    gk_shaper_bucket u_cap1 (
+        .clk_i,
+        .rst_ni,
+        .cfg_i      (slice_cfg_i[s].cap1),
+        .unlimited_i(slice_cfg_i[s].cap1_unlimited),
+        .fill_i     (fill),
+        .refill_i   (refill),
+        .take_i     (cap_take[1]),
+        .pos_o      (cap_ok_o[s][1]),
+        .sure_o     ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    // A zero committed rate keeps the slice out of the committed tier
+    assign rate_set = slice_cfg_i[s].commit.rate != '0;
+    assign tier_o[s] = '{
+            commit_pos: rate_set && commit_pos,
+            commit_sure: rate_set && commit_sure,
+            peak_pos: peak_pos,
+            peak_sure: peak_sure
+        };
+  end
+
+  `GK_ASSERT_STATIC(period_pow2_a, (1 << PERIOD_W) == SHAPER_PERIOD)
+
+endmodule

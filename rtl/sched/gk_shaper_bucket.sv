@@ -1,0 +1,72 @@
+// Token bucket
+module gk_shaper_bucket
+  import gk_pkg::*;
+  import gk_sched_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  gk_bucket_cfg_t             cfg_i,
+    input  logic                       unlimited_i,
+    input  logic                       fill_i,
+    input  logic                       refill_i,
+    input  logic signed    [LEN_W+1:0] take_i,
+    output logic                       pos_o,
+    output logic                       sure_o
+);
+
+  `include "gk_assert.svh"
+
+  localparam int unsigned TOKEN_W = DEPTH_W + RATE_FRAC_W + 3;
+
+  typedef logic signed [TOKEN_W-1:0] token_t;
+
+  localparam token_t MAX_TOKENS = token_t'(MAX_PKT_BYTES) <<< RATE_FRAC_W;
+
+  token_t tokens_q, tokens_d, rate, depth, take;
+  token_t min_depth_q, depth_q, thresh_q;
+
+  assign rate  = token_t'(cfg_i.rate);
+  assign depth = token_t'(cfg_i.depth) <<< RATE_FRAC_W;
+  assign take  = token_t'(take_i) <<< RATE_FRAC_W;
+
+  // Raise the depth to one refill plus a maximum packet
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      min_depth_q <= '0;
+      depth_q     <= '0;
+      thresh_q    <= '0;
+    end else begin
+      min_depth_q <= rate + MAX_TOKENS;
+      depth_q     <= (depth > min_depth_q) ? depth : min_depth_q;
+      thresh_q    <= depth_q - rate;
+    end
+  end
+
+  // Refill up to the depth and take debits
+  always_comb begin
+    if (fill_i || unlimited_i) begin
+      tokens_d = depth_q;
+    end else if (refill_i && (tokens_q > thresh_q)) begin
+      tokens_d = depth_q - take;
+    end else if (refill_i) begin
+      tokens_d = tokens_q + rate - take;
+    end else begin
+      tokens_d = tokens_q - take;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tokens_q <= '0;
+    end else begin
+      tokens_q <= tokens_d;
+    end
+  end
+
+  assign pos_o  = unlimited_i || (tokens_q > 0);
+  assign sure_o = unlimited_i || (tokens_q > MAX_TOKENS);
+
+  // Tokens stay above one packet of debt
+  `GK_ASSERT(bucket_floor_a, unlimited_i || fill_i || (tokens_q >= -MAX_TOKENS))
+
+endmodule

@@ -1,0 +1,9 @@
+gk_sched_pkg.sv
+gk_sched_argmin.sv
+gk_sched_class.sv
+gk_sched_req.sv
+gk_sched_head.sv
+gk_sched_leaf.sv
+gk_sched.sv
+gk_shaper_bucket.sv
+gk_shaper.sv

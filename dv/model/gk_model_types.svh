@@ -1,0 +1,149 @@
+// Model bookkeeping types
+
+typedef enum int {
+  FATE_PENDING,
+  FATE_DROPPED,
+  FATE_HELD,
+  FATE_RELEASED,
+  FATE_SENT
+} gk_fate_e;
+
+// Counter kinds
+localparam int CNT_TX_BYTES = 0;
+localparam int CNT_TX_PACKETS = 1;
+localparam int CNT_DROP = 2;
+localparam int CNT_TUSER = 3;
+
+// Same-cycle order: an arrival is classified before a timer event
+typedef enum int {
+  EV_ADMIT,
+  EV_CLASSIFY,
+  EV_TIMEOUT
+} gk_event_e;
+
+// Packet as the model tracks it
+class gk_model_pkt;
+  gk_packet pkt;
+  int unsigned id;
+  int unsigned slice;
+  int unsigned flow;
+  int unsigned ctx;
+  int unsigned ncells;
+  gk_drop_e drop;
+  gk_fate_e fate;
+  bit has_seq;
+  bit [SEQ_W-1:0] seq;
+  bit tail_length;
+  bit reorder_on;
+  bit in_order;
+  bit open;
+  longint adm_cycle;
+  longint class_cycle;
+  longint release_cycle;
+  longint release_index;
+
+  function new(gk_packet p);
+    pkt = p;
+    id = p.id;
+    slice = p.slice;
+    flow = p.flow;
+    ctx = p.ctx;
+    ncells = cells_for_len(p.length);
+    drop = DROP_NONE;
+    fate = FATE_PENDING;
+  endfunction
+
+  function string sprint();
+    return $sformatf("%s seq=%0d/%0d", pkt.sprint(), has_seq, seq);
+  endfunction
+endclass
+
+// Timed event of the model
+class gk_event;
+  longint cycle;
+  longint order;
+  gk_event_e kind;
+  gk_model_pkt mp;
+  int unsigned index;
+  int unsigned value;
+endclass
+
+// Occupancy release, seen by requests from cycle visible
+class gk_release;
+  longint visible;
+  int unsigned slice;
+  int unsigned flow;
+  int unsigned ncells;
+  bit from_ingress;
+endclass
+
+// Counter value over time
+class gk_counter_track;
+  longint cycles[$];
+  longint unsigned values[$];
+
+  function void add(longint cycle, longint unsigned amount);
+    int i;
+    // keep the history sorted, events may be logged slightly out of order
+    i = cycles.size();
+    while (i > 0 && cycles[i-1] > cycle) i--;
+    cycles.insert(i, cycle);
+    values.insert(i, (i > 0 ? values[i-1] : 0));
+    for (int j = i; j < values.size(); j++) values[j] += amount;
+  endfunction
+
+  function longint unsigned at(longint cycle);
+    for (int i = cycles.size() - 1; i >= 0; i--) begin
+      if (cycles[i] <= cycle) return values[i];
+    end
+    return 0;
+  endfunction
+endclass
+
+// Active configuration captured by a commit
+class gk_cfg_snapshot;
+  gk_slice_cfg_t slice[NUM_SLICES];
+  gk_global_cfg_t global_cfg;
+  longint effective;
+endclass
+
+// Flow cap written through the indirect window
+class gk_cap_change;
+  longint effective;
+  int unsigned value;
+endclass
+
+// Reorder context row
+class gk_ctx;
+  bit synced;
+  bit [SEQ_W-1:0] expected;
+  gk_model_pkt held[WINDOW];
+  bit [WINDOW-1:0] released;
+  bit [WINDOW-1:0] forward;
+  int unsigned held_count;
+  int unsigned hold_slice;
+  bit armed;
+  longint deadline;
+  gk_ctx pending;
+  int unsigned pending_held[NUM_SLICES];
+  longint window_end;
+  gk_model_pkt pend_pkts[$];
+  int pend_codes[$];
+  gk_model_pkt act_pkts[$];
+  int act_codes[$];
+
+  function gk_ctx clone();
+    gk_ctx c;
+    c = new();
+    c.synced = synced;
+    c.expected = expected;
+    c.held = held;
+    c.released = released;
+    c.forward = forward;
+    c.held_count = held_count;
+    c.hold_slice = hold_slice;
+    c.armed = armed;
+    c.deadline = deadline;
+    return c;
+  endfunction
+endclass

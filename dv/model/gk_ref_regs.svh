@@ -1,0 +1,385 @@
+  // Register mirror
+  localparam int unsigned REG_ID = 32'h0000;
+  localparam int unsigned REG_VERSION = 32'h0004;
+  localparam int unsigned REG_BUILD0 = 32'h0008;
+  localparam int unsigned REG_BUILD1 = 32'h000c;
+  localparam int unsigned REG_STATUS = 32'h0010;
+  localparam int unsigned REG_COMMIT = 32'h0014;
+  localparam int unsigned REG_SCRATCH = 32'h0018;
+  localparam int unsigned REG_INT_STATUS = 32'h0020;
+  localparam int unsigned REG_INT_ENABLE = 32'h0024;
+  localparam int unsigned REG_CREDIT_OVERFLOWS = 32'h0028;
+  localparam int unsigned REG_LINK_INV = 32'h0040;
+  localparam int unsigned REG_FLOW_QUANTUM = 32'h0044;
+  localparam int unsigned REG_TICK_FACTOR = 32'h0048;
+  localparam int unsigned REG_TIMEOUT_TICKS = 32'h004c;
+  localparam int unsigned REG_CAP_INDEX = 32'h0060;
+  localparam int unsigned REG_CAP_VALUE = 32'h0064;
+  localparam int unsigned REG_CAP_CMD = 32'h0068;
+  localparam int unsigned SLICE_BASE = 32'h1000;
+  localparam int unsigned TX_BASE = 32'h3000;
+  localparam int unsigned TUSER_BASE = 32'h3800;
+  localparam int unsigned DROP_BASE = 32'h4000;
+
+  // Per-slice offsets
+  localparam int unsigned OFS_INV_WEIGHT = 32'h00;
+  localparam int unsigned OFS_COMMIT_INV_RATE = 32'h04;
+  localparam int unsigned OFS_COMMIT_RATE = 32'h08;
+  localparam int unsigned OFS_COMMIT_DEPTH = 32'h0c;
+  localparam int unsigned OFS_PEAK_RATE = 32'h10;
+  localparam int unsigned OFS_PEAK_DEPTH = 32'h14;
+  localparam int unsigned OFS_CAP0_RATE = 32'h18;
+  localparam int unsigned OFS_CAP0_DEPTH = 32'h1c;
+  localparam int unsigned OFS_CAP1_RATE = 32'h20;
+  localparam int unsigned OFS_CAP1_DEPTH = 32'h24;
+  localparam int unsigned OFS_RESERVED = 32'h28;
+  localparam int unsigned OFS_ALPHA = 32'h2c;
+  localparam int unsigned OFS_HELD_CAP = 32'h30;
+  localparam int unsigned OFS_REORDER_EN = 32'h34;
+  localparam int unsigned OFS_QUANTUM = 32'h40;
+
+  // Register values as software reads them
+  bit [31:0] regs[int unsigned];
+  bit [31:0] capture_high;
+  bit capture_known;
+  bit [31:0] cap_index;
+  bit [31:0] cap_value;
+  int unsigned reg_errors;
+  int unsigned counter_checks;
+  int unsigned counter_exact;
+
+  // Field mask of a register, zero when unmapped
+  function bit [31:0] reg_mask(int unsigned a);
+    int unsigned s;
+    int unsigned o;
+    if (a >= SLICE_BASE && a < SLICE_BASE + 16'h80 * 64) begin
+      s = (a - SLICE_BASE) / 16'h80;
+      o = (a - SLICE_BASE) % 16'h80;
+      if (s >= NUM_SLICES) return 0;
+      case (o)
+        OFS_INV_WEIGHT, OFS_COMMIT_INV_RATE, OFS_RESERVED, OFS_HELD_CAP: return 32'hffff;
+        OFS_COMMIT_RATE: return 32'hff_ffff;
+        OFS_COMMIT_DEPTH, OFS_PEAK_DEPTH, OFS_CAP0_DEPTH, OFS_CAP1_DEPTH: return 32'hf_ffff;
+        OFS_PEAK_RATE, OFS_CAP0_RATE, OFS_CAP1_RATE: return 32'h80ff_ffff;
+        OFS_ALPHA: return 32'h7;
+        OFS_REORDER_EN: return 32'h1;
+        default: begin
+          if (o >= OFS_QUANTUM && o < OFS_QUANTUM + 4 * NUM_DRR_CLASSES) return 32'hffff;
+          return 0;
+        end
+      endcase
+    end
+    case (a)
+      REG_SCRATCH: return 32'hffff_ffff;
+      REG_INT_ENABLE: return 32'h7ffe;
+      REG_LINK_INV, REG_FLOW_QUANTUM, REG_CAP_INDEX, REG_CAP_VALUE: return 32'hffff;
+      REG_TICK_FACTOR: return 32'hff;
+      REG_TIMEOUT_TICKS: return 32'h3f;
+      REG_CAP_CMD: return 32'h3;
+      default: return 0;
+    endcase
+  endfunction
+
+  function void regs_reset();
+    regs.delete();
+    regs[REG_SCRATCH] = 0;
+    regs[REG_INT_ENABLE] = 0;
+    regs[REG_LINK_INV] = 256 / NUM_SLICES;
+    regs[REG_FLOW_QUANTUM] = MAX_PKT_BYTES;
+    regs[REG_TICK_FACTOR] = 4;
+    regs[REG_TIMEOUT_TICKS] = 16;
+    regs[REG_CAP_INDEX] = 0;
+    regs[REG_CAP_VALUE] = 0;
+    regs[REG_CAP_CMD] = 0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      int unsigned b;
+      b = SLICE_BASE + s * 16'h80;
+      regs[b+OFS_INV_WEIGHT] = 256;
+      regs[b+OFS_COMMIT_INV_RATE] = 0;
+      regs[b+OFS_COMMIT_RATE] = 0;
+      regs[b+OFS_COMMIT_DEPTH] = 0;
+      regs[b+OFS_PEAK_RATE] = 32'h8000_0000;
+      regs[b+OFS_PEAK_DEPTH] = 0;
+      regs[b+OFS_CAP0_RATE] = 32'h8000_0000;
+      regs[b+OFS_CAP0_DEPTH] = 0;
+      regs[b+OFS_CAP1_RATE] = 32'h8000_0000;
+      regs[b+OFS_CAP1_DEPTH] = 0;
+      regs[b+OFS_RESERVED] = 0;
+      regs[b+OFS_ALPHA] = 0;
+      regs[b+OFS_HELD_CAP] = NUM_CELLS;
+      regs[b+OFS_REORDER_EN] = 1;
+      for (int c = 0; c < NUM_DRR_CLASSES; c++) regs[b+OFS_QUANTUM+4*c] = MAX_PKT_BYTES;
+    end
+    capture_high = 0;
+    capture_known = 1'b1;
+    foreach (int_cleared[i]) int_cleared[i] = -64'sd1_000_000_000;
+  endfunction
+
+  // Shadow configuration from the register values
+  function void regs_to_shadow();
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      int unsigned b;
+      b = SLICE_BASE + s * 16'h80;
+      shadow_slice[s].inv_weight = INV_W'(regs[b+OFS_INV_WEIGHT]);
+      shadow_slice[s].commit_inv_rate = INV_W'(regs[b+OFS_COMMIT_INV_RATE]);
+      shadow_slice[s].commit.rate = RATE_W'(regs[b+OFS_COMMIT_RATE]);
+      shadow_slice[s].commit.depth = DEPTH_W'(regs[b+OFS_COMMIT_DEPTH]);
+      shadow_slice[s].peak.rate = RATE_W'(regs[b+OFS_PEAK_RATE]);
+      shadow_slice[s].peak_unlimited = regs[b+OFS_PEAK_RATE][31];
+      shadow_slice[s].peak.depth = DEPTH_W'(regs[b+OFS_PEAK_DEPTH]);
+      shadow_slice[s].cap0.rate = RATE_W'(regs[b+OFS_CAP0_RATE]);
+      shadow_slice[s].cap0_unlimited = regs[b+OFS_CAP0_RATE][31];
+      shadow_slice[s].cap0.depth = DEPTH_W'(regs[b+OFS_CAP0_DEPTH]);
+      shadow_slice[s].cap1.rate = RATE_W'(regs[b+OFS_CAP1_RATE]);
+      shadow_slice[s].cap1_unlimited = regs[b+OFS_CAP1_RATE][31];
+      shadow_slice[s].cap1.depth = DEPTH_W'(regs[b+OFS_CAP1_DEPTH]);
+      shadow_slice[s].reserved = CELL_CNT_W'(regs[b+OFS_RESERVED]);
+      shadow_slice[s].alpha_shift = ALPHA_W'(regs[b+OFS_ALPHA]);
+      shadow_slice[s].held_cap = CELL_CNT_W'(regs[b+OFS_HELD_CAP]);
+      shadow_slice[s].reorder_enable = regs[b+OFS_REORDER_EN][0];
+      for (int c = 0; c < NUM_DRR_CLASSES; c++)
+        shadow_slice[s].class_quantum[c] = QUANTUM_W'(regs[b+OFS_QUANTUM+4*c]);
+    end
+    shadow_global.link_inv = INV_W'(regs[REG_LINK_INV]);
+    shadow_global.flow_quantum = QUANTUM_W'(regs[REG_FLOW_QUANTUM]);
+    shadow_global.tick_factor = TICK_FACTOR_W'(regs[REG_TICK_FACTOR]);
+    shadow_global.timeout_ticks = TIMEOUT_W'(regs[REG_TIMEOUT_TICKS]);
+  endfunction
+
+  // Refused value after the strobe merge, per register
+  function bit value_refused(int unsigned a, bit [31:0] v);
+    int unsigned o;
+    if (a >= SLICE_BASE && a < TX_BASE) begin
+      o = (a - SLICE_BASE) % 16'h80;
+      case (o)
+        OFS_INV_WEIGHT: return v[15:0] == 0;
+        OFS_ALPHA: return v[2:0] == 3'b100;
+        OFS_RESERVED, OFS_HELD_CAP: return v[15:0] > NUM_CELLS;
+        default: return o >= OFS_QUANTUM && v[15:0] < MIN_QUANTUM;
+      endcase
+    end
+    case (a)
+      REG_FLOW_QUANTUM: return v[15:0] < MIN_QUANTUM;
+      REG_TICK_FACTOR: return v[7:0] == 0;
+      REG_TIMEOUT_TICKS: return v[5:0] == 0;
+      REG_CAP_INDEX: return v[15:0] >= NUM_FLOWS;
+      REG_CAP_VALUE: return v[15:0] > NUM_CELLS;
+      REG_CAP_CMD: return v[1:0] == 3;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Counter behind a low or high word, kind < 0 when none
+  function void counter_at(int unsigned a, output int kind, output int unsigned s,
+                           output int unsigned r, output bit high);
+    kind = -1;
+    s = 0;
+    r = 0;
+    high = a[2];
+    if (a >= TX_BASE && a < TX_BASE + 16'h10 * 64) begin
+      s = (a - TX_BASE) / 16'h10;
+      kind = a[3] ? CNT_TX_PACKETS : CNT_TX_BYTES;
+      if (s >= NUM_SLICES) kind = -1;
+    end else if (a == TUSER_BASE || a == TUSER_BASE + 4) begin
+      kind = CNT_TUSER;
+    end else if (a >= DROP_BASE && a < DROP_BASE + 16'h80 * 64) begin
+      s = (a - DROP_BASE) / 16'h80;
+      r = ((a - DROP_BASE) % 16'h80) / 8;
+      if (s < NUM_SLICES && r >= 1 && r <= 10 && r != 6) kind = CNT_DROP;
+    end
+  endfunction
+
+  function bit is_readonly(int unsigned a);
+    return a == REG_ID || a == REG_VERSION || a == REG_BUILD0 || a == REG_BUILD1 ||
+        a == REG_STATUS || a == REG_CREDIT_OVERFLOWS;
+  endfunction
+
+  function bit mapped(int unsigned a);
+    int kind;
+    int unsigned s;
+    int unsigned r;
+    bit high;
+    counter_at(a, kind, s, r, high);
+    if (kind >= 0) return 1'b1;
+    if (is_readonly(a) || a == REG_COMMIT || a == REG_INT_STATUS) return 1'b1;
+    return reg_mask(a) != 0;
+  endfunction
+
+  function void reg_error(string msg);
+    reg_errors++;
+    model_error(msg);
+  endfunction
+
+  // Check one completed APB access and apply its effect
+  function void apb(gk_apb_txn t);
+    int unsigned a;
+    bit [31:0] merged;
+    bit [31:0] strobe_mask;
+    bit expect_err;
+    bit err_open;
+    int kind;
+    int unsigned s;
+    int unsigned r;
+    bit high;
+
+    a = {t.addr[15:2], 2'b00};
+    counter_at(a, kind, s, r, high);
+    for (int i = 0; i < 4; i++) strobe_mask[8*i+:8] = t.strb[i] ? 8'hff : 8'h00;
+    expect_err = !mapped(a);
+    err_open = 1'b0;
+
+    if (t.write) begin
+      if (kind >= 0 || is_readonly(a)) expect_err = 1'b1;
+      if (!expect_err && reg_mask(a) != 0) begin
+        merged = (regs[a] & ~strobe_mask) | (t.wdata & strobe_mask & reg_mask(a));
+        if (value_refused(a, merged)) expect_err = 1'b1;
+      end
+      // busy refusals depend on unit timing, accept the observed outcome
+      if (!expect_err && (a == REG_CAP_INDEX || a == REG_CAP_VALUE || a == REG_CAP_CMD))
+        err_open = 1'b1;
+      if (!expect_err && a == REG_COMMIT && t.strb[0] && t.wdata[0]) err_open = 1'b1;
+    end
+    if (!err_open && t.slverr != expect_err) begin
+      reg_error($sformatf("APB %s 0x%04h: pslverr %0d, expected %0d", t.write ? "write" : "read",
+                          a, t.slverr, expect_err));
+    end
+    if (t.slverr) return;
+
+    if (t.write) begin
+      if (a == REG_COMMIT) begin
+        if (t.strb[0] && t.wdata[0]) commit(t.cycle);
+      end else if (a == REG_INT_STATUS) begin
+        int_clear(t.wdata & strobe_mask, t.cycle);
+      end else if (reg_mask(a) != 0) begin
+        regs[a] = merged;
+        regs_to_shadow();
+        if (a == REG_CAP_CMD) cap_command(merged[1:0], t.cycle);
+      end
+      return;
+    end
+
+    // reads
+    if (kind >= 0) begin
+      check_counter(kind, s, r, high, t);
+    end else begin
+      case (a)
+        REG_ID: expect_read(a, t.rdata, 32'h474b_544d);
+        REG_VERSION: expect_read(a, t.rdata, 32'h0001_0000);
+        REG_BUILD0: expect_read(a, t.rdata, {16'(NUM_FLOWS), 16'(NUM_SLICES)});
+        REG_BUILD1: expect_read(a, t.rdata, {16'(NUM_CELLS), 16'(NUM_CONTEXTS)});
+        REG_COMMIT: expect_read(a, t.rdata, 0);
+        REG_INT_STATUS: check_int_status(t);
+        REG_STATUS, REG_CREDIT_OVERFLOWS: ;
+        REG_CAP_CMD: if (!t.rdata[0]) cap_idle(t);
+        REG_CAP_VALUE: cap_value_read(t);
+        default: expect_read(a, t.rdata, regs[a]);
+      endcase
+    end
+  endfunction
+
+  function void expect_read(int unsigned a, bit [31:0] got, bit [31:0] want);
+    if (got != want) reg_error($sformatf("APB read 0x%04h: 0x%08h, expected 0x%08h", a, got, want));
+  endfunction
+
+  // Flow cap commands through the indirect window
+  bit cap_read_pending;
+  bit cap_read_done;
+  int unsigned cap_read_flow;
+  int unsigned cap_read_value;
+  longint cap_read_cycle;
+
+  function void cap_command(int cmd, longint cycle);
+    if (cmd == 2) begin
+      set_flow_cap(regs[REG_CAP_INDEX][15:0], regs[REG_CAP_VALUE][15:0], cycle);
+      cap_read_done = 1'b0;
+    end else if (cmd == 1) begin
+      cap_read_pending = 1'b1;
+      cap_read_done = 1'b0;
+      cap_read_flow = regs[REG_CAP_INDEX][15:0];
+      cap_read_cycle = cycle + cap_delay;
+    end
+  endfunction
+
+  function void cap_idle(gk_apb_txn t);
+    if (cap_read_pending) begin
+      cap_read_pending = 1'b0;
+      cap_read_done = 1'b1;
+      cap_read_value = cap_at(cap_read_flow, cap_read_cycle);
+    end
+  endfunction
+
+  function void cap_value_read(gk_apb_txn t);
+    if (cap_read_done) expect_read(REG_CAP_VALUE, t.rdata, cap_read_value);
+    else if (!cap_read_pending) expect_read(REG_CAP_VALUE, t.rdata, regs[REG_CAP_VALUE]);
+  endfunction
+
+  // Drop status bits, cleared by writing one
+  longint int_cleared[NUM_DROP_REASONS];
+
+  function void int_clear(bit [31:0] bits, longint cycle);
+    for (int r = 1; r <= DROP_LATE; r++) if (bits[r]) int_cleared[r] = cycle;
+  endfunction
+
+  function bit drop_between(int r, longint from, longint upto);
+    foreach (drop_times[r][i]) if (drop_times[r][i] > from && drop_times[r][i] <= upto) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A drop bit must be set once its event has settled, and clear with no event at all
+  function void check_int_status(gk_apb_txn t);
+    for (int r = 1; r <= DROP_LATE; r++) begin
+      bit must;
+      bit may;
+      must = drop_between(r, int_cleared[r], t.cycle - counter_settle);
+      may = drop_between(r, int_cleared[r] - counter_settle, t.cycle);
+      if (must && !t.rdata[r]) reg_error($sformatf("INT_STATUS bit %0d clear after a drop", r));
+      if (!may && t.rdata[r]) reg_error($sformatf("INT_STATUS bit %0d set with no drop", r));
+    end
+  endfunction
+
+  // Compare a counter word with the model, exact once settled
+  function void check_counter(int kind, int unsigned s, int unsigned r, bit high, gk_apb_txn t);
+    gk_counter_track track;
+    longint unsigned lo_value;
+    longint unsigned hi_value;
+    longint unsigned tolerance;
+    longint settle_cycle;
+
+    track = counter(kind, s, r);
+    if (high) begin
+      if (capture_known && t.rdata != capture_high)
+        reg_error($sformatf("counter %0d/%0d/%0d high word 0x%08h, expected 0x%08h", kind, s, r,
+                            t.rdata, capture_high));
+      return;
+    end
+    settle_cycle = t.cycle - counter_settle;
+    lo_value = track.at(settle_cycle);
+    hi_value = track.at(t.cycle);
+    // packets with an open outcome widen the range
+    if (kind == CNT_TX_BYTES) tolerance = open_bytes[s];
+    else if (kind == CNT_TX_PACKETS) tolerance = open_count[s];
+    else if (kind == CNT_DROP && (r == DROP_DUPLICATE || r == DROP_LATE)) tolerance = open_count[s];
+    else tolerance = 0;
+    lo_value = lo_value > tolerance ? lo_value - tolerance : 0;
+    hi_value += tolerance;
+    counter_checks++;
+    if (lo_value == hi_value) begin
+      counter_exact++;
+      if (t.rdata != lo_value[31:0])
+        reg_error($sformatf("counter %0d slice %0d reason %0d: 0x%08h, expected 0x%08h", kind, s,
+                            r, t.rdata, lo_value[31:0]));
+      capture_high = lo_value[63:32];
+      capture_known = 1'b1;
+    end else begin
+      // the read may fall anywhere in the settling window
+      if (hi_value[63:32] == lo_value[63:32]) begin
+        if (t.rdata < lo_value[31:0] || t.rdata > hi_value[31:0])
+          reg_error($sformatf("counter %0d slice %0d reason %0d: 0x%08h, expected 0x%08h..0x%08h",
+                              kind, s, r, t.rdata, lo_value[31:0], hi_value[31:0]));
+        capture_high = lo_value[63:32];
+        capture_known = 1'b1;
+      end else begin
+        capture_known = 1'b0;
+      end
+    end
+  endfunction

@@ -1,0 +1,395 @@
+  // Reorder contexts, held cells and the hole timer
+  gk_ctx contexts[int unsigned];
+  int unsigned held_cells[NUM_SLICES];
+  longint timeouts_fired;
+  longint timeout_slack = 64;
+  longint issue_slack = 34;
+  int unsigned open_outcomes;
+  longint unsigned open_count[NUM_SLICES];
+  longint unsigned open_bytes[NUM_SLICES];
+
+  // Branch where a timeout has not fired yet, replayed without side effects
+  gk_cfg_snapshot cfg_override;
+  bit dry;
+  bit logging;
+  gk_model_pkt log_pkts[$];
+  int log_codes[$];
+
+  function void reorder_reset();
+    contexts.delete();
+    foreach (held_cells[s]) held_cells[s] = 0;
+    timeouts_fired = 0;
+    open_outcomes = 0;
+    foreach (open_count[s]) begin
+      open_count[s] = 0;
+      open_bytes[s] = 0;
+    end
+    dry = 1'b0;
+    logging = 1'b0;
+  endfunction
+
+  function gk_ctx get_ctx(int unsigned c);
+    if (!contexts.exists(c)) contexts[c] = new();
+    return contexts[c];
+  endfunction
+
+  function int unsigned slot_of(bit [SEQ_W-1:0] seq);
+    return seq % WINDOW;
+  endfunction
+
+  // Record what happens to a packet, code 0 release, 1 hold, else the drop reason
+  function void note(gk_model_pkt mp, int code);
+    if (dry || logging) begin
+      log_pkts.push_back(mp);
+      log_codes.push_back(code);
+    end
+  endfunction
+
+  function void ro_release(gk_model_pkt mp, longint cycle);
+    note(mp, 0);
+    if (!dry) release_pkt(mp, cycle);
+  endfunction
+
+  function void ro_drop(gk_model_pkt mp, gk_drop_e reason, longint cycle);
+    note(mp, int'(reason));
+    if (dry) return;
+    count_drop(mp, reason, cycle);
+    add_release(mp, cycle + ro_rel_visible);
+  endfunction
+
+  // Move E by one, releasing slot E or skipping it
+  function void step(gk_ctx x, longint cycle);
+    int unsigned slot;
+    gk_model_pkt mp;
+    slot = slot_of(x.expected);
+    mp = x.held[slot];
+    x.released = {x.released[WINDOW-2:0], 1'b0};
+    x.forward = {x.forward[WINDOW-2:0], 1'b0};
+    if (mp != null && mp.seq == x.expected) begin
+      x.held[slot] = null;
+      x.held_count--;
+      held_cells[mp.slice] -= mp.ncells;
+      x.released[0] = 1'b1;
+      ro_release(mp, cycle);
+    end
+    x.expected++;
+  endfunction
+
+  // Release the held run that starts at E
+  function void release_run(gk_ctx x, longint cycle);
+    gk_model_pkt mp;
+    forever begin
+      mp = x.held[slot_of(x.expected)];
+      if (mp == null || mp.seq != x.expected) break;
+      step(x, cycle);
+    end
+  endfunction
+
+  // Advance E to target, releasing held packets below it in order
+  function void advance_to(gk_ctx x, bit [SEQ_W-1:0] target, longint cycle);
+    int unsigned distance;
+    distance = SEQ_W'(target - x.expected);
+    for (int unsigned i = 0; i < distance; i++) begin
+      if (x.held_count == 0) begin
+        // nothing left to release, shift the rest of the way at once
+        int unsigned rest;
+        rest = distance - i;
+        x.released = rest >= WINDOW ? '0 : x.released << rest;
+        x.forward = rest >= WINDOW ? '0 : x.forward << rest;
+        x.expected = target;
+        break;
+      end
+      step(x, cycle);
+    end
+    release_run(x, cycle);
+  endfunction
+
+  // Release every held packet in order and leave the window empty
+  function void flush_ctx(gk_ctx x, longint cycle);
+    while (x.held_count > 0) step(x, cycle);
+  endfunction
+
+  // Arm the hole timer when packets wait for E
+  function void update_timer(int unsigned c, gk_ctx x, longint cycle, bit restart);
+    gk_event ev;
+    gk_cfg_snapshot cfg;
+    longint tick;
+    if (x.held_count == 0) begin
+      x.armed = 1'b0;
+      return;
+    end
+    if (x.armed && !restart) return;
+    cfg = cfg_at(cycle);
+    tick = 256 * longint'(cfg.global_cfg.tick_factor == 0 ? 1 : cfg.global_cfg.tick_factor);
+    x.armed = 1'b1;
+    // due at the edge of tick + T + 1, a later issue can still cross one more edge
+    x.deadline = (cycle / tick + longint'(cfg.global_cfg.timeout_ticks) + 1) * tick;
+    x.window_end = x.deadline + timeout_slack;
+    if ((cycle + issue_slack) / tick != cycle / tick) x.window_end += tick;
+    if (dry) return;
+    ev = new_event(x.deadline, EV_TIMEOUT);
+    ev.index = c;
+    ev.value = 0;
+    add_event(ev);
+  endfunction
+
+  // Skip the hole at E after its timeout
+  function void timeout(gk_event ev);
+    gk_ctx x;
+    if (!contexts.exists(ev.index)) return;
+    x = contexts[ev.index];
+    if (!x.armed || x.deadline != ev.cycle || x.held_count == 0) return;
+    // keep the branch in which the timer has not fired yet while the firing window is open
+    if (x.window_end > ev.cycle) begin
+      x.pending = x.clone();
+      x.pending.window_end = x.window_end;
+      x.pending_held = held_cells;
+      x.pend_pkts.delete();
+      x.pend_codes.delete();
+      x.act_pkts.delete();
+      x.act_codes.delete();
+      log_pkts.delete();
+      log_codes.delete();
+      logging = 1'b1;
+      fire(ev.index, x, ev.cycle);
+      logging = 1'b0;
+      x.act_pkts = log_pkts;
+      x.act_codes = log_codes;
+    end else begin
+      x.pending = null;
+      fire(ev.index, x, ev.cycle);
+    end
+  endfunction
+
+  function void fire(int unsigned c, gk_ctx x, longint cycle);
+    bit [SEQ_W-1:0] first;
+    if (!x.armed || x.held_count == 0) return;
+    first = x.expected;
+    while (x.held[slot_of(first)] == null || x.held[slot_of(first)].seq != first) first++;
+    if (!dry) timeouts_fired++;
+    advance_to(x, first, cycle);
+    update_timer(c, x, cycle, 1'b1);
+  endfunction
+
+  // Classify one descriptor
+  function void classify(gk_model_pkt mp, longint cycle);
+    gk_ctx x;
+    gk_ctx alt;
+    int unsigned saved[NUM_SLICES];
+    gk_model_pkt alt_pkts[$];
+    int alt_codes[$];
+    longint deadline;
+
+    x = mp.pkt.reorder_en ? get_ctx(mp.ctx) : null;
+    if (x != null && late_sample(mp, cycle)) return;
+    if (x == null || x.pending == null || cycle > x.pending.window_end) begin
+      if (x != null) x.pending = null;
+      classify_on(x, mp, cycle);
+      return;
+    end
+
+    // the timer may still be pending, so play this packet before it on the saved branch
+    saved = held_cells;
+    held_cells = x.pending_held;
+    dry = 1'b1;
+    log_pkts.delete();
+    log_codes.delete();
+    deadline = x.pending.deadline;
+    classify_on(x.pending, mp, cycle);
+    x.pending_held = held_cells;
+    foreach (log_pkts[i]) begin
+      x.pend_pkts.push_back(log_pkts[i]);
+      x.pend_codes.push_back(log_codes[i]);
+    end
+    alt = x.pending.clone();
+    if (alt.armed && alt.deadline == deadline) fire(mp.ctx, alt, cycle);
+    dry = 1'b0;
+    held_cells = saved;
+    alt_pkts = x.pend_pkts;
+    alt_codes = x.pend_codes;
+    foreach (log_pkts[i]) begin
+      alt_pkts.push_back(log_pkts[i]);
+      alt_codes.push_back(log_codes[i]);
+    end
+
+    // play the timeout-first branch for real and compare outcomes so far
+    log_pkts.delete();
+    log_codes.delete();
+    logging = 1'b1;
+    classify_on(x, mp, cycle);
+    logging = 1'b0;
+    foreach (log_pkts[i]) begin
+      x.act_pkts.push_back(log_pkts[i]);
+      x.act_codes.push_back(log_codes[i]);
+    end
+    log_pkts = x.act_pkts;
+    log_codes = x.act_codes;
+    mark_open(alt_pkts, alt_codes);
+  endfunction
+
+  // A commit that lands while the descriptor waits to issue may or may not apply to it
+  function bit late_sample(gk_model_pkt mp, longint cycle);
+    gk_cfg_snapshot now_cfg;
+    gk_cfg_snapshot late_cfg;
+    gk_ctx alt;
+    int unsigned saved[NUM_SLICES];
+    gk_model_pkt alt_pkts[$];
+    int alt_codes[$];
+
+    now_cfg = cfg_at(cycle);
+    late_cfg = cfg_at(cycle + issue_slack);
+    if (now_cfg == late_cfg) return 1'b0;
+    if (now_cfg.slice[mp.slice].reorder_enable == late_cfg.slice[mp.slice].reorder_enable &&
+        now_cfg.slice[mp.slice].held_cap == late_cfg.slice[mp.slice].held_cap)
+      return 1'b0;
+
+    // play the later setting on a copy, then the earlier one for real
+    saved = held_cells;
+    alt = contexts[mp.ctx].clone();
+    dry = 1'b1;
+    log_pkts.delete();
+    log_codes.delete();
+    cfg_override = late_cfg;
+    classify_on(alt, mp, cycle);
+    cfg_override = null;
+    dry = 1'b0;
+    held_cells = saved;
+    alt_pkts = log_pkts;
+    alt_codes = log_codes;
+    log_pkts.delete();
+    log_codes.delete();
+    logging = 1'b1;
+    contexts[mp.ctx].pending = null;
+    classify_on(contexts[mp.ctx], mp, cycle);
+    logging = 1'b0;
+    mark_open(alt_pkts, alt_codes);
+    return 1'b1;
+  endfunction
+
+  // A packet whose outcome differs between the two branches may go either way
+  function void mark_open(gk_model_pkt alt_pkts[$], int alt_codes[$]);
+    int alt_final[int unsigned];
+    int real_final[int unsigned];
+    gk_model_pkt by_id[int unsigned];
+    foreach (alt_pkts[i]) begin
+      alt_final[alt_pkts[i].id] = alt_codes[i];
+      by_id[alt_pkts[i].id] = alt_pkts[i];
+    end
+    foreach (log_pkts[i]) begin
+      real_final[log_pkts[i].id] = log_codes[i];
+      by_id[log_pkts[i].id] = log_pkts[i];
+    end
+    foreach (by_id[id]) begin
+      int a;
+      int r;
+      a = alt_final.exists(id) ? alt_final[id] : -1;
+      r = real_final.exists(id) ? real_final[id] : -1;
+      if (a != r && !by_id[id].open) begin
+        by_id[id].open = 1'b1;
+        open_outcomes++;
+        open_count[by_id[id].slice]++;
+        open_bytes[by_id[id].slice] += by_id[id].pkt.length;
+      end
+    end
+  endfunction
+
+  function void classify_on(gk_ctx x, gk_model_pkt mp, longint cycle);
+    gk_cfg_snapshot cfg;
+    int unsigned d;
+    bit [SEQ_W-1:0] before_e;
+    int unsigned held_before;
+
+    cfg = cfg_override != null ? cfg_override : cfg_at(cycle);
+    if (!dry) mp.reorder_on = mp.pkt.reorder_en && mp.has_seq &&
+        cfg.slice[mp.slice].reorder_enable;
+
+    // context untouched without the tuser bit
+    if (!mp.pkt.reorder_en) begin
+      mp.in_order = 1'b1;
+      ro_release(mp, cycle);
+      return;
+    end
+
+    // reordering off for this packet, flush and unsync
+    if (!(mp.has_seq && cfg.slice[mp.slice].reorder_enable)) begin
+      flush_ctx(x, cycle);
+      x.synced = 1'b0;
+      x.armed = 1'b0;
+      if (!dry) mp.in_order = 1'b1;
+      ro_release(mp, cycle);
+      return;
+    end
+
+    // first packet syncs the context, the 63 numbers behind it may still come once
+    if (!x.synced) begin
+      x.synced = 1'b1;
+      x.expected = mp.seq;
+      x.released = '0;
+      x.forward = '1;
+    end
+    held_before = held_cells[mp.slice];
+
+    before_e = x.expected;
+    d = SEQ_W'(mp.seq - x.expected);
+    if (d == 0) begin
+      if (x.held[slot_of(mp.seq)] != null) begin
+        ro_drop(mp, DROP_DUPLICATE, cycle);
+        return;
+      end
+      if (!dry) mp.in_order = 1'b1;
+      hold(x, mp);
+      release_run(x, cycle);
+    end else if (d < WINDOW) begin
+      if (x.held[slot_of(mp.seq)] != null) begin
+        ro_drop(mp, DROP_DUPLICATE, cycle);
+        return;
+      end
+      place(x, mp, cycle, held_before);
+    end else if (d < 32768) begin
+      advance_to(x, mp.seq - (WINDOW - 1), cycle);
+      if (mp.seq == x.expected) begin
+        hold(x, mp);
+        release_run(x, cycle);
+      end else begin
+        place(x, mp, cycle, held_before);
+      end
+    end else begin
+      int unsigned back;
+      back = SEQ_W'(x.expected - mp.seq);
+      if (back <= WINDOW && x.released[back-1]) ro_drop(mp, DROP_DUPLICATE, cycle);
+      else if (back <= WINDOW && x.forward[back-1]) begin
+        // behind the number that synced the context, released once
+        x.forward[back-1] = 1'b0;
+        x.released[back-1] = 1'b1;
+        if (!dry) mp.in_order = 1'b1;
+        ro_release(mp, cycle);
+      end else ro_drop(mp, DROP_LATE, cycle);
+      return;
+    end
+    update_timer(mp.ctx, x, cycle, x.expected != before_e);
+  endfunction
+
+  // Put a packet in its slot, counted against the held cap
+  function void hold(gk_ctx x, gk_model_pkt mp);
+    x.held[slot_of(mp.seq)] = mp;
+    x.held_count++;
+    x.hold_slice = mp.slice;
+    held_cells[mp.slice] += mp.ncells;
+    note(mp, 1);
+    if (!dry) mp.fate = FATE_HELD;
+  endfunction
+
+  // Hold a packet ahead of E, or advance to it when its slice is at the held cap or the
+  // context holds another slice, with the cell count from before this classification
+  function void place(gk_ctx x, gk_model_pkt mp, longint cycle, int unsigned held_before);
+    gk_cfg_snapshot cfg;
+    cfg = cfg_override != null ? cfg_override : cfg_at(cycle);
+    if (held_before + mp.ncells > cfg.slice[mp.slice].held_cap ||
+        (x.held_count > 0 && x.hold_slice != mp.slice)) begin
+      advance_to(x, mp.seq, cycle);
+      hold(x, mp);
+      release_run(x, cycle);
+    end else begin
+      hold(x, mp);
+    end
+  endfunction

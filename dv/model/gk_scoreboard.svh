@@ -1,0 +1,289 @@
+// Scoreboard
+class gk_scoreboard;
+
+  gk_ref_model model;
+  gk_gps_checker gps;
+  gk_guarantee_checker guarantee;
+  gk_latency_checker latency;
+  gk_reconfig_checker reconfig;
+  int unsigned errors;
+
+  // Expected packets per flow, in release order
+  gk_model_pkt flow_queue[int unsigned][$];
+  gk_model_pkt dropped[$];
+  gk_model_pkt sent[$];
+  longint last_seen;
+  longint last_egress_end;
+  longint last_ingress_end;
+
+  // Statistics
+  int unsigned ingress_count;
+  int unsigned egress_count;
+  int unsigned drop_count[NUM_DROP_REASONS];
+  int unsigned released_count;
+  bit gps_applicable;
+  longint gps_skipped;
+  int unsigned open_skipped;
+  int unsigned open_taken;
+
+  function new(gk_ref_model model);
+    this.model = model;
+    gps = new(NUM_SLICES);
+    guarantee = new(NUM_SLICES);
+    latency = new();
+    reconfig = new();
+    errors = 0;
+    clear();
+  endfunction
+
+  function void clear();
+    flow_queue.delete();
+    dropped.delete();
+    sent.delete();
+    last_seen = 0;
+    last_egress_end = -1;
+    last_ingress_end = -1;
+    gps.reset();
+    guarantee.reset();
+    reconfig.reset();
+    configure_checkers();
+  endfunction
+
+  function void error(string msg);
+    errors++;
+    if (errors <= 50) $display("SCOREBOARD ERROR at %0d: %s", last_seen, msg);
+  endfunction
+
+  // Checker settings follow the latest commit
+  function void configure_checkers();
+    gk_cfg_snapshot cfg;
+    cfg = model.history[$];
+    gps_applicable = 1'b1;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      gps.set_inv_weight(s, cfg.slice[s].inv_weight);
+      // a limited peak rate caps what the committed tier can deliver
+      if (!cfg.slice[s].peak_unlimited && cfg.slice[s].peak.rate < cfg.slice[s].commit.rate)
+        guarantee.set_rate(s, cfg.slice[s].peak.rate, cfg.effective);
+      else guarantee.set_rate(s, cfg.slice[s].commit.rate, cfg.effective);
+      if (cfg.slice[s].commit.rate != 0 || !cfg.slice[s].peak_unlimited ||
+          !cfg.slice[s].cap0_unlimited || !cfg.slice[s].cap1_unlimited)
+        gps_applicable = 1'b0;
+    end
+  endfunction
+
+  // Run the model up to a cycle and collect its results. Classification trails the bench by the
+  // issue window, because a commit seen later can still reach a descriptor that waits to issue.
+  function void advance(longint cycle, bit all = 1'b0);
+    if (cycle > last_seen) last_seen = cycle;
+    model.advance(all ? cycle : cycle - model.issue_slack - 1);
+    drain();
+    gps.advance(cycle);
+  endfunction
+
+  function void drain();
+    while (model.out.size() > 0) begin
+      gk_model_pkt mp;
+      mp = model.out.pop_front();
+      if (mp.fate == FATE_DROPPED) begin
+        drop_count[mp.drop]++;
+        dropped.push_back(mp);
+        if (dropped.size() > 4096) void'(dropped.pop_front());
+      end else begin
+        released_count++;
+        flow_queue[mp.flow].push_back(mp);
+        gps.arrive(mp.release_cycle, mp.slice, mp.pkt.length);
+      end
+    end
+  endfunction
+
+  function void on_reset(longint cycle);
+    int unsigned lost;
+    lost = 0;
+    foreach (flow_queue[f]) lost += flow_queue[f].size();
+    if (lost > 0) $display("SCOREBOARD: reset discards %0d packets in flight", lost);
+    model.reset(cycle);
+    clear();
+  endfunction
+
+  function void on_ingress(gk_packet p);
+    advance(p.last_cycle);
+    ingress_count++;
+    model.ingress(p);
+    last_ingress_end = p.last_cycle;
+    drain();
+  endfunction
+
+  // Same bytes and fields as the packet sent in
+  function bit same_packet(gk_model_pkt mp, gk_packet p);
+    byte unsigned sent[$];
+    byte unsigned got[$];
+    if (mp.pkt.length != p.length || mp.slice != p.slice || mp.pkt.cls != p.cls) return 1'b0;
+    model.payload(mp.pkt, sent);
+    model.payload(p, got);
+    if (sent.size() != got.size()) return 1'b0;
+    foreach (got[i]) if (got[i] != sent[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void on_egress(gk_packet p);
+    gk_model_pkt mp;
+    int found;
+    bit taken_open;
+    longint ready_credits;
+
+    // the packet itself was released before its first beat
+    advance(p.first_cycle, 1'b1);
+    advance(p.last_cycle);
+    egress_count++;
+
+    // match the head of the flow, skipping packets whose outcome was left open
+    mp = null;
+    taken_open = 1'b0;
+    if (flow_queue.exists(p.flow)) begin
+      while (flow_queue[p.flow].size() > 0 && flow_queue[p.flow][0].open &&
+             !same_packet(flow_queue[p.flow][0], p)) begin
+        void'(flow_queue[p.flow].pop_front());
+        open_skipped++;
+      end
+      if (flow_queue[p.flow].size() > 0 && same_packet(flow_queue[p.flow][0], p))
+        mp = flow_queue[p.flow].pop_front();
+    end
+    if (mp == null) begin
+      found = -1;
+      if (flow_queue.exists(p.flow)) begin
+        foreach (flow_queue[p.flow][i]) begin
+          if (found < 0 && same_packet(flow_queue[p.flow][i], p)) found = i;
+        end
+      end
+      if (found >= 0) begin
+        mp = flow_queue[p.flow][found];
+        flow_queue[p.flow].delete(found);
+        error($sformatf("flow %0d out of order: %s left ahead of %0d earlier packets", p.flow,
+                        mp.sprint(), found));
+        reconfig.flow_failed(p.flow);
+      end else begin
+        foreach (dropped[i]) begin
+          if (found < 0 && dropped[i].flow == p.flow && same_packet(dropped[i], p)) found = i;
+        end
+        if (found >= 0 && dropped[found].open) begin
+          // either outcome is allowed, its occupancy was already returned at classification
+          mp = dropped[found];
+          dropped.delete(found);
+          taken_open = 1'b1;
+          open_taken++;
+        end else begin
+          if (found >= 0) error($sformatf("packet the model dropped as %s was sent: %s",
+                                          dropped[found].drop.name(), dropped[found].sprint()));
+          else error($sformatf("unexpected packet at egress: %s", p.sprint()));
+          reconfig.flow_failed(p.flow);
+          return;
+        end
+      end
+    end
+
+    // credits, occupancy, counters and checkers
+    ready_credits = model.credit_balance(mp.pkt.last_cycle);
+    if (model.credit_balance(p.first_cycle) < beats_for_len(p.length))
+      error($sformatf("packet started at %0d with %0d credits for %0d beats: %s", p.first_cycle,
+                      model.credit_balance(p.first_cycle), beats_for_len(p.length), p.sprint()));
+    check_keep(p);
+    model.credit_debit(beats_for_len(p.length));
+    if (taken_open) model.count_tx(mp, p);
+    else model.egress(mp, p);
+    sent.push_back(mp);
+    if (gps_applicable) gps.dequeue(p.first_cycle, mp.slice, p.length);
+    else gps_skipped++;
+    guarantee.add(mp.slice, mp.release_cycle, p.first_cycle, p.length);
+    // latency samples only from a quiet system with credits in hand
+    if (mp.in_order && last_egress_end < mp.pkt.first_cycle &&
+        last_ingress_end <= mp.pkt.last_cycle && queued_total() == 0 &&
+        ready_credits >= beats_for_len(p.length))
+      latency.add(mp.reorder_on, p.length, p.first_cycle - mp.pkt.last_cycle);
+    last_egress_end = p.last_cycle;
+  endfunction
+
+  function int unsigned queued_total();
+    int unsigned n;
+    n = 0;
+    foreach (flow_queue[f]) n += flow_queue[f].size();
+    return n;
+  endfunction
+
+  // tkeep all ones but on the last beat, which holds the low length - 64 (n - 1) lanes
+  function void check_keep(gk_packet p);
+    int unsigned beats;
+    int unsigned tail;
+    if (p.keep.size() == 0) return;
+    beats = beats_for_len(p.length);
+    tail = p.length - BEAT_BYTES * (beats - 1);
+    if (p.keep.size() != beats) begin
+      error($sformatf("egress packet of %0d bytes has %0d beats: %s", p.length, p.keep.size(),
+                      p.sprint()));
+      return;
+    end
+    foreach (p.keep[b]) begin
+      if (p.keep[b] != (b == beats - 1 ? KEEP_W'((65'd1 << tail) - 1) : '1))
+        error($sformatf("egress tkeep 0x%h on beat %0d: %s", p.keep[b], b, p.sprint()));
+    end
+  endfunction
+
+  function void on_apb(gk_apb_txn t);
+    int unsigned prior_errors;
+    advance(t.cycle);
+    prior_errors = model.reg_errors;
+    model.apb(t);
+    errors += model.reg_errors - prior_errors;
+    if (t.write && !t.slverr && t.addr[15:2] == 14'(16'h0014 >> 2) && t.strb[0] && t.wdata[0])
+    begin
+      int unsigned flows[$];
+      foreach (flow_queue[f]) if (flow_queue[f].size() > 0) flows.push_back(f);
+      reconfig.commit(t.cycle, flows);
+      configure_checkers();
+    end
+  endfunction
+
+  function void on_credit(gk_credit_txn t);
+    model.credit(t.cycle, t.units);
+  endfunction
+
+  function void final_check();
+    int unsigned missing;
+    advance(last_seen + 1, 1'b1);
+
+    // packets released to the queues that never left
+    missing = 0;
+    foreach (flow_queue[f]) begin
+      foreach (flow_queue[f][i]) begin
+        if (flow_queue[f][i].open) continue;
+        missing++;
+        reconfig.flow_failed(f);
+        if (missing <= 20) error($sformatf("packet never left: %s", flow_queue[f][i].sprint()));
+      end
+    end
+    if (missing > 20) error($sformatf("%0d more packets never left", missing - 20));
+    if (model.errors > model.reg_errors) errors += model.errors - model.reg_errors;
+
+    // use-case checkers
+    guarantee.final_check();
+    latency.final_check();
+    reconfig.final_check();
+    errors += gps.errors + guarantee.errors + latency.errors + reconfig.errors;
+
+    $display("SCOREBOARD: %0d in, %0d out, %0d released, %0d dropped, %0d errors", ingress_count,
+             egress_count, released_count, dropped.size(), errors);
+    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+      if (drop_count[r] > 0) $display("SCOREBOARD:   %s %0d", gk_drop_e'(r), drop_count[r]);
+    end
+    $display("SCOREBOARD: GPS %0d checks, worst lag %0.0f bytes (slice %0d), %0d dequeues skipped",
+             gps.checks, gps.worst, gps.worst_slice, gps_skipped);
+    $display("SCOREBOARD: guarantee %0d windows, latency %0d of %0d samples compared",
+             guarantee.windows, latency.compared, latency.samples);
+    $display("SCOREBOARD: %0d commits checked for loss, duplication and flow order",
+             reconfig.commit_cycles.size());
+    $display("SCOREBOARD: counters %0d reads, %0d exact", model.counter_checks,
+             model.counter_exact);
+    $display("SCOREBOARD: %0d timeouts, %0d open outcomes, %0d sent, %0d not sent",
+             model.timeouts_fired, model.open_outcomes, open_taken, open_skipped);
+  endfunction
+
+endclass

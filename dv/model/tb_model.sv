@@ -1,0 +1,968 @@
+// Reference model self-test
+module tb_model;
+  import gk_pkg::*;
+  import gk_txn_pkg::*;
+  import gk_model_pkg::*;
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned next_id;
+  longint clock;
+
+  gk_ref_model model;
+  gk_scoreboard sb;
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  // Build a GTP-U over IPv4 packet of len bytes
+  function automatic gk_packet make_pkt(int unsigned flow, int unsigned slice, int unsigned len,
+                                        bit seq_valid = 0, int unsigned seq = 0,
+                                        int unsigned ctx = 0, bit reorder = 0);
+    gk_packet p;
+    int unsigned ip_len;
+    int unsigned udp_len;
+    int unsigned gtp_len;
+    int unsigned beats;
+    p = new();
+    p.id = next_id++;
+    p.flow = flow;
+    p.slice = slice;
+    p.cls = 2;
+    p.ctx = ctx;
+    p.reorder_en = reorder;
+    p.length = len;
+    for (int unsigned i = 0; i < len; i++) p.data.push_back(8'(i * 7 + p.id));
+    ip_len = len - 14;
+    udp_len = ip_len - 20;
+    gtp_len = udp_len - 16;
+
+    // Ethernet
+    p.data[12] = 8'h08;
+    p.data[13] = 8'h00;
+    // IPv4, no options, UDP
+    p.data[14] = 8'h45;
+    p.data[16] = 8'(ip_len >> 8);
+    p.data[17] = 8'(ip_len);
+    p.data[20] = 8'h00;
+    p.data[21] = 8'h00;
+    p.data[23] = 8'd17;
+    // UDP to port 2152
+    p.data[36] = 8'(GTPU_PORT >> 8);
+    p.data[37] = 8'(GTPU_PORT);
+    p.data[38] = 8'(udp_len >> 8);
+    p.data[39] = 8'(udp_len);
+    // GTPv1-U G-PDU, with the sequence flag when asked
+    p.data[42] = seq_valid ? 8'h32 : 8'h30;
+    p.data[43] = 8'hff;
+    p.data[44] = 8'(gtp_len >> 8);
+    p.data[45] = 8'(gtp_len);
+    p.data[50] = 8'(seq >> 8);
+    p.data[51] = 8'(seq);
+    p.has_seq = seq_valid;
+    p.seq = seq;
+
+    beats = (len + BEAT_BYTES - 1) / BEAT_BYTES;
+    for (int unsigned b = 0; b < beats; b++) begin
+      int unsigned n;
+      n = (b == beats - 1) ? len - b * BEAT_BYTES : BEAT_BYTES;
+      p.keep.push_back(KEEP_W'((65'd1 << n) - 1));
+    end
+    return p;
+  endfunction
+
+  // Stamp the ingress cycles of a packet starting at clock
+  function automatic void stamp_in(gk_packet p);
+    int unsigned beats;
+    beats = p.keep.size();
+    p.first_cycle = clock;
+    p.decision_cycle = beats > 1 ? clock + 1 : clock;
+    p.last_cycle = clock + beats - 1;
+    clock = p.last_cycle + 2;
+  endfunction
+
+  function automatic void send_in(gk_packet p);
+    stamp_in(p);
+    sb.on_ingress(p);
+  endfunction
+
+  // Egress copy of an ingress packet starting at cycle
+  function automatic gk_packet egress_copy(gk_packet p, longint start);
+    gk_packet e;
+    e = new();
+    e.data = p.data;
+    e.flow = p.flow;
+    e.slice = p.slice;
+    e.cls = p.cls;
+    e.length = p.length;
+    e.id = p.id;
+    e.first_cycle = start;
+    e.last_cycle = start + p.keep.size() - 1;
+    return e;
+  endfunction
+
+  function automatic void give_credits(int unsigned amount);
+    gk_credit_txn c;
+    c = new();
+    c.units = amount;
+    c.cycle = 0;
+    sb.on_credit(c);
+  endfunction
+
+  function automatic gk_apb_txn apb_write(int unsigned addr, int unsigned data, bit err = 0);
+    gk_apb_txn t;
+    t = new();
+    t.write = 1'b1;
+    t.addr = addr;
+    t.wdata = data;
+    t.strb = 4'hf;
+    t.slverr = err;
+    t.cycle = clock;
+    clock += 2;
+    sb.on_apb(t);
+    return t;
+  endfunction
+
+  function automatic void apb_read(int unsigned addr, int unsigned data, bit err = 0);
+    gk_apb_txn t;
+    t = new();
+    t.write = 1'b0;
+    t.addr = addr;
+    t.rdata = data;
+    t.slverr = err;
+    t.cycle = clock;
+    clock += 4;
+    sb.on_apb(t);
+  endfunction
+
+  // Fresh model and scoreboard
+  function automatic void fresh();
+    model = new();
+    sb = new(model);
+    clock = 0;
+    sb.on_reset(0);
+    give_credits(255);
+    repeat (256) give_credits(255);
+  endfunction
+
+  function automatic bit same_list(int unsigned got[$], int unsigned want[$]);
+    if (got.size() != want.size()) return 1'b0;
+    foreach (got[i]) if (got[i] != want[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned count_drops(gk_drop_e reason);
+    int unsigned n;
+    n = 0;
+    foreach (sb.dropped[i]) if (sb.dropped[i].drop == reason) n++;
+    return n;
+  endfunction
+
+  // Header and length drops
+  task automatic test_parse();
+    gk_packet p;
+    gk_packet late_keep;
+    gk_packet late_long;
+    int unsigned admitted_late;
+    int unsigned admitted_early;
+    $display("test_parse");
+    fresh();
+    admitted_late = 0;
+    admitted_early = 0;
+    p = make_pkt(1, 0, 200);
+    send_in(p);
+    p = make_pkt(1, 0, 200);
+    p.data[13] = 8'h01;
+    send_in(p);
+    p = make_pkt(1, 0, 200);
+    p.data[23] = 8'd6;
+    send_in(p);
+    p = make_pkt(1, 0, 200);
+    p.data[37] = 8'h69;
+    send_in(p);
+    p = make_pkt(1, 0, 200);
+    p.data[42] = 8'h20;
+    send_in(p);
+    p = make_pkt(1, 0, 200);
+    p.data[43] = 8'h01;
+    send_in(p);
+    p = make_pkt(1, 0, 200);
+    p.length = 201;
+    send_in(p);
+    p = make_pkt(1, 0, 200);
+    p.data[17] = 8'(186 - 8);
+    send_in(p);
+    p = make_pkt(1, 0, 48);
+    send_in(p);
+    p = make_pkt(1, 0, 200);
+    p.keep[3] = 64'h0000_0000_0000_0f0f;
+    send_in(p);
+    late_keep = p;
+
+    // header extent is checked before the header's own fields
+    p = make_pkt(1, 0, 50);
+    p.data[12] = 8'h86;
+    p.data[13] = 8'hdd;
+    send_in(p);
+    p = make_pkt(1, 0, 50);
+    p.data[42] = 8'h32;
+    p.data[43] = 8'h01;
+    send_in(p);
+
+    // beat rules up to the decision beat come before admission, later ones after it
+    p = make_pkt(1, 0, 200);
+    p.keep[0] = {1'b0, 63'h7fff_ffff_ffff_ffff};
+    send_in(p);
+    p = make_pkt(1, 0, 100);
+    p.keep.push_back('1);
+    repeat (64) p.data.push_back(8'h55);
+    send_in(p);
+    p = make_pkt(1, 0, 200);
+    p.keep.push_back(64'hff);
+    repeat (8) p.data.push_back(8'h55);
+    send_in(p);
+    late_long = p;
+    sb.advance(clock + 100, 1'b1);
+    check(sb.flow_queue[1].size() == 1, "one good packet released");
+    check(count_drops(DROP_ETH) == 1, "ethertype drop");
+    check(count_drops(DROP_IP) == 1, "protocol drop");
+    check(count_drops(DROP_UDP) == 1, "port drop");
+    check(count_drops(DROP_GTP) == 2, "version and message type drops");
+    check(count_drops(DROP_LENGTH) == 9, "length drops");
+    foreach (sb.dropped[i]) begin
+      if (sb.dropped[i].pkt == late_keep || sb.dropped[i].pkt == late_long) admitted_late++;
+      else if (sb.dropped[i].adm_cycle != 0) admitted_early++;
+    end
+    check(admitted_late == 2 && admitted_early == 0,
+          "only beat faults after the decision beat are admitted first");
+
+    // indices beyond a smaller build
+    if (NUM_FLOWS < 16384 && NUM_CONTEXTS < 1024) begin
+      p = make_pkt(NUM_FLOWS, 0, 20);
+      send_in(p);
+      p = make_pkt(1, 0, 200, 1, 5, NUM_CONTEXTS, 0);
+      send_in(p);
+      p = make_pkt(1, 0, 200, 1, 5, NUM_CONTEXTS, 1);
+      send_in(p);
+      sb.advance(clock + 100, 1'b1);
+      check(count_drops(DROP_TUSER) == 2, "flow and enabled context beyond the build");
+      check(sb.flow_queue[1].size() == 2, "context ignored when reorder enable is clear");
+    end
+  endtask
+
+  // Shared pool with alpha = 1/8 and one-cell packets
+  task automatic test_alpha_threshold();
+    int unsigned expect_admit;
+    int unsigned extra;
+    $display("test_alpha_threshold");
+    fresh();
+    void'(apb_write(32'h1000 + 32'h2c, 32'h5));
+    void'(apb_write(32'h0014, 1));
+    clock += 20;
+    // occ + 1 <= (N - occ) >> 3 holds while 9 occ <= N - 8
+    expect_admit = (NUM_CELLS - 8) / 9 + 1;
+    extra = 5;
+    for (int i = 0; i < expect_admit + extra; i++) send_in(make_pkt(2 + i % 4, 0, 100));
+    sb.advance(clock + 100, 1'b1);
+    check(sb.released_count == expect_admit, $sformatf("admitted %0d, expected %0d",
+          sb.released_count, expect_admit));
+    check(count_drops(DROP_BUFFER) == extra, "the rest dropped as BUFFER");
+  endtask
+
+  // An egress release is seen by requests from two cycles after the last beat
+  task automatic test_release_timing();
+    int unsigned full;
+    gk_packet first;
+    gk_packet x;
+    gk_packet y;
+    longint e;
+    $display("test_release_timing");
+    fresh();
+    void'(apb_write(32'h1000 + 32'h2c, 32'h5));
+    void'(apb_write(32'h0014, 1));
+    clock += 20;
+    full = (NUM_CELLS - 8) / 9 + 1;
+    for (int i = 0; i < full; i++) begin
+      gk_packet p;
+      p = make_pkt(2 + i % 4, 0, 100);
+      if (i == 0) first = p;
+      send_in(p);
+    end
+    // the request of X comes one cycle before the release is seen, Y two cycles after
+    e = clock + 200;
+    x = make_pkt(40, 0, 100);
+    y = make_pkt(41, 0, 100);
+    clock = e - 6;
+    send_in(x);
+    send_in(y);
+    check(x.decision_cycle + 6 == e + 1 && y.decision_cycle + 6 == e + 4, "request cycles");
+    sb.on_egress(egress_copy(first, e - 1));
+    sb.advance(e + 100, 1'b1);
+    check(sb.flow_queue.exists(40) == 0 || sb.flow_queue[40].size() == 0, "X misses the release");
+    check(sb.flow_queue.exists(41) && sb.flow_queue[41].size() == 1, "Y sees the release");
+  endtask
+
+  // A request due in the four cycles after a commit waits, and so does the next one
+  task automatic test_commit_pause();
+    int unsigned full;
+    gk_packet first[2];
+    gk_packet x;
+    gk_packet y;
+    longint a;
+    $display("test_commit_pause");
+    fresh();
+    void'(apb_write(32'h1000 + 32'h2c, 32'h5));
+    void'(apb_write(32'h0014, 1));
+    clock += 20;
+    full = (NUM_CELLS - 8) / 9 + 1;
+    for (int i = 0; i < full; i++) begin
+      gk_packet p;
+      p = make_pkt(2 + i % 4, 0, 100);
+      if (i < 2) first[i] = p;
+      send_in(p);
+    end
+
+    // commit at a, paused from a + 1 to a + 4
+    a = clock + 200;
+    x = make_pkt(50, 0, 100);
+    y = make_pkt(51, 0, 100);
+    clock = a - 5;
+    send_in(x);
+    clock = a - 3;
+    send_in(y);
+    clock = a;
+    void'(apb_write(32'h0014, 1));
+    // X due at a + 2 waits to a + 5, Y due at a + 4 moves by the same 3 cycles to a + 7
+    sb.on_egress(egress_copy(first[0], a + 1));
+    sb.on_egress(egress_copy(first[1], a + 3));
+    sb.advance(a + 100, 1'b1);
+    check(x.decision_cycle + 6 == a + 2 && y.decision_cycle + 6 == a + 4, "due cycles");
+    check(sb.flow_queue.exists(50) && sb.flow_queue[50].size() == 1,
+          "X sees the release presented at a + 3");
+    check(sb.flow_queue.exists(51) && sb.flow_queue[51].size() == 1,
+          "Y sees the release presented at a + 5");
+  endtask
+
+  // Holds, releases, duplicates and late packets on one context
+  task automatic test_reorder_basic();
+    int unsigned seqs[$];
+    int unsigned order[$];
+    int unsigned want[$];
+    $display("test_reorder_basic");
+    fresh();
+    // 99 is behind the number that synced the context, so it is forwarded once
+    seqs = '{100, 102, 103, 101, 102, 99, 104, 99, 30};
+    foreach (seqs[i]) send_in(make_pkt(9, 1, 120, 1, seqs[i], 5, 1));
+    sb.advance(clock + 100, 1'b1);
+    foreach (sb.flow_queue[9][i]) order.push_back(sb.flow_queue[9][i].seq);
+    want = '{100, 101, 102, 103, 99, 104};
+    check(same_list(order, want), $sformatf("release order %p", order));
+    check(count_drops(DROP_DUPLICATE) == 2, "102 and 99 after their release are duplicates");
+    check(count_drops(DROP_LATE) == 1, "30 is behind the released and forward maps");
+  endtask
+
+  // Sequence wrap inside the window
+  task automatic test_reorder_wrap();
+    int unsigned seqs[$];
+    int unsigned order[$];
+    int unsigned want[$];
+    $display("test_reorder_wrap");
+    fresh();
+    seqs = '{65533, 65535, 1, 0, 65534, 2, 65535};
+    foreach (seqs[i]) send_in(make_pkt(9, 1, 120, 1, seqs[i], 7, 1));
+    sb.advance(clock + 100, 1'b1);
+    foreach (sb.flow_queue[9][i]) order.push_back(sb.flow_queue[9][i].seq);
+    want = '{65533, 65534, 65535, 0, 1, 2};
+    check(same_list(order, want), $sformatf("wrap order %p", order));
+    check(count_drops(DROP_DUPLICATE) == 1, "65535 after release is a duplicate");
+  endtask
+
+  // Jump of exactly 64 with held packets behind the new E
+  task automatic test_reorder_jump();
+    int unsigned seqs[$];
+    int unsigned order[$];
+    int unsigned want[$];
+    $display("test_reorder_jump");
+    fresh();
+    // E = 100 after 99, 100 missing, 101 and 102 held, 164 is 64 ahead
+    seqs = '{99, 101, 102, 164, 101, 100, 103};
+    foreach (seqs[i]) send_in(make_pkt(11, 2, 120, 1, seqs[i], 9, 1));
+    sb.advance(clock + 100, 1'b1);
+    foreach (sb.flow_queue[11][i]) order.push_back(sb.flow_queue[11][i].seq);
+    want = '{99, 101, 102, 103};
+    check(same_list(order, want), $sformatf("jump order %p", order));
+    check(count_drops(DROP_DUPLICATE) == 1, "retransmitted 101 is a duplicate");
+    check(count_drops(DROP_LATE) == 1, "skipped 100 is late");
+  endtask
+
+  // A packet without a sequence number flushes the window and unsyncs the context
+  task automatic test_reorder_flush();
+    int unsigned order[$];
+    int unsigned want[$];
+    gk_packet p;
+    $display("test_reorder_flush");
+    fresh();
+    send_in(make_pkt(12, 3, 120, 1, 10, 3, 1));
+    send_in(make_pkt(12, 3, 120, 1, 12, 3, 1));
+    send_in(make_pkt(12, 3, 120, 1, 13, 3, 1));
+    send_in(make_pkt(12, 3, 120, 1, 12, 3, 1));
+    p = make_pkt(12, 3, 120, 0, 500, 3, 1);
+    send_in(p);
+    send_in(make_pkt(12, 3, 120, 1, 11, 3, 1));
+    sb.advance(clock + 100, 1'b1);
+    check(sb.flow_queue[12].size() == 5 && sb.flow_queue[12][3].pkt == p,
+          "flushed packets leave ahead of the unnumbered one");
+    foreach (sb.flow_queue[12][i]) order.push_back(sb.flow_queue[12][i].seq);
+    want = '{10, 12, 13, 500, 11};
+    check(same_list(order, want), $sformatf("flush order %p", order));
+    check(count_drops(DROP_DUPLICATE) == 1, "second 12 while held is a duplicate");
+  endtask
+
+  // Holding past the held-cell cap advances the window to the packet
+  task automatic test_held_cap();
+    int unsigned order[$];
+    int unsigned want[$];
+    int unsigned seqs[$];
+    $display("test_held_cap");
+    fresh();
+    void'(apb_write(32'h1000 + 4 * 32'h80 + 32'h30, 2));
+    void'(apb_write(32'h0014, 1));
+    clock += 20;
+    // one-cell packets: 2 and 3 fill the cap of 2, so 5 advances E past the holes 1 and 4
+    seqs = '{0, 2, 3, 5, 1, 4, 6};
+    foreach (seqs[i]) send_in(make_pkt(13, 4, 120, 1, seqs[i], 2, 1));
+    sb.advance(clock + 100, 1'b1);
+    foreach (sb.flow_queue[13][i]) order.push_back(sb.flow_queue[13][i].seq);
+    want = '{0, 2, 3, 5, 6};
+    check(same_list(order, want), $sformatf("held-cap order %p", order));
+    check(count_drops(DROP_LATE) == 2, "skipped 1 and 4 are late");
+    check(model.held_cells[4] == 0, "no cells held at the end");
+  endtask
+
+  // A hole is skipped after T ticks, a fill well inside T - 1 ticks is in order
+  task automatic test_timeout();
+    int unsigned order[$];
+    int unsigned want[$];
+    longint start;
+    $display("test_timeout");
+    fresh();
+    void'(apb_write(32'h0048, 1));
+    void'(apb_write(32'h004c, 2));
+    void'(apb_write(32'h0014, 1));
+    clock = 1000;
+    start = clock;
+    send_in(make_pkt(14, 5, 120, 1, 1, 20, 1));
+    send_in(make_pkt(14, 5, 120, 1, 3, 20, 1));
+    send_in(make_pkt(15, 5, 120, 1, 1, 21, 1));
+    send_in(make_pkt(15, 5, 120, 1, 3, 21, 1));
+    clock = start + 100;
+    send_in(make_pkt(15, 5, 120, 1, 2, 21, 1));
+    // T + 1 = 3 ticks of 256 cycles is the latest firing, the fill comes a tick after that
+    clock = start + 4 * 256 + 100;
+    send_in(make_pkt(14, 5, 120, 1, 2, 20, 1));
+    sb.advance(clock + 100, 1'b1);
+    foreach (sb.flow_queue[14][i]) order.push_back(sb.flow_queue[14][i].seq);
+    want = '{1, 3};
+    check(same_list(order, want), $sformatf("timeout order %p", order));
+    order.delete();
+    foreach (sb.flow_queue[15][i]) order.push_back(sb.flow_queue[15][i].seq);
+    want = '{1, 2, 3};
+    check(same_list(order, want), $sformatf("filled hole order %p", order));
+    check(count_drops(DROP_LATE) == 1, "fill after the timeout is late");
+    check(model.timeouts_fired == 1, "one timeout fired");
+  endtask
+
+  // A fill inside the firing window may go either way
+  task automatic test_timeout_open();
+    gk_packet p[4];
+    longint deadline;
+    $display("test_timeout_open");
+    for (int fill_sent = 1; fill_sent >= 0; fill_sent--) begin
+      fresh();
+      clock = 1000;
+      p[0] = make_pkt(16, 6, 120, 1, 1, 22, 1);
+      p[1] = make_pkt(16, 6, 120, 1, 3, 22, 1);
+      send_in(p[0]);
+      send_in(p[1]);
+      sb.advance(clock + 30, 1'b1);
+      deadline = model.contexts[22].deadline;
+      // the fill is classified 20 cycles after the tick edge, inside the issue window
+      clock = deadline + 20 - 26 - 1;
+      p[2] = make_pkt(16, 6, 120, 1, 2, 22, 1);
+      send_in(p[2]);
+      sb.advance(clock + 100, 1'b1);
+      check(model.open_outcomes == 1, "the fill is open");
+      sb.on_egress(egress_copy(p[0], clock + 100));
+      if (fill_sent) sb.on_egress(egress_copy(p[2], clock + 120));
+      sb.on_egress(egress_copy(p[1], clock + 140));
+      sb.final_check();
+      check(sb.errors == 0, fill_sent ? "open fill sent in order" : "open fill dropped");
+    end
+  endtask
+
+  // A packet exactly 64 ahead meets the timeout of its context in the same cycle
+  task automatic test_timeout_jump();
+    int unsigned order[$];
+    int unsigned want[$];
+    longint deadline;
+    $display("test_timeout_jump");
+    fresh();
+    clock = 1000;
+    send_in(make_pkt(17, 7, 120, 1, 1, 23, 1));
+    send_in(make_pkt(17, 7, 120, 1, 3, 23, 1));
+    sb.advance(clock + 30, 1'b1);
+    deadline = model.contexts[23].deadline;
+    // E is 2, so 66 is 64 ahead and both orders release 3 and hold 66
+    clock = deadline - 26 - 1;
+    send_in(make_pkt(17, 7, 120, 1, 66, 23, 1));
+    sb.advance(deadline + 100, 1'b1);
+    foreach (sb.flow_queue[17][i]) order.push_back(sb.flow_queue[17][i].seq);
+    want = '{1, 3};
+    check(same_list(order, want), $sformatf("order at the timeout %p", order));
+    check(model.open_outcomes == 0, "both orders give the same releases");
+    // the hole below 66 times out later
+    sb.advance(deadline + 40 * 256 * 4, 1'b1);
+    order.delete();
+    foreach (sb.flow_queue[17][i]) order.push_back(sb.flow_queue[17][i].seq);
+    want = '{1, 3, 66};
+    check(same_list(order, want), $sformatf("order after the next timeout %p", order));
+  endtask
+
+  // Disabling reordering while a descriptor waits to issue leaves its outcome open
+  task automatic test_enable_change();
+    gk_packet p;
+    longint desc;
+    int unsigned order[$];
+    int unsigned want[$];
+    $display("test_enable_change");
+    fresh();
+    clock = 1000;
+    send_in(make_pkt(18, 3, 120, 1, 40, 24, 1));
+    // 42 would be held with reordering on, flushed and released with it off
+    p = make_pkt(18, 3, 120, 1, 42, 24, 1);
+    send_in(p);
+    desc = p.last_cycle + 26;
+    void'(apb_write(32'h1000 + 3 * 32'h80 + 32'h34, 0));
+    clock = desc + 5;
+    void'(apb_write(32'h0014, 1));
+    sb.advance(desc + 200, 1'b1);
+    check(model.open_outcomes == 1, "42 is open across the commit");
+    // a packet after the commit flushes the context and is released
+    send_in(make_pkt(18, 3, 120, 1, 41, 24, 1));
+    sb.advance(clock + 200, 1'b1);
+    foreach (sb.flow_queue[18][i]) order.push_back(sb.flow_queue[18][i].seq);
+    want = '{40, 42, 41};
+    check(same_list(order, want), $sformatf("order after disabling %p", order));
+  endtask
+
+  // Scoreboard catches reordering inside a flow
+  task automatic test_scoreboard_order();
+    gk_packet a;
+    gk_packet b;
+    gk_packet c;
+    int unsigned prior;
+    $display("test_scoreboard_order");
+    fresh();
+    a = make_pkt(20, 3, 300);
+    b = make_pkt(20, 3, 700);
+    c = make_pkt(21, 3, 100);
+    send_in(a);
+    send_in(b);
+    send_in(c);
+    sb.on_egress(egress_copy(c, clock + 120));
+    sb.on_egress(egress_copy(a, clock + 130));
+    sb.on_egress(egress_copy(b, clock + 140));
+    check(sb.errors == 0, "in-order egress accepted");
+
+    // data given as 64 bytes per beat, with junk in lanes whose tkeep bit is low
+    a = make_pkt(22, 3, 150);
+    repeat (64 * 3 - 150) a.data.push_back(8'hee);
+    send_in(a);
+    b = egress_copy(a, clock + 100);
+    b.keep = a.keep;
+    b.data = a.data;
+    b.data[170] = 8'h11;
+    sb.on_egress(b);
+    check(sb.errors == 0 && sb.flow_queue[22].size() == 0,
+          "lane-aligned data compared on kept bytes");
+    a = make_pkt(20, 3, 300);
+    b = make_pkt(20, 3, 700);
+    clock += 100;
+    send_in(a);
+    send_in(b);
+    prior = sb.errors;
+    sb.on_egress(egress_copy(b, clock + 120));
+    sb.on_egress(egress_copy(a, clock + 140));
+    check(sb.errors == prior + 1, "swapped egress within a flow is an error");
+    sb.errors = prior;
+    b = make_pkt(20, 3, 700);
+    b.data[13] = 8'h01;
+    send_in(b);
+    sb.on_egress(egress_copy(b, clock + 120));
+    check(sb.errors == prior + 1, "egress of a dropped packet is an error");
+    sb.errors = prior;
+    a = make_pkt(20, 3, 300);
+    send_in(a);
+    sb.final_check();
+    check(sb.errors >= prior + 1, "packet that never left is an error");
+  endtask
+
+  // A return in cycle t counts from a start in t + 1, whose first beat comes two cycles later
+  task automatic test_credits();
+    gk_packet p;
+    gk_credit_txn c;
+    $display("test_credits");
+    for (int early = 1; early >= 0; early--) begin
+      model = new();
+      sb = new(model);
+      clock = 0;
+      sb.on_reset(0);
+      c = new();
+      c.units = 4;
+      c.cycle = 100;
+      sb.on_credit(c);
+      p = make_pkt(60, 6, 250);
+      clock = 10;
+      send_in(p);
+      sb.on_egress(egress_copy(p, early ? 102 : 103));
+      if (early) check(sb.errors == 1, "first beat at t + 2 after a 4-unit return is too early");
+      else check(sb.errors == 0, "first beat at t + 3 after a 4-unit return is allowed");
+    end
+  endtask
+
+  // Fluid GPS reference on a known schedule
+  task automatic test_gps();
+    gk_gps_checker gps;
+    longint t;
+    $display("test_gps");
+    // weights 1 and 3, both backlogged, served 1 to 3 in 1,000-byte packets
+    gps = new(2);
+    gps.set_inv_weight(0, 768);
+    gps.set_inv_weight(1, 256);
+    gps.arrive(0, 0, 400000);
+    gps.arrive(0, 1, 400000);
+    t = 1;
+    for (int i = 0; i < 100; i++) begin
+      gps.dequeue(t, 0, 1000);
+      repeat (3) gps.dequeue(t, 1, 1000);
+      t += 64;
+    end
+    gps.advance(t + 1);
+    check(gps.errors == 0, $sformatf("fair schedule within bound, worst %0.0f", gps.worst));
+    check(gps.worst <= 1000.0, "fair schedule lags at most one packet");
+
+    // unfair: slice 1 alone for 200 packets of 1,000 bytes, 16 cycles apart
+    gps = new(2);
+    gps.set_inv_weight(0, 768);
+    gps.set_inv_weight(1, 256);
+    gps.arrive(0, 0, 400000);
+    gps.arrive(0, 1, 400000);
+    t = 1;
+    for (int i = 0; i < 200; i++) begin
+      gps.dequeue(t, 1, 1000);
+      t += 16;
+    end
+    gps.advance(t + 1);
+    $display("  unfair schedule: %0d errors, worst %0.0f", gps.errors, gps.worst);
+    // slice 0 joins at dequeue 64 (cycle 1,025) and is owed 250 bytes of every later one,
+    // so both slices are past 2 x 9,216 bytes from dequeue 137 on
+    check(gps.errors == 2 * (200 - 137), $sformatf("unfair schedule found %0d times", gps.errors));
+    check(gps.worst >= 34000.0 - 1.0, $sformatf("lag after 200 packets %0.0f", gps.worst));
+  endtask
+
+  // Committed bytes per 65,536-cycle window
+  task automatic test_guarantee();
+    gk_guarantee_checker g;
+    $display("test_guarantee");
+    // 1 byte per cycle committed, 1,024 bytes every 1,024 cycles for 300,000 cycles
+    g = new(2);
+    g.set_rate(0, 8 * 4096);
+    for (longint t = 0; t < 300000; t += 1024) g.add(0, 0, t, 1024);
+    g.final_check();
+    check(g.errors == 0 && g.windows > 0, $sformatf("met guarantee, %0d windows", g.windows));
+    // a gap of 12,000 cycles loses more than one maximum packet
+    g = new(2);
+    g.set_rate(0, 8 * 4096);
+    for (longint t = 0; t < 300000; t += 1024) begin
+      if (t < 100000 || t > 112000) g.add(0, 0, t, 1024);
+      else g.add(0, 0, 112640, 0);
+    end
+    g.final_check();
+    check(g.errors > 0, "starved window found");
+  endtask
+
+  // WF2Q+ model against the fluid GPS reference, weights 4,095 to 1
+  task automatic test_wf2q_gps();
+    gk_cfg_snapshot cfg;
+    gk_sched_model sched;
+    gk_gps_checker gps;
+    int unsigned inv[4];
+    longint t;
+    $display("test_wf2q_gps");
+    model = new();
+    cfg = model.history[0];
+    inv = '{16, 65520, 256, 1024};
+    foreach (inv[s]) cfg.slice[s].inv_weight = 16'(inv[s]);
+    cfg.global_cfg.link_inv = 14;
+    sched = new(cfg);
+    gps = new(4);
+    foreach (inv[s]) gps.set_inv_weight(s, inv[s]);
+
+    // every slice backlogged with mixed sizes from 78 to 9,216 bytes
+    for (int i = 0; i < 400; i++) begin
+      foreach (inv[s]) begin
+        gk_sched_pkt p;
+        p = new();
+        p.slice = s;
+        p.cls = 2 + (i % 6);
+        p.flow = s * 8 + i % 3;
+        p.bytes = (i * 7919 + s * 104729) % (MAX_PKT_BYTES - 77) + 78;
+        sched.enqueue(p);
+        gps.arrive(0, s, p.bytes);
+      end
+    end
+    t = 1;
+    for (int i = 0; i < 1200; i++) begin
+      gk_sched_pkt p;
+      p = sched.decide(t);
+      if (p == null) break;
+      gps.dequeue(t, p.slice, p.bytes);
+      t += (p.bytes + 63) / 64;
+    end
+    gps.advance(t + 1);
+    $display("  worst GPS lag %0.0f bytes on slice %0d", gps.worst, gps.worst_slice);
+    check(sched.decisions == 1200, "scheduler served every decision");
+    check(gps.errors == 0, $sformatf("WF2Q+ within 2 packets of GPS, worst %0.0f on slice %0d",
+                                     gps.worst, gps.worst_slice));
+  endtask
+
+  // Committed tier holds its rate against a flood
+  task automatic test_commit_tier();
+    gk_cfg_snapshot cfg;
+    gk_sched_model sched;
+    gk_guarantee_checker g;
+    longint t;
+    $display("test_commit_tier");
+    model = new();
+    cfg = model.history[0];
+    // slice 0 committed 8 bytes per cycle, 64 bytes per period
+    cfg.slice[0].commit.rate = 24'(64 * 4096);
+    cfg.slice[0].commit.depth = 20'd16384;
+    cfg.slice[0].commit_inv_rate = 16'(256 / 8);
+    cfg.slice[1].inv_weight = 16;
+    sched = new(cfg);
+    g = new(2);
+    g.set_rate(0, 64 * 4096);
+    for (int i = 0; i < 3000; i++) begin
+      gk_sched_pkt p;
+      p = new();
+      p.slice = i % 2;
+      p.cls = 2;
+      p.flow = p.slice;
+      p.bytes = p.slice == 0 ? 1500 : 9216;
+      sched.enqueue(p);
+    end
+    t = 0;
+    for (int i = 0; i < 2500; i++) begin
+      gk_sched_pkt p;
+      p = sched.decide(t);
+      if (p == null) break;
+      if (p.slice == 0) g.add(0, 0, t, p.bytes);
+      t += (p.bytes + 63) / 64;
+    end
+    g.final_check();
+    check(g.errors == 0 && g.windows > 0,
+          $sformatf("committed slice met its rate in %0d windows, %0d committed bytes", g.windows,
+                    sched.slices[0].committed_bytes));
+  endtask
+
+  // Idle slice keeps its reservation while two others fill the shared pool
+  task automatic test_reservation();
+    int unsigned a;
+    int unsigned b;
+    int unsigned free_a;
+    int unsigned free_b;
+    int unsigned c;
+    int unsigned got[3];
+    $display("test_reservation");
+    fresh();
+    void'(apb_write(32'h1000 + 32'h2c, 32'h3));
+    void'(apb_write(32'h1100 + 32'h2c, 32'h3));
+    void'(apb_write(32'h1080 + 32'h28, 64));
+    void'(apb_write(32'h0014, 1));
+    clock += 50;
+
+    // slice 0 with alpha 8: occ + 1 <= 8 (N - 64 - occ)
+    a = (8 * NUM_CELLS - 513) / 9 + 1;
+    free_a = NUM_CELLS - 64 - a;
+    // slice 2 with alpha 8 on what is left, and at least one free cell
+    b = (8 * free_a - 1) / 9;
+    if (b > free_a - 1) b = free_a - 1;
+    b = b + 1;
+    free_b = free_a - b;
+    // slice 1 takes its 64 reserved cells, then half of the rest with alpha 1
+    c = 64 + (free_b - 1) / 2 + 1;
+    for (int i = 0; i < a + 3; i++) send_in(make_pkt(100 + i % 8, 0, 90));
+    for (int i = 0; i < b + 3; i++) send_in(make_pkt(200 + i % 8, 2, 90));
+    for (int i = 0; i < c + 3; i++) send_in(make_pkt(300 + i % 8, 1, 90));
+    sb.advance(clock + 100, 1'b1);
+    got = '{0, 0, 0};
+    foreach (sb.flow_queue[f]) foreach (sb.flow_queue[f][i]) got[sb.flow_queue[f][i].slice]++;
+    check(got[0] == a, $sformatf("slice 0 admitted %0d, expected %0d", got[0], a));
+    check(got[2] == b, $sformatf("slice 2 admitted %0d, expected %0d", got[2], b));
+    check(got[1] == c, $sformatf("slice 1 admitted %0d, expected %0d", got[1], c));
+    check(count_drops(DROP_BUFFER) == 9, "three BUFFER drops per slice");
+  endtask
+
+  // Flow cap through the indirect window and register refusals
+  task automatic test_flow_cap_and_registers();
+    int unsigned prior;
+    $display("test_flow_cap_and_registers");
+    fresh();
+    void'(apb_write(32'h0060, 7));
+    void'(apb_write(32'h0064, 3));
+    void'(apb_write(32'h0068, 2));
+    clock += 50;
+    repeat (4) send_in(make_pkt(7, 4, 200));
+    sb.advance(clock + 100, 1'b1);
+    check(sb.flow_queue[7].size() == 3, "cap of 3 cells admits three one-cell packets");
+    check(count_drops(DROP_FLOW_CAP) == 1, "fourth packet dropped as FLOW_CAP");
+
+    // refusals the bench must see with pslverr
+    prior = sb.errors;
+    void'(apb_write(32'h1000, 0, 1));
+    void'(apb_write(32'h0064, NUM_CELLS + 1, 1));
+    void'(apb_write(32'h1044, 9215, 1));
+    void'(apb_write(32'h102c, 4, 1));
+    void'(apb_write(32'h0000, 1, 1));
+    void'(apb_write(32'h1038, 1, 1));
+    apb_read(32'h103c, 0, 1);
+    if (NUM_SLICES < 64) apb_read(32'h1000 + NUM_SLICES * 32'h80, 0, 1);
+    apb_read(32'h4000 + 6 * 8, 0, 1);
+    apb_read(32'h0000, 32'h474b_544d);
+    apb_read(32'h0040, 256 / NUM_SLICES);
+    apb_read(32'h0048, 4);
+    apb_read(32'h004c, 16);
+    apb_read(32'h1030, NUM_CELLS);
+    check(sb.errors == prior, "refusals and reset values as specified");
+    void'(apb_write(32'h1000, 0, 0));
+    apb_read(32'h0044, 9000);
+    check(sb.errors == prior + 2, "missing refusal and wrong read value are errors");
+    sb.errors = prior;
+  endtask
+
+  // Counters read through APB once settled
+  task automatic test_counters();
+    gk_packet p;
+    gk_packet sent[$];
+    int unsigned prior;
+    $display("test_counters");
+    fresh();
+    for (int i = 0; i < 5; i++) begin
+      p = make_pkt(30, 5, 100 + 100 * i);
+      send_in(p);
+      sent.push_back(p);
+    end
+    p = make_pkt(31, 5, 200);
+    p.data[37] = 8'h00;
+    send_in(p);
+    p = make_pkt(31, 5, 200);
+    p.data[37] = 8'h00;
+    send_in(p);
+    foreach (sent[i]) sb.on_egress(egress_copy(sent[i], clock + 10 + 20 * i));
+    clock += 1000;
+    prior = sb.errors;
+    // bytes 100 + 200 + 300 + 400 + 500
+    apb_read(32'h3000 + 5 * 32'h10, 1500);
+    apb_read(32'h3000 + 5 * 32'h10 + 4, 0);
+    apb_read(32'h3000 + 5 * 32'h10 + 8, 5);
+    apb_read(32'h4000 + 5 * 32'h80 + 3 * 8, 2);
+    apb_read(32'h4000 + 5 * 32'h80 + 3 * 8 + 4, 0);
+    apb_read(32'h3800, 0);
+    check(sb.errors == prior, "settled counters match");
+    apb_read(32'h4000 + 5 * 32'h80 + 3 * 8, 3);
+    check(sb.errors == prior + 1, "wrong drop count is an error");
+    sb.errors = prior;
+  endtask
+
+  // Mixed traffic sent back in release order leaves no error and settled counters
+  task automatic test_stream();
+    gk_packet sent[$];
+    longint out_cycle;
+    longint unsigned bytes[4];
+    int unsigned prior;
+    $display("test_stream");
+    fresh();
+    bytes = '{0, 0, 0, 0};
+    out_cycle = 0;
+    for (int i = 0; i < 4000; i++) begin
+      gk_packet p;
+      p = make_pkt(70 + i % 8, i % 4, 78 + (i * 337) % 1440, 1, i / 8, 40 + i % 8,
+                   (i % 8) % 3 != 0);
+      send_in(p);
+      sent.push_back(p);
+      // the egress runs about 60 cycles behind and drains in order
+      while (sent.size() > 0 && sent[0].last_cycle + 60 < clock) begin
+        gk_packet q;
+        q = sent.pop_front();
+        if (out_cycle < q.last_cycle + 40) out_cycle = q.last_cycle + 40;
+        sb.on_egress(egress_copy(q, out_cycle));
+        bytes[q.slice] += q.length;
+        out_cycle += q.keep.size();
+      end
+    end
+    foreach (sent[i]) begin
+      if (out_cycle < sent[i].last_cycle + 40) out_cycle = sent[i].last_cycle + 40;
+      sb.on_egress(egress_copy(sent[i], out_cycle));
+      bytes[sent[i].slice] += sent[i].length;
+      out_cycle += sent[i].keep.size();
+    end
+    clock = out_cycle + 1000;
+    prior = sb.errors;
+    for (int s = 0; s < 4; s++) apb_read(32'h3000 + s * 32'h10, 32'(bytes[s]));
+    check(sb.errors == prior, "transmit byte counters settled");
+    sb.final_check();
+    check(sb.errors == 0 && sb.egress_count == 4000, $sformatf("4,000 packets, %0d errors",
+          sb.errors));
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    next_id = 1;
+    $display("tb_model: NUM_SLICES %0d NUM_FLOWS %0d NUM_CONTEXTS %0d NUM_CELLS %0d", NUM_SLICES,
+             NUM_FLOWS, NUM_CONTEXTS, NUM_CELLS);
+    fresh();
+    check(sb.errors == 0, "fresh scoreboard has no errors");
+    test_parse();
+    test_alpha_threshold();
+    test_release_timing();
+    test_commit_pause();
+    test_reorder_basic();
+    test_reorder_wrap();
+    test_reorder_jump();
+    test_reorder_flush();
+    test_held_cap();
+    test_timeout();
+    test_timeout_open();
+    test_timeout_jump();
+    test_enable_change();
+    test_scoreboard_order();
+    test_credits();
+    test_gps();
+    test_guarantee();
+    test_wf2q_gps();
+    test_reservation();
+    test_flow_cap_and_registers();
+    test_counters();
+    test_stream();
+    test_commit_tier();
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+endmodule

@@ -26,25 +26,36 @@ UNITS = {
 OPERATORS = [
     (r"==", "!="),
     (r"!=", "=="),
-    (r"<=(?=\s*[^=])", None),  # assignment or compare, handled below
     (r"&&", "||"),
     (r"\|\|", "&&"),
+    (r"(?<![<>=!])<=(?!=)", "<"),
     (r">=", ">"),
     (r"(?<![<>=!])<(?![<=])", "<="),
     (r"(?<![<>=!-])>(?![>=])", ">="),
-    (r"\+ 1\b", "+ 2"),
-    (r"- 1\b", "- 2"),
+    (r"\+ 1(?![\w')])", "+ 2"),
+    (r"- 1(?![\w')])", "- 2"),
     (r"(?<![\w'])1'b1\b", "1'b0"),
     (r"(?<![\w'])1'b0\b", "1'b1"),
-    (r"\+(?!\+)", "-"),
+    (r"(?<![+\w(])\+(?![+\d])", "-"),
     (r"(?<![=!<>])!(?!=)", ""),
     (r"~", ""),
 ]
 
+# A nonblocking assignment at the start of a statement is not an operator
+ASSIGN = re.compile(r"^(\s*[\w.\[\]:+\-' ]+?\s*)<=")
+RESET = re.compile(r"\brst_ni\b")
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|full|empty|afull|done|en|slot|stall|"
                      r"grant|req|pop|push|last|first|hit|match|eligible|commit)\w*\b")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typedef|input|output|"
-                  r"logic|assign\s+\w+\s*=\s*\w+\s*;|end|begin|else\s*$|\.|\)|\()")
+                  r"logic|end|begin|else\s*$|\.|\)|\()")
+
+
+def operator_text(code):
+    """Return the line with a leading nonblocking assignment masked out."""
+    match = ASSIGN.match(code)
+    if match:
+        return code[:match.end() - 2] + "  " + code[match.end():]
+    return code
 
 
 def candidates():
@@ -59,9 +70,9 @@ def candidates():
                 code = line.split("//")[0]
                 if "GK_ASSERT" in code or "GK_COVER" in code or "`ifndef SYNTHESIS" in code:
                     continue
-                if not code.strip() or SKIP.match(code):
+                if not code.strip() or SKIP.match(code) or RESET.search(code):
                     continue
-                if not any(re.search(op, code) for op, _ in OPERATORS):
+                if mutate(line) is None:
                     continue
                 kind = "control" if CONTROL.search(code) else "data"
                 rows.append((unit, str(path.relative_to(ROOT)), number, kind, line))
@@ -70,10 +81,9 @@ def candidates():
 
 def mutate(line):
     code, sep, comment = line.partition("//")
+    masked = operator_text(code)
     for op, new in OPERATORS:
-        if new is None:
-            continue
-        match = re.search(op, code)
+        match = re.search(op, masked)
         if match:
             mutated = code[:match.start()] + new + code[match.end():]
             return mutated + sep + comment

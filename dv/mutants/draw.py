@@ -117,6 +117,8 @@ def main():
             table.append([len(table) + 1, unit, path, number, kind_, line.strip(),
                           new.strip() if new else "", UNITS[unit]])
     with TABLE.open("w", newline="") as handle:
+        handle.write("# Deliberate test bugs (mutants): each row is applied to a copy of the tree, "
+                     "never to the product, and must be caught by its test\n")
         writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
         writer.writerow(["id", "unit", "file", "line", "kind", "old", "new", "test"])
         writer.writerows(table)

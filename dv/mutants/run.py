@@ -54,7 +54,8 @@ def main():
     build = os.environ.get("MUTANT_BUILD", "small")
     parallel = int(os.environ.get("MUTANT_PARALLEL", "4"))
     with TABLE.open() as handle:
-        rows = [r for r in csv.DictReader(handle, delimiter="\t")
+        lines = [line for line in handle if not line.startswith("#")]
+        rows = [r for r in csv.DictReader(lines, delimiter="\t")
                 if units is None or r["unit"] in units]
     print(f"mutants: {len(rows)} rows for units {sorted(units) if units else 'all'}")
     failed = 0

@@ -27,7 +27,11 @@ def run_one(row, build, jobs):
         lines = target.read_text().splitlines(keepends=True)
         number = int(row["line"]) - 1
         if number >= len(lines) or lines[number].strip() != row["old"]:
-            return mid, "line gone", ""
+            # Follow a line that moved; a line that is gone or now repeated leaves the table
+            found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(found) != 1:
+                return mid, "line gone", ""
+            number = found[0]
         indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
         lines[number] = indent + row["new"] + "\n"
         target.write_text("".join(lines))

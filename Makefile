@@ -63,7 +63,18 @@ FORCE:
 
 unit-tests: $(addprefix unit-,$(UNITS))
 
+# Checks and flows defined next to their sources
 -include dv/tests.mk
+-include formal/formal.mk
+-include dv/mutants/mutants.mk
+-include dv/coverage.mk
+-include model/model.mk
+-include syn/syn.mk
+
+# Every unit bench at the small build, then the top-level suite
+test:
+	@$(MAKE) --no-print-directory -k $(addprefix unit-,$(UNITS)) BUILD=small
+	@$(MAKE) --no-print-directory tb-test
 
 clean:
 	rm -rf $(OUT)

@@ -23,6 +23,13 @@ package gk_txn_pkg;
     bit has_seq;
     bit [SEQ_W-1:0] seq;
     gk_drop_e expected_drop;
+    // Admission or reorder timing may drop it, the model decides
+    bit may_drop;
+    string tag;
+
+    function new();
+      expected_drop = DROP_NONE;
+    endfunction
 
     function bit [TUSER_IN_W-1:0] tuser_in();
       gk_tuser_in_t tu;
@@ -55,6 +62,35 @@ package gk_txn_pkg;
       length = tu.length;
     endfunction
 
+    // Beats on the wire. With keep[] given, data holds 64 bytes for every beat.
+    function int unsigned num_beats();
+      if (keep.size() != 0) return keep.size();
+      return (data.size() + BEAT_BYTES - 1) / BEAT_BYTES;
+    endfunction
+
+    function gk_packet copy();
+      gk_packet p;
+      p = new();
+      p.data = data;
+      p.flow = flow;
+      p.slice = slice;
+      p.cls = cls;
+      p.ctx = ctx;
+      p.reorder_en = reorder_en;
+      p.length = length;
+      p.keep = keep;
+      p.first_cycle = first_cycle;
+      p.decision_cycle = decision_cycle;
+      p.last_cycle = last_cycle;
+      p.id = id;
+      p.has_seq = has_seq;
+      p.seq = seq;
+      p.expected_drop = expected_drop;
+      p.may_drop = may_drop;
+      p.tag = tag;
+      return p;
+    endfunction
+
     function string sprint();
       return $sformatf("pkt id=%0d flow=%0d slice=%0d cls=%0d ctx=%0d en=%0d len=%0d bytes=%0d",
                        id, flow, slice, cls, ctx, reorder_en, length, data.size());
@@ -70,6 +106,9 @@ package gk_txn_pkg;
     bit [APB_DATA_W-1:0] rdata;
     bit slverr;
     longint cycle;
+    // Driver bookkeeping
+    bit done;
+    int unsigned wait_states;
   endclass
 
   // Credit return seen at the port

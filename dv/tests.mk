@@ -1,0 +1,68 @@
+# Top-level tests, included by the Makefile
+
+TB_OUT := $(OUT)/tb
+TB_VENV := $(OUT)/venv
+TB_PY := $(TB_VENV)/bin/python
+TB_SEED ?= 1
+TB_JOBS ?= 2
+
+TB_SOURCES := dv/tb/gk_txn_pkg.sv dv/tb/gk_tm_if.sv dv/tb/gk_tb_pkg.sv dv/model/gk_model_pkg.sv \
+              dv/tests/gk_tests_pkg.sv dv/tb/tb_top.sv
+TB_DEPS := $(wildcard dv/tb/*.sv dv/model/*.sv dv/model/*.svh dv/tests/*.sv rtl/*/*.sv rtl/*/*.f)
+TB_VFLAGS := $(VFLAGS) --timescale 1ps/1ps +incdir+dv/model -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
+             -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module tb_top -o Vtb_top
+
+TB_TESTS := uc1_78 regs drops jumbo backpressure credit_single credit_burst reset_mid reset_first \
+            overlong_reserve raise_reserve full_reserve long_short reorder_slow regress
+TB_LONG_TESTS := uc1_imix uc1_dup
+TB_REDUCED_TESTS := regs drops regress
+TB_LOOP_TESTS := gen_check loop_traffic loop_corpora loop_reset loop_meter loop_meter_stall
+TB_RUN := $(TB_PY) dv/scripts/run_tests.py --out $(TB_OUT) --seed $(TB_SEED) -j $(TB_JOBS)
+
+.PHONY: tb-venv tb-corpora tb-build tb-loop tb-test tb-long tb-regress
+
+# Install scapy for the corpora and the egress check
+$(TB_PY):
+	python3 -m venv $(TB_VENV)
+	$(TB_PY) -m pip install -q scapy
+
+tb-venv: $(TB_PY)
+
+# Regenerate the committed pcap corpora
+tb-corpora: $(TB_PY)
+	$(TB_PY) dv/scripts/gen_corpora.py
+
+# Loopback bench: the agents against each other, no design
+$(TB_OUT)/loop/Vtb_top: $(TB_DEPS)
+	@mkdir -p $(TB_OUT)/loop
+	$(VERILATOR) $(TB_VFLAGS) +define+GK_LOOPBACK -F rtl/common/common.f $(TB_SOURCES) \
+	  dv/tb/gk_tb_loopback.sv -Mdir $(TB_OUT)/loop >$(TB_OUT)/loop/build.log 2>&1 \
+	  || { tail -40 $(TB_OUT)/loop/build.log; exit 1; }
+
+# Design bench at each build
+$(TB_OUT)/%/Vtb_top: $(TB_DEPS)
+	@mkdir -p $(TB_OUT)/$*
+	$(VERILATOR) $(TB_VFLAGS) $(BUILD_DEFS_$*) -F rtl/top/tm.f $(TB_SOURCES) \
+	  -Mdir $(TB_OUT)/$* >$(TB_OUT)/$*/build.log 2>&1 \
+	  || { tail -40 $(TB_OUT)/$*/build.log; exit 1; }
+
+tb-build: $(TB_OUT)/$(BUILD)/Vtb_top
+
+tb-loop: $(TB_PY) $(TB_OUT)/loop/Vtb_top
+	$(TB_RUN) $(addprefix loop:,$(TB_LOOP_TESTS))
+
+# Full suite at the default build and the short regression at the reduced builds
+tb-test: $(TB_PY) $(TB_OUT)/default/Vtb_top $(TB_OUT)/small/Vtb_top $(TB_OUT)/mid/Vtb_top
+	$(TB_RUN) $(addprefix default:,$(TB_TESTS)) $(addprefix small:,$(TB_REDUCED_TESTS)) \
+	  $(addprefix mid:,$(TB_REDUCED_TESTS))
+
+# Line-rate runs of 100,000 packets of 78 to 1,518 bytes, too long for the CI test target
+tb-long: $(TB_PY) $(TB_OUT)/default/Vtb_top
+	$(TB_RUN) $(addprefix default:,$(TB_LONG_TESTS))
+
+tb-regress: $(TB_PY) $(TB_OUT)/default/Vtb_top $(TB_OUT)/small/Vtb_top $(TB_OUT)/mid/Vtb_top
+	$(TB_RUN) default:regress small:regress mid:regress
+
+# One test at $(BUILD), for example make tb-uc1_78 BUILD=default
+tb-%: $(TB_PY) $(TB_OUT)/$(BUILD)/Vtb_top
+	$(TB_RUN) $(BUILD):$*

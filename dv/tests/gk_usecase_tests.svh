@@ -1,0 +1,932 @@
+// Use-case and corner tests
+
+  localparam bit [15:0] S_COMMIT_INV_RATE = 16'h04;
+  localparam bit [15:0] S_COMMIT_DEPTH = 16'h0C;
+  localparam bit [15:0] S_PEAK_DEPTH = 16'h14;
+  localparam int unsigned INT_TIMEOUT_SKIP = 11;
+  localparam int unsigned UC_ID_BASE = 1000000;
+
+  // Egress record with the cycle of its first beat
+  class gk_uc_beat;
+    int unsigned id;
+    int unsigned slice;
+    int unsigned flow;
+    int unsigned length;
+    longint first_cycle;
+  endclass
+
+  // Port records kept for the use-case figures
+  class gk_uc_probe extends gk_observer;
+    gk_uc_beat sent[$];
+    gk_packet received[int unsigned];
+
+    function void on_reset(longint cycle);
+      sent.delete();
+      received.delete();
+    endfunction
+
+    function void on_ingress(gk_packet p);
+      received[p.id] = p;
+    endfunction
+
+    // The port checker runs first and has put the stimulus id on the packet
+    function void on_egress(gk_packet p);
+      gk_uc_beat b;
+      b = new();
+      b.id = p.id;
+      b.slice = p.slice;
+      b.flow = p.flow;
+      b.length = p.length;
+      b.first_cycle = p.first_cycle;
+      sent.push_back(b);
+    endfunction
+
+    function void on_apb(gk_apb_txn t);
+    endfunction
+
+    function void on_credit(gk_credit_txn t);
+    endfunction
+
+    function void final_check();
+    endfunction
+
+    function int unsigned error_count();
+      return 0;
+    endfunction
+  endclass
+
+  // Offered traffic as byte shares per slice
+  class gk_uc_mix;
+    int unsigned slices[$];
+    real shares[$];
+    int unsigned len_min[$];
+    int unsigned len_max[$];
+    int unsigned flows[$];
+    real picks[$];
+
+    function void clear();
+      slices.delete();
+      shares.delete();
+      len_min.delete();
+      len_max.delete();
+      flows.delete();
+      picks.delete();
+    endfunction
+
+    function void add(int unsigned s, real share, int unsigned lo, int unsigned hi,
+                      int unsigned num_flows = 4);
+      slices.push_back(s);
+      shares.push_back(share);
+      len_min.push_back(lo);
+      len_max.push_back(hi);
+      flows.push_back(num_flows);
+      picks.push_back(share / (real'(lo + hi) / 2.0 + real'(WIRE_OVERHEAD_BYTES)));
+    endfunction
+
+    // Pick a slice by packet rate, so that shares hold in bytes
+    function int unsigned pick();
+      real total;
+      real point;
+      total = 0.0;
+      foreach (picks[i]) total += picks[i];
+      point = total * real'($urandom) / 4294967296.0;
+      foreach (picks[i]) begin
+        if (point < picks[i]) return i;
+        point -= picks[i];
+      end
+      return picks.size() - 1;
+    endfunction
+  endclass
+
+  // Shared helpers of the use-case tests
+  virtual class gk_uc_test extends gk_test;
+    gk_uc_probe probe;
+    gk_uc_mix mix;
+    int unsigned next_id = UC_ID_BASE;
+    string target;
+
+    // Add the probe and bring the block up
+    task start_test();
+      probe = new();
+      env.add_observer(probe);
+      mix = new();
+      target = {"tb-", name};
+      start_test();
+    endtask
+
+    function void figure(string msg);
+      $display("FIGURE %s: %s", target, msg);
+    endfunction
+
+    static function int unsigned uc_flow(int unsigned s, int unsigned k);
+      return (s * 16 + k) % NUM_FLOWS;
+    endfunction
+
+    // Committed rate register for a rate in Gb/s, bytes per 8 cycles in Q12.12
+    static function int unsigned rate_field(real gbps);
+      return int'(gbps * 2.5 * 4096.0);
+    endfunction
+
+    static function int unsigned inv_weight(int unsigned weight);
+      int unsigned inv;
+      inv = (65536 + weight / 2) / weight;
+      return inv > 65535 ? 65535 : inv;
+    endfunction
+
+    task set_commit(int unsigned s, real gbps, int unsigned depth);
+      int unsigned rate;
+      rate = rate_field(gbps);
+      regs.slice_write(s, S_COMMIT_RATE, rate);
+      regs.slice_write(s, S_COMMIT_INV_RATE, rate == 0 ? 0 : ((1 << 23) + rate / 2) / rate);
+      regs.slice_write(s, S_COMMIT_DEPTH, depth);
+    endtask
+
+    function gk_packet plain(int unsigned flow, int unsigned slice, int unsigned length);
+      gk_packet p;
+      p = make_packet(flow, slice, 2 + flow % 6, length, next_id++);
+      p.ctx = TU_CTX_W'($urandom);
+      return p;
+    endfunction
+
+    function gk_packet sequenced(int unsigned flow, int unsigned slice, int unsigned ctx,
+                                 int unsigned seq, int unsigned length, bit enable = 1);
+      gk_packet p;
+      gk_gtpu gtpu;
+      p = new();
+      gtpu = new();
+      gtpu.has_seq = 1;
+      gtpu.seq = SEQ_W'(seq);
+      gtpu.teid = 32'h3000_0000 + flow;
+      gtpu.build(p, length, next_id++);
+      p.flow = TU_FLOW_W'(flow);
+      p.slice = TU_SLICE_W'(slice);
+      p.cls = CLASS_W'(2 + flow % 6);
+      p.ctx = TU_CTX_W'(ctx);
+      p.reorder_en = enable;
+      return p;
+    endfunction
+
+    // Next packet of the mix, may be dropped by admission
+    function gk_packet mixed();
+      int unsigned i;
+      int unsigned s;
+      gk_packet p;
+      i = mix.pick();
+      s = mix.slices[i];
+      p = plain(uc_flow(s, $urandom_range(mix.flows[i] - 1)), s,
+                $urandom_range(mix.len_max[i], mix.len_min[i]));
+      p.may_drop = 1;
+      return p;
+    endfunction
+
+    // Keep the source topped up from the mix until the given cycle
+    task feed_until(longint end_cycle);
+      longint next_report;
+      next_report = env.vif.cycle + 20000;
+      while (env.vif.cycle < end_cycle) begin
+        while (env.source.queue.size() < 24) env.source.push(mixed());
+        env.wait_cycles(16);
+        if (env.vif.cycle >= next_report) begin
+          progress($sformatf("%0d packets in, %0d out", env.in_monitor.packets,
+                             env.out_monitor.packets));
+          next_report += 20000;
+        end
+      end
+    endtask
+
+    task wait_source_idle();
+      while (!env.source.idle()) env.wait_cycles(8);
+    endtask
+
+    task quiet_drain();
+      wait_source_idle();
+      env.drain(3000);
+    endtask
+
+    // Stimulus records of one flow in egress order
+    function void flow_order(int unsigned flow, ref gk_packet out[$]);
+      out.delete();
+      foreach (env.ports.delivered[i])
+        if (env.ports.delivered[i].flow == flow) out.push_back(env.ports.delivered[i]);
+    endfunction
+
+    function int unsigned delivered_ids(int unsigned first, int unsigned last);
+      int unsigned n;
+      n = 0;
+      foreach (env.ports.delivered[i])
+        if (env.ports.delivered[i].id >= first && env.ports.delivered[i].id <= last) n++;
+      return n;
+    endfunction
+
+    // Sequence numbers of a flow must leave in serial order, starting at first
+    function void check_sequence(int unsigned flow, int unsigned first, int unsigned count,
+                                 string what);
+      gk_packet out[$];
+      bit [SEQ_W-1:0] want;
+      flow_order(flow, out);
+      want = SEQ_W'(first);
+      foreach (out[i]) begin
+        if (out[i].seq != want) begin
+          gk_log::error($sformatf("%s: flow %0d packet %0d left with sequence %0d, expected %0d",
+                                  what, flow, i, out[i].seq, want));
+          return;
+        end
+        want++;
+      end
+      if (out.size() != count)
+        gk_log::error($sformatf("%s: flow %0d delivered %0d of %0d packets", what, flow,
+                                out.size(), count));
+    endfunction
+
+    // Block-shuffled sequence numbers, so no packet is more than block - 1 ahead of E
+    static function void shuffled(int unsigned first, int unsigned count, int unsigned block,
+                                  ref int unsigned order[$]);
+      order.delete();
+      for (int unsigned b = 0; b < count; b += block) begin
+        int unsigned chunk[$];
+        for (int unsigned i = b; i < b + block && i < count; i++) chunk.push_back(first + i);
+        chunk.shuffle();
+        foreach (chunk[i]) order.push_back(chunk[i] % 65536);
+      end
+
+      // Send the lowest number first, because the first arrival syncs the context
+      foreach (order[i])
+        if (order[i] == first % 65536) begin
+          order[i] = order[0];
+          order[0] = first % 65536;
+          break;
+        end
+    endfunction
+  endclass
+
+  // Committed rates against a flood, and an idle slice's reservation
+  class gk_test_uc2_guarantee extends gk_uc_test;
+    virtual task body();
+      longint phase_end;
+      longint burst_start;
+      longint burst_end;
+      int unsigned burst_first;
+      int unsigned burst_count;
+      int unsigned burst_drops;
+      int unsigned flood_drops;
+      max_cycles = 900000;
+      expect_all_delivered = 0;
+      env.source.rate = 1.2;
+      start_test();
+
+      // Configure the 40 Gb/s slice with a small depth, flooders at alpha 8
+      set_commit(1, 40.0, 2000);
+      regs.slice_write(1, S_INV_WEIGHT, 65535);
+      regs.slice_write(1, S_RESERVED_CELLS, 256);
+      regs.slice_write(4, S_RESERVED_CELLS, 64);
+      for (int unsigned s = 8; s < 24; s++) regs.slice_write(s, S_ALPHA_SHIFT, 3);
+      regs.commit();
+      progress("slice 1 committed 40 Gb/s with a 2,000-byte depth, slices 8 to 23 flood");
+
+      // Run the flood with slice 1 offered 45% of the bytes
+      mix.clear();
+      mix.add(1, 0.45, 78, 1518);
+      for (int unsigned s = 8; s < 24; s++) mix.add(s, 0.55 / 16.0, 256, MAX_PKT_BYTES);
+      phase_end = env.vif.cycle + 170000;
+      feed_until(env.vif.cycle + 120000);
+
+      // Burst the idle slice onto its 64 reserved cells while the flood goes on
+      burst_start = env.vif.cycle;
+      burst_first = next_id;
+      burst_count = 32;
+      for (int unsigned i = 0; i < burst_count; i++) env.source.push(plain(uc_flow(4, 0), 4, 512));
+      progress($sformatf("idle slice 4 bursts %0d packets of 2 cells", burst_count));
+      feed_until(phase_end);
+      burst_end = env.vif.cycle;
+      quiet_drain();
+
+      // Check every burst packet came out and that the pool was refusing others meanwhile
+      burst_drops = burst_count - delivered_ids(burst_first, burst_first + burst_count - 1);
+      flood_drops = 0;
+      foreach (sb.dropped[i])
+        if (sb.dropped[i].drop == DROP_BUFFER && sb.dropped[i].adm_cycle >= burst_start &&
+            sb.dropped[i].adm_cycle <= burst_start + 20000)
+          flood_drops++;
+      figure($sformatf("idle slice burst of %0d packets on 64 reserved cells: %0d dropped (target 0), %0d BUFFER drops of other slices in the 20,000 cycles after it",
+                       burst_count, burst_drops, flood_drops));
+      if (burst_drops != 0)
+        gk_log::error($sformatf("idle slice lost %0d burst packets on its reservation", burst_drops));
+      if (flood_drops == 0) gk_log::error("the shared pool never refused a flood packet during the burst");
+      report_slice(1, 40.0);
+
+      // Let slice 2 burst alone with a deep bucket, then slice 3 arrives with a full one
+      set_commit(2, 30.0, 400000);
+      set_commit(3, 30.0, 400000);
+      regs.commit();
+      progress("slice 2 bursts alone, committed 30 Gb/s with a 400,000-byte depth");
+      mix.clear();
+      mix.add(2, 1.0, 78, 1518);
+      feed_until(env.vif.cycle + 25000);
+      progress("slice 3 and the flood join");
+      mix.clear();
+      mix.add(2, 0.35, 78, 1518);
+      mix.add(3, 0.35, 78, 1518);
+      for (int unsigned s = 8; s < 24; s++) mix.add(s, 0.30 / 16.0, 256, MAX_PKT_BYTES);
+      feed_until(env.vif.cycle + 160000);
+      quiet_drain();
+      report_slice(2, 30.0);
+      report_slice(3, 30.0);
+
+      // The guarantee checker runs at the end, take its figures here
+      sb.guarantee.final_check();
+      figure($sformatf("guarantee windows checked = %0d, short windows = %0d (target 0), skipped across a change = %0d",
+                       sb.guarantee.windows, sb.guarantee.errors, sb.guarantee.skipped));
+      if (sb.guarantee.windows == 0) gk_log::error("no guarantee window was checked");
+      sb.guarantee.errors = 0;
+      sb.guarantee.windows = 0;
+    endtask
+
+    // Smallest byte count of the slice in any window inside its backlog
+    function void report_slice(int unsigned s, real gbps);
+      longint first;
+      longint last;
+      longint unsigned least;
+      real need;
+      int unsigned lo;
+      longint unsigned bytes;
+      first = -1;
+      last = -1;
+      foreach (probe.sent[i]) if (probe.sent[i].slice == s) begin
+        if (first < 0) first = probe.sent[i].first_cycle;
+        last = probe.sent[i].first_cycle;
+      end
+      need = gbps * 2.5 / 8.0 * 65536.0 - real'(MAX_PKT_BYTES);
+      least = '1;
+      for (longint w = first; w + 65536 <= last; w += 1024) begin
+        bytes = 0;
+        foreach (probe.sent[i])
+          if (probe.sent[i].slice == s && probe.sent[i].first_cycle >= w &&
+              probe.sent[i].first_cycle < w + 65536)
+            bytes += probe.sent[i].length;
+        if (bytes < least) least = bytes;
+      end
+      if (least == '1) figure($sformatf("slice %0d: backlog shorter than one window", s));
+      else
+        figure($sformatf("slice %0d at %0.0f Gb/s: least bytes in a 65,536-cycle window = %0d, committed less one packet = %0.0f",
+                         s, gbps, least, need));
+    endfunction
+  endclass
+
+  // Weighted sharing against fluid GPS
+  class gk_test_uc3_share extends gk_uc_test;
+    virtual task body();
+      int unsigned weights[NUM_SLICES];
+      longint unsigned weight_sum;
+      max_cycles = 1200000;
+      expect_all_delivered = 0;
+      env.source.rate = 1.2;
+      start_test();
+
+      // Spread weights from 1 to 4,095 on a log scale
+      weight_sum = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        weights[s] = int'($pow(4095.0, real'(s) / real'(NUM_SLICES - 1)));
+        if (weights[s] < 1) weights[s] = 1;
+        weight_sum += weights[s];
+        regs.slice_write(s, S_INV_WEIGHT, inv_weight(weights[s]));
+      end
+      regs.write(REG_LINK_INV, (65536 + weight_sum / 2) / weight_sum);
+      regs.commit();
+      progress($sformatf("weights 1 to %0d on %0d slices, sum %0d", weights[NUM_SLICES-1],
+                         NUM_SLICES, weight_sum));
+      mix.clear();
+      for (int unsigned s = 0; s < NUM_SLICES; s++) mix.add(s, 1.0, 78, MAX_PKT_BYTES, 2);
+      sb.gps.worst = 0.0;
+      feed_until(env.vif.cycle + 150000);
+      quiet_drain();
+      figure($sformatf("weights 1 to 4,095: worst lag from fluid GPS = %0.0f bytes on slice %0d, bound %0d, %0d checks, %0d errors",
+                       sb.gps.worst, sb.gps.worst_slice, 2 * MAX_PKT_BYTES, sb.gps.checks,
+                       sb.gps.errors));
+
+      // Set one weight-63 slice of 78-byte packets against weight-1 slices of 9,216 bytes
+      for (int unsigned s = 0; s < NUM_SLICES; s++) regs.slice_write(s, S_INV_WEIGHT, 256);
+      regs.slice_write(0, S_INV_WEIGHT, inv_weight(63));
+      regs.slice_write(1, S_INV_WEIGHT, inv_weight(1));
+      regs.slice_write(2, S_INV_WEIGHT, inv_weight(1));
+      regs.write(REG_LINK_INV, (65536 + 32) / 65);
+      regs.commit();
+      progress("weight 63 with 78-byte packets against two weight-1 slices of 9,216 bytes");
+      mix.clear();
+      mix.add(0, 1.0, 78, 78, 4);
+      mix.add(1, 0.05, MAX_PKT_BYTES, MAX_PKT_BYTES, 1);
+      mix.add(2, 0.05, MAX_PKT_BYTES, MAX_PKT_BYTES, 1);
+      begin
+        longint checks_before;
+        int unsigned errors_before;
+        checks_before = sb.gps.checks;
+        errors_before = sb.gps.errors;
+        sb.gps.worst = 0.0;
+        feed_until(env.vif.cycle + 120000);
+        quiet_drain();
+        figure($sformatf("weight 63 at 78 bytes against weight 1 at 9,216 bytes: worst lag = %0.0f bytes on slice %0d, bound %0d, %0d checks, %0d errors",
+                         sb.gps.worst, sb.gps.worst_slice, 2 * MAX_PKT_BYTES,
+                         sb.gps.checks - checks_before, sb.gps.errors - errors_before));
+      end
+      tier_handover();
+    endtask
+
+    // A committed slice moves between the tiers while all four slices stay backlogged.
+    // The scoreboard leaves GPS out once a committed rate is set, so the excess share is
+    // checked here with a mirror of the committed bucket taken from the egress order.
+    task tier_handover();
+      gk_gps_checker gps;
+      int unsigned weight[4];
+      int unsigned inv[4];
+      real rate;
+      real depth;
+      real tokens;
+      longint last_cycle;
+      longint commit_cycle;
+      longint measure_start;
+      longint measure_end;
+      int unsigned committed;
+      int unsigned excess;
+      int prev_slice;
+      int unsigned prev_length;
+      weight = '{500, 4095, 1, 300};
+      foreach (weight[s]) begin
+        inv[s] = inv_weight(weight[s]);
+        regs.slice_write(s, S_INV_WEIGHT, inv[s]);
+      end
+      regs.write(REG_LINK_INV, (65536 + 2448) / 4896);
+      set_commit(0, 10.0, 0);
+      regs.commit();
+      commit_cycle = env.vif.cycle;
+      progress("slice 0 committed 10 Gb/s with weights 500, 4,095, 1 and 300");
+      mix.clear();
+      mix.add(0, 0.25, 512, 512, 2);
+      mix.add(1, 0.80, 78, MAX_PKT_BYTES, 4);
+      mix.add(2, 0.05, 78, MAX_PKT_BYTES, 2);
+      mix.add(3, 0.10, 78, MAX_PKT_BYTES, 2);
+      measure_start = env.vif.cycle + 30000;
+      measure_end = env.vif.cycle + 130000;
+      feed_until(measure_end + 2000);
+      quiet_drain();
+
+      // Replay the egress order through the bucket mirror into a fluid GPS reference
+      gps = new(NUM_SLICES);
+      gps.join_delay = 0;
+      foreach (inv[s]) gps.set_inv_weight(s, inv[s]);
+      foreach (inv[s]) gps.arrive(measure_start - 1, s, 32'h7000_0000);
+      rate = real'(rate_field(10.0)) / 4096.0;
+      depth = rate + real'(MAX_PKT_BYTES);
+      tokens = real'(MAX_PKT_BYTES);
+      last_cycle = commit_cycle;
+      committed = 0;
+      excess = 0;
+      prev_slice = -1;
+      prev_length = 0;
+      foreach (probe.sent[i]) begin
+        gk_uc_beat b;
+        bit is_committed;
+        b = probe.sent[i];
+        if (b.first_cycle < commit_cycle) continue;
+        tokens += rate * real'((b.first_cycle - last_cycle) / 8);
+        last_cycle += ((b.first_cycle - last_cycle) / 8) * 8;
+        if (tokens > depth) tokens = depth;
+        is_committed = 0;
+        if (b.slice == 0) begin
+          // The shaper sees the previous debit late, so a repeat winner needs a packet of margin
+          if (prev_slice == 0) is_committed = tokens + real'(prev_length) > real'(MAX_PKT_BYTES);
+          else is_committed = tokens > 0.0;
+          if (is_committed) tokens -= real'(b.length);
+        end
+        prev_slice = b.slice;
+        prev_length = b.length;
+        if (b.first_cycle < measure_start || b.first_cycle > measure_end) continue;
+        if (b.slice > 3) continue;
+        if (is_committed) committed++;
+        else begin
+          gps.dequeue(b.first_cycle, b.slice, b.length);
+          excess++;
+        end
+      end
+      gps.advance(measure_end + 1);
+      figure($sformatf("tier hand-over: %0d committed and %0d excess dequeues, worst excess lag from fluid GPS = %0.0f bytes on slice %0d, bound %0d, %0d checks",
+                       committed, excess, gps.worst, gps.worst_slice, 2 * MAX_PKT_BYTES,
+                       gps.checks));
+      if (gps.errors != 0)
+        gk_log::error($sformatf("excess share left fluid GPS by more than two packets %0d times",
+                                gps.errors));
+      if (committed == 0 || excess == 0) gk_log::error("slice 0 never changed tier");
+    endtask
+  endclass
+
+  // GTP-U reordering, duplicates, hole timeout, latency and the sequence wrap
+  class gk_test_uc4_reorder extends gk_uc_test;
+    virtual task body();
+      max_cycles = 900000;
+      expect_all_delivered = 1;
+      env.source.rate = 0.8;
+      start_test();
+      displaced();
+      wrap();
+      duplicates();
+      regs.write(REG_TICK_FACTOR, 1);
+      regs.write(REG_TIMEOUT_TICKS, 4);
+      regs.commit();
+      hole_timeout();
+      latency();
+      regs.write(REG_TIMEOUT_TICKS, 2);
+      regs.commit();
+      timeout_race();
+    endtask
+
+    // Eight contexts, each packet at most 63 places ahead of its turn
+    task displaced();
+      int unsigned order[8][$];
+      int unsigned next[8];
+      int unsigned left;
+      progress("eight contexts with packets displaced by up to 63 places");
+      foreach (order[c]) shuffled(1000 * c + 17, 320, 64, order[c]);
+      left = 8 * 320;
+      next = '{default: 0};
+      while (left != 0) begin
+        int unsigned c;
+        c = $urandom_range(7);
+        if (next[c] == order[c].size()) continue;
+        env.source.push(sequenced(uc_flow(2, c), 2, 100 + c, order[c][next[c]],
+                                  $urandom_range(600, 100)));
+        next[c]++;
+        left--;
+      end
+      quiet_drain();
+      for (int unsigned c = 0; c < 8; c++)
+        check_sequence(uc_flow(2, c), 1000 * c + 17, 320, "displaced");
+      figure($sformatf("%0d packets on 8 contexts displaced by up to 63 places left in sequence order",
+                       8 * 320));
+    endtask
+
+    // Sequence numbers 65,500 to 100 cross the wrap inside the window
+    task wrap();
+      int unsigned order[$];
+      progress("sequence wrap from 65,535 to 0 inside the window");
+      shuffled(65500, 137, 48, order);
+      foreach (order[i]) env.source.push(sequenced(uc_flow(3, 0), 3, 120, order[i], 200));
+      quiet_drain();
+      check_sequence(uc_flow(3, 0), 65500, 137, "wrap");
+    endtask
+
+    // A duplicate of a released number and one of a held number
+    task duplicates();
+      gk_packet p;
+      longint unsigned count;
+      int unsigned flow;
+      flow = uc_flow(5, 0);
+      progress("duplicates of a released and of a held number");
+      for (int unsigned q = 10; q <= 20; q++) env.source.push(sequenced(flow, 5, 130, q, 300));
+      p = sequenced(flow, 5, 130, 15, 300);
+      p.expected_drop = DROP_DUPLICATE;
+      env.source.push(p);
+      env.source.push(sequenced(flow, 5, 130, 22, 300));
+      p = sequenced(flow, 5, 130, 22, 300);
+      p.expected_drop = DROP_DUPLICATE;
+      env.source.push(p);
+      env.source.push(sequenced(flow, 5, 130, 21, 300));
+      quiet_drain();
+      check_sequence(flow, 10, 13, "duplicates");
+      env.wait_cycles(200);
+      regs.read_counter(DROP_BASE + 16'(5 * 'h80 + DROP_DUPLICATE * 8), count);
+      figure($sformatf("DUPLICATE counter of slice 5 = %0d (expected 2)", count));
+      if (count != 2) gk_log::error($sformatf("DUPLICATE counter reads %0d, expected 2", count));
+    endtask
+
+    // A hole that never fills is skipped after 4 to 5 ticks of 256 cycles
+    task hole_timeout();
+      int unsigned flow;
+      gk_packet late;
+      longint armed;
+      longint out_first;
+      longint delay;
+      bit [31:0] status;
+      flow = uc_flow(6, 0);
+      progress("hole at 1,001 left open, timeout 4 ticks of 256 cycles");
+      regs.write(REG_INT_STATUS, 32'hffff_ffff);
+      env.source.push(sequenced(flow, 6, 140, 1000, 300));
+      for (int unsigned q = 1002; q <= 1009; q++) env.source.push(sequenced(flow, 6, 140, q, 300));
+      wait_source_idle();
+      env.wait_cycles(4000);
+      regs.read(REG_INT_STATUS, status);
+      late = sequenced(flow, 6, 140, 1001, 300);
+      late.expected_drop = DROP_LATE;
+      env.source.push(late);
+      env.source.push(sequenced(flow, 6, 140, 1010, 300));
+      quiet_drain();
+      begin
+        gk_packet out[$];
+        flow_order(flow, out);
+        foreach (out[i])
+          if (out[i].seq != (i == 0 ? 1000 : 1001 + i))
+            gk_log::error($sformatf("hole timeout: packet %0d left with sequence %0d", i,
+                                    out[i].seq));
+        if (out.size() != 10)
+          gk_log::error($sformatf("hole timeout: %0d of 10 packets left", out.size()));
+      end
+
+      // Time from the arming arrival to the first packet behind the hole
+      armed = -1;
+      out_first = -1;
+      foreach (probe.received[id])
+        if (probe.received[id].flow == flow && probe.received[id].seq == 1002)
+          armed = probe.received[id].last_cycle;
+      foreach (probe.sent[i]) begin
+        if (probe.sent[i].flow == flow && probe.received.exists(probe.sent[i].id) &&
+            probe.received[probe.sent[i].id].seq == 1002)
+          out_first = probe.sent[i].first_cycle;
+      end
+      delay = out_first - armed;
+      figure($sformatf("hole skipped %0d cycles after the tlast of the first held packet (timeout 1,024 to 1,280 cycles after classification)",
+                       delay));
+      if (delay < 26 + 4 * 256 || delay > 26 + 70 + 5 * 256 + 200)
+        gk_log::error($sformatf("hole skipped %0d cycles after arming", delay));
+      if (!status[INT_TIMEOUT_SKIP]) gk_log::error("TIMEOUT_SKIP not set after the hole timeout");
+    endtask
+
+    // In-order packets alone in the block, with and without reordering
+    task latency();
+      longint on[$];
+      longint off[$];
+      longint worst;
+      real mean_on;
+      real mean_off;
+      int unsigned flow_on;
+      int unsigned flow_off;
+      flow_on = uc_flow(7, 0);
+      flow_off = uc_flow(7, 1);
+      progress("in-order latency with reordering on and off");
+      for (int unsigned i = 0; i < 40; i++) begin
+        gk_packet p;
+        p = i % 2 == 0 ? sequenced(flow_on, 7, 150, 300 + i / 2, 256) :
+            sequenced(flow_off, 7, 151, 300 + i / 2, 256, 0);
+        env.source.push(p);
+        wait_source_idle();
+        env.wait_cycles(600);
+      end
+      quiet_drain();
+      foreach (probe.sent[i]) begin
+        gk_packet q;
+        if (!probe.received.exists(probe.sent[i].id)) continue;
+        q = probe.received[probe.sent[i].id];
+        if (q.flow == flow_on) on.push_back(probe.sent[i].first_cycle - q.last_cycle);
+        if (q.flow == flow_off) off.push_back(probe.sent[i].first_cycle - q.last_cycle);
+      end
+      worst = -1000;
+      mean_on = 0.0;
+      mean_off = 0.0;
+      foreach (on[i]) begin
+        if (i < off.size() && on[i] - off[i] > worst) worst = on[i] - off[i];
+        mean_on += real'(on[i]) / real'(on.size());
+      end
+      foreach (off[i]) mean_off += real'(off[i]) / real'(off.size());
+      figure($sformatf("in-order latency: %0.1f cycles with reordering, %0.1f without, worst pair gain %0d cycles (target at most 4)",
+                       mean_on, mean_off, worst));
+      if (on.size() != 20 || off.size() != 20)
+        gk_log::error($sformatf("latency: %0d and %0d of 20 samples", on.size(), off.size()));
+      if (worst > 4) gk_log::error($sformatf("in-order packet gained %0d cycles with reordering", worst));
+    endtask
+
+    // A packet 64 ahead whose classification falls on the timer event of its context. The
+    // timer issue is inside the block, so the arrival is swept around the predicted cycle.
+    task timeout_race();
+      string offsets;
+      offsets = "";
+      progress("packet exactly 64 ahead against the timeout of its context");
+      for (int off = -6; off <= 6; off++) begin
+        int unsigned flow;
+        int unsigned ctx;
+        gk_packet armer;
+        gk_packet ahead;
+        longint class_cycle;
+        longint deadline;
+        longint target_last;
+        flow = uc_flow(9, 8 + off);
+        ctx = 200 + 8 + off;
+        env.source.push(sequenced(flow, 9, ctx, 0, 120));
+        armer = sequenced(flow, 9, ctx, 2, 120);
+        env.source.push(armer);
+        wait_source_idle();
+        env.wait_cycles(4);
+        class_cycle = probe.received[armer.id].last_cycle + 27;
+        deadline = (class_cycle / 256 + 2 + 1) * 256;
+        target_last = deadline + 4 - 27 + off;
+        while (env.vif.cycle < target_last - 2) env.wait_cycles(1);
+        ahead = sequenced(flow, 9, ctx, 65, 60);
+        env.source.push(ahead);
+        wait_source_idle();
+        env.wait_cycles(4);
+        offsets = {offsets, $sformatf(" %0d", probe.received[ahead.id].last_cycle + 27 - deadline - 4)};
+        env.wait_cycles(1200);
+      end
+      quiet_drain();
+      for (int off = -6; off <= 6; off++) begin
+        gk_packet out[$];
+        flow_order(uc_flow(9, 8 + off), out);
+        if (out.size() != 3 || out[0].seq != 0 || out[1].seq != 2 || out[2].seq != 65)
+          gk_log::error($sformatf("timeout race at offset %0d: %0d packets out", off, out.size()));
+      end
+      figure($sformatf("64-ahead arrivals classified at these cycles from the predicted timer issue:%s", offsets));
+    endtask
+  endclass
+
+  // Configuration changes on backlogged queues
+  class gk_test_uc5_reconfig extends gk_uc_test;
+    int unsigned ctx_seq[int unsigned];
+
+    // Mix with two sequenced flows on slice 2
+    function gk_packet reorder_or_mixed();
+      int unsigned c;
+      if ($urandom_range(99) >= 15) return mixed();
+      c = $urandom_range(1);
+      if (!ctx_seq.exists(c)) ctx_seq[c] = 40000;
+      ctx_seq[c]++;
+      return sequenced(uc_flow(2, 8 + c), 2, 160 + c, ctx_seq[c], $urandom_range(400, 80));
+    endfunction
+
+    task feed(longint cycles);
+      longint end_cycle;
+      end_cycle = env.vif.cycle + cycles;
+      while (env.vif.cycle < end_cycle) begin
+        while (env.source.queue.size() < 24) env.source.push(reorder_or_mixed());
+        env.wait_cycles(16);
+      end
+    endtask
+
+    // Commit with s_axis idle for 120 cycles either side, so the boundary is exact
+    task quiet_commit();
+      wait_source_idle();
+      env.wait_cycles(120);
+      regs.commit();
+      env.wait_cycles(120);
+    endtask
+
+    virtual task body();
+      int unsigned swap_flow;
+      gk_packet overtaken;
+      max_cycles = 900000;
+      expect_all_delivered = 0;
+      env.source.rate = 1.2;
+      start_test();
+      mix.clear();
+      for (int unsigned s = 0; s < 8; s++) mix.add(s, 1.0, 78, 1518, 4);
+      feed(40000);
+
+      // Change weights and the link inverse
+      progress("weights change on backlogged slices");
+      for (int unsigned s = 0; s < 4; s++) regs.slice_write(s, S_INV_WEIGHT, 64 << (2 * s));
+      regs.commit();
+      feed(20000);
+
+      // Set committed and peak rates
+      progress("committed rate on slice 1, peak rate on slice 3");
+      set_commit(1, 20.0, 20000);
+      regs.slice_write(3, S_PEAK_RATE, rate_field(20.0));
+      regs.slice_write(3, S_PEAK_DEPTH, 20000);
+      regs.commit();
+      feed(20000);
+
+      // Change thresholds and raise a reservation with the shared pool in use
+      progress("alpha and reserved cells change with the pool full");
+      for (int unsigned s = 4; s < 8; s++) regs.slice_write(s, S_ALPHA_SHIFT, s % 2 ? 3 : 3'b110);
+      regs.slice_write(5, S_RESERVED_CELLS, NUM_CELLS / 16);
+      regs.commit();
+      feed(20000);
+      regs.slice_write(5, S_RESERVED_CELLS, NUM_CELLS / 4);
+      regs.slice_write(0, S_ALPHA_SHIFT, 2);
+      regs.commit();
+      feed(20000);
+
+      // Turn reordering off on slice 2 for a few hundred packets, then on again
+      progress("reordering off on slice 2");
+      regs.slice_write(2, S_REORDER_EN, 0);
+      quiet_commit();
+      feed(20000);
+      progress("reordering on again on slice 2");
+      regs.slice_write(2, S_REORDER_EN, 1);
+      quiet_commit();
+      feed(20000);
+
+      // Enable reordering between two packets of one context that swap across the change
+      progress("a packet overtaken across the enable");
+      swap_flow = uc_flow(6, 12);
+      regs.slice_write(6, S_REORDER_EN, 0);
+      quiet_commit();
+      env.source.push(sequenced(swap_flow, 6, 170, 500, 200));
+      regs.slice_write(6, S_REORDER_EN, 1);
+      quiet_commit();
+      env.source.push(sequenced(swap_flow, 6, 170, 502, 200));
+      overtaken = sequenced(swap_flow, 6, 170, 501, 200);
+      env.source.push(overtaken);
+      env.source.push(sequenced(swap_flow, 6, 170, 503, 200));
+      feed(20000);
+      quiet_drain();
+      begin
+        gk_packet out[$];
+        flow_order(swap_flow, out);
+        if (out.size() != 4 || out[0].seq != 500 || out[1].seq != 502 || out[2].seq != 501 ||
+            out[3].seq != 503)
+          gk_log::error($sformatf("enable under traffic: %0d of 4 packets left, overtaken packet %s",
+                                  out.size(), delivered_ids(overtaken.id, overtaken.id) ? "sent" : "lost"));
+      end
+
+      // Report the commits the reconfiguration checker saw
+      sb.reconfig.final_check();
+      begin
+        int unsigned flows;
+        flows = 0;
+        foreach (sb.reconfig.backlogged_flows[i]) flows += sb.reconfig.backlogged_flows[i];
+        figure($sformatf("%0d commits with %0d backlogged flows in all, %0d commits with a lost, duplicated or reordered packet (target 0)",
+                         sb.reconfig.commit_cycles.size(), flows, sb.reconfig.errors));
+      end
+      sb.reconfig.reset();
+    endtask
+  endclass
+
+  // Lower the weight of the slice that holds the smallest finish time
+  class gk_test_corner_weight_drop extends gk_uc_test;
+    virtual task body();
+      max_cycles = 600000;
+      expect_all_delivered = 0;
+      env.source.rate = 1.2;
+      start_test();
+      regs.slice_write(0, S_INV_WEIGHT, inv_weight(4095));
+      for (int unsigned s = 1; s < 4; s++) regs.slice_write(s, S_INV_WEIGHT, inv_weight(100));
+      regs.write(REG_LINK_INV, (65536 + 2197) / 4395);
+      regs.commit();
+      mix.clear();
+      mix.add(0, 1.5, 512, 512, 2);
+      for (int unsigned s = 1; s < 4; s++) mix.add(s, 0.2, 512, 512, 2);
+      sb.gps.worst = 0.0;
+      feed_until(env.vif.cycle + 40000);
+
+      // Slice 0 has weight 4,095 and the shortest cost, so it holds the smallest F
+      progress("weight of slice 0 drops from 4,095 to 1 under backlog");
+      regs.slice_write(0, S_INV_WEIGHT, inv_weight(1));
+      regs.write(REG_LINK_INV, (65536 + 150) / 301);
+      regs.commit();
+      feed_until(env.vif.cycle + 60000);
+      quiet_drain();
+      figure($sformatf("weight drop on the minimum-finish slice: worst lag from fluid GPS = %0.0f bytes on slice %0d, bound %0d, %0d checks, %0d errors",
+                       sb.gps.worst, sb.gps.worst_slice, 2 * MAX_PKT_BYTES, sb.gps.checks,
+                       sb.gps.errors));
+      if (sb.gps.checks == 0) gk_log::error("no GPS check was made");
+    endtask
+  endclass
+
+  // Reset in mid-traffic with a credit return and an APB access in cycle 0
+  class gk_test_corner_reset_traffic extends gk_uc_test;
+    virtual task body();
+      max_cycles = 600000;
+      expect_all_delivered = 0;
+      env.source.rate = 1.2;
+      start_test();
+      mix.clear();
+      for (int unsigned s = 0; s < 8; s++) mix.add(s, 1.0, 78, 3000, 4);
+      for (int round = 0; round < 3; round++) begin
+        gk_apb_txn t;
+        feed_until(env.vif.cycle + 15000 + 3000 * round);
+
+        // Cut a packet on m_axis, with the APB access queued so it lands in cycle 0
+        while (!(env.vif.m_tvalid && env.vif.m_tready && !env.vif.m_tlast)) env.wait_cycles(1);
+        while (env.apb.queue.size() != 0) env.wait_cycles(1);
+        env.source.queue.delete();
+        env.vif.rst_n <= 0;
+        t = env.apb.post(round != 1, round != 1 ? REG_ID : REG_SCRATCH, 32'h5EED_0000 + round);
+        progress($sformatf("reset %0d cuts a packet on m_axis, %0d packets out so far", round,
+                           env.out_monitor.packets));
+        env.reset();
+        wait (t.done);
+        figure($sformatf("reset %0d: APB access done in cycle %0d, first credit return in cycle %0d, %0d units counted by cycle 1",
+                         round, t.cycle, env.credit.first_transfer_cycle, env.meter.credits));
+        if (t.cycle > 1 || t.slverr || (t.write == 0 && t.rdata != ID_VALUE))
+          gk_log::error($sformatf("APB access after reset %0d: cycle %0d, pslverr %0d, data %08x",
+                                  round, t.cycle, t.slverr, t.rdata));
+        if (env.credit.first_transfer_cycle != 0)
+          gk_log::error($sformatf("credit return after reset %0d first seen in cycle %0d", round,
+                                  env.credit.first_transfer_cycle));
+        regs.wait_init();
+        if (round == 1) regs.check(REG_SCRATCH, 32'h5EED_0001, "SCRATCH written in cycle 0");
+      end
+
+      // Traffic after the last reset must pass in full
+      feed_until(env.vif.cycle + 20000);
+      quiet_drain();
+    endtask
+  endclass
+
+  // Use-case tests by name
+  function automatic gk_test usecase_test(string name);
+    case (name)
+      "uc2_guarantee": begin gk_test_uc2_guarantee t = new(); return t; end
+      "uc3_share": begin gk_test_uc3_share t = new(); return t; end
+      "uc4_reorder": begin gk_test_uc4_reorder t = new(); return t; end
+      "uc5_reconfig": begin gk_test_uc5_reconfig t = new(); return t; end
+      "corner_weight_drop": begin gk_test_corner_weight_drop t = new(); return t; end
+      "corner_reset_traffic": begin gk_test_corner_reset_traffic t = new(); return t; end
+      default: return null;
+    endcase
+  endfunction

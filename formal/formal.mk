@@ -1,0 +1,41 @@
+# Formal proofs and their properties in simulation
+FORMAL_OUT = $(abspath $(OUT))/formal
+FORMAL_SBY = $(sort $(wildcard formal/*/*.sby))
+FORMAL_SIM_DEFS = $(BUILD_DEFS_small)
+
+.PHONY: formal formal-proofs formal-sim
+
+formal: formal-sim formal-proofs
+
+# Run every proof, and fail on a failed, undecided or broken one
+formal-proofs:
+	@set -e; test -n "$(FORMAL_SBY)" || { echo "formal: no .sby files found"; exit 1; }; \
+	for sby_file in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby_file .sby); unit=$$(basename $$(dirname $$sby_file)); \
+	  mkdir -p $(FORMAL_OUT)/$$unit; \
+	  echo "formal: $$sby_file"; start=$$(date +%s); \
+	  if (cd $$(dirname $$sby_file) && sby -f -j 2 --prefix $(FORMAL_OUT)/$$unit/$$name $$name.sby \
+	      >$(FORMAL_OUT)/$$unit/$$name.log 2>&1); then \
+	    grep -E "DONE \(" $(FORMAL_OUT)/$$unit/$$name.log | sed 's/^/formal:   /'; \
+	    echo "formal: $$sby_file passed in $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    grep -E "DONE \(|Assert failed|Unreached cover|ERROR" $(FORMAL_OUT)/$$unit/$$name.log \
+	      | sed 's/^/formal:   /'; \
+	    echo "formal: $$sby_file FAILED, see $(FORMAL_OUT)/$$unit/$$name.log"; exit 1; \
+	  fi; \
+	done; echo "formal: all proofs passed"
+
+# Bind the buffer manager checks into its unit testbench at the small build
+FORMAL_SIM_DIR = $(FORMAL_OUT)/sim/bufmgr
+
+formal-sim:
+	@mkdir -p $(FORMAL_SIM_DIR)
+	@echo "formal-sim: build bufmgr checks"
+	@cd dv/unit/bufmgr && $(VERILATOR) $(VFLAGS) $(FORMAL_SIM_DEFS) -F tb.f \
+	  $(abspath formal/bufmgr/gk_bufmgr_props.sv) $(abspath formal/bufmgr/gk_bufmgr_bind.sv) \
+	  --top-module tb_bufmgr -Mdir $(FORMAL_SIM_DIR) -o Vtb >$(FORMAL_SIM_DIR)/build.log 2>&1 \
+	  || { tail -40 $(FORMAL_SIM_DIR)/build.log; exit 1; }
+	@grep -q "u_dut__DOT__u_props" $(FORMAL_SIM_DIR)/Vtb*.h \
+	  || { echo "formal-sim: checks not bound"; exit 1; }
+	@set -o pipefail; $(FORMAL_SIM_DIR)/Vtb $(RUN_FLAGS) +verilator+seed+1 | tee $(FORMAL_SIM_DIR)/run.log
+	@grep -E "[0-9]+ passed, [0-9]+ failed" $(FORMAL_SIM_DIR)/run.log | tail -1 | grep -q " 0 failed"

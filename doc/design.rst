@@ -1,0 +1,485 @@
+Gakyid-TM design notes
+======================
+
+These notes describe how the units of Gakyid-TM meet the port behaviour given in the Gakyid-TM
+interface specification. They are meant for you when you change a unit. Every unit runs on
+``clk_i``, uses the shared types of ``gk_pkg`` and keeps its RAMs behind ``gk_ram_1rw`` and
+``gk_ram_1r1w``, which read in one cycle, are not reset, and return X for a read and a write of
+one address in one cycle of the 1R1W model. Cycles count from the first cycle with ``rst_ni``
+high (cycle 0).
+
+::
+
+    s_axis -> gk_ingress -> row writes -----------------> packet buffer --> gk_egress -> m_axis
+                |  ^                                      (even write,        ^   |  credits
+                v  |                                       odd read)          |   v releases
+             gk_admit <------------- occupancy releases <------------------------+
+                |                                                             |
+             gk_bufmgr (free list, cell links)                                |
+                                                                              |
+    descriptor -> gk_reorder <- gk_rtimer                                     |
+                     | release queue, in order                                |
+                     v                                                        |
+                  gk_qmgr <-- dequeue requests -- gk_sched <-- gk_shaper      |
+                  (flow lists, active lists)      (class pick, slice tree) ---+ decisions
+    APB4 -> gk_csr (shadow set, commit, counters, interrupts) -> all units
+
+Slots and unit latencies
+------------------------
+
+gk_bufmgr drives ``wr_slot_o``, which is 1 in cycle 0 and then alternates. Buffer row writes and
+link writes from gk_ingress use write slots. Row reads and egress link reads use read slots, and
+their data returns in the next cycle. gk_qmgr has its own alternation, with enqueues accepted in
+even cycles and dequeue requests in odd cycles.
+
+The port latencies of the interface specification are sums of these unit latencies, and the
+units are connected without registers in gk_tm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Step
+     - Latency
+   * - Decision beat to admission request (gk_ingress)
+     - 6 cycles, 7 for a one-beat packet
+   * - Admission request to response (gk_admit, ADM_RSP_LAT)
+     - 3 cycles
+   * - ``tlast`` to descriptor, packet info and LENGTH release (gk_ingress)
+     - 26 cycles
+   * - Descriptor to DUPLICATE or LATE release and drop event (gk_reorder, DROP_LAT)
+     - 80 cycles
+   * - Descriptor to ``enq_valid_o`` with an empty release queue
+     - 10 or 11 cycles
+   * - Enqueue to note, dequeue request to response (gk_qmgr)
+     - 3 cycles each
+   * - Decision made to ``dec_valid_o`` (gk_sched)
+     - 2 cycles
+   * - Decision transfer to first ``m_axis`` beat (gk_egress, empty FIFOs)
+     - 5 or 6 cycles
+   * - Last ``m_axis`` beat to release and transmit event (gk_egress)
+     - 1 cycle
+   * - Release presented to the cycle in which a request sees it (gk_admit)
+     - 1 cycle
+
+Almost-full contracts
+~~~~~~~~~~~~~~~~~~~~~
+
+gk_ingress stops ``s_axis`` one cycle after any almost-full input is high, and the packets
+already accepted still produce their outcomes. The units that drive those inputs keep room for
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 22 30
+
+   * - Signal
+     - Level
+     - Room kept
+     - Ingress needs
+   * - ``desc_afull_o`` (gk_reorder)
+     - 10 of 24 input entries, or splice FIFO room short
+     - 14 descriptors
+     - 14 (``tlast`` beats in the 27 cycles up to the rise)
+   * - ``rel_afull_o`` (gk_admit)
+     - 6 of 32 release entries
+     - 24 releases from all sources
+     - 14, the rest covers egress and reorder releases
+   * - ``drop_afull_o`` (gk_csr)
+     - 24 of 64 event entries
+     - 39 events from both sources
+     - 16, the rest covers reorder drops
+
+gk_egress and gk_reorder never see these signals. Their releases and drop events are bounded by
+the packets that gk_ingress let in.
+
+Ingress
+-------
+
+gk_ingress takes one beat per cycle and at most one packet start every second cycle. It stages
+the first two beats for the parser (``gk_ingress_parse``), which evaluates drop rules 1 to 5 at the
+decision beat. Each decided packet then enters an in-order admission queue that issues one entry
+every second cycle. A packet with a request waits for ``adm_req_ready_i``, and a packet already
+dropped by the parser takes its slot in the queue without a request, so drop events keep packet
+order. The answer comes back three cycles after issue.
+
+Beats are staged in a 16-row buffer (two 512-bit RAMs of 16 entries) until their packet is
+decided, and the stream stops at 8 rows in use. Rows of admitted packets are written to the packet buffer in write slots
+(``gk_ingress_write``). Cells come from a cache of 16 free cells popped ahead of need, and the
+stream stops while fewer than four cached cells are spare. Up to 32 packets are tracked between
+their first beat and their outcome, and the stream stops at 28. The admission queue has 4
+entries. A splice queue of 16 chains and a drop queue of 8 events hold outputs that wait for their
+consumer, and the stream stops at two waiting chains or four waiting events.
+
+Admission (gk_admit)
+--------------------
+
+Slice occupancy lives in flops (``gk_admit_occ``) and takes a charge and up to three releases in
+one cycle. Releases are registered first, so they count from the next cycle on, which gives the
+rule that a request sees releases presented in cycle q − 1 or earlier. The running sum
+U = Σ max(occ, R) is updated one cycle after each occupancy change, by adding the change of
+max(occ, R) of every slice changed in that cycle. After a commit, U is recomputed from scratch by
+a radix-4 adder tree of three levels over 64 leaves, which is what pauses admission for four
+cycles (COMMIT_PAUSE). An assertion compares the running sums with a full recount outside the
+pause.
+
+Flow occupancy and cap share one 28-bit word per flow in a 1R1W RAM (``gk_admit_flow``). Every
+operation, whether admission, release or cap command, takes one issue slot of a read-modify-write
+pipeline, read at issue and written from the last stage. The word read from the RAM misses the
+writes still in flight, so the pipeline merges them. The write of the issue cycle replaces the
+word, the two operations ahead add their change, and an admission just ahead, which is not yet
+decided, is added one stage later.
+
+Releases wait in a 32-entry FIFO (``gk_admit_relq``) and are issued in any cycle without a
+request or cap command. Because a release can wait there, the admission check adds every pending
+release of its flow by a lookup over the FIFO. The decision therefore does not depend on how long
+a release waited, which keeps the response independent of backlog.
+
+Buffer manager (gk_bufmgr)
+--------------------------
+
+The packet buffer is one 1RW RAM of NUM_CELLS × 2 rows of 1,024 bits, with the row address
+{cell, row bit}. Writes use even cycles and reads odd cycles, so each direction moves 512 bits per
+cycle.
+
+The link RAM (1R1W, NUM_CELLS × 13 bits at the default build) holds the next cell of every cell.
+The free list is a linked list through it, with a head, a tail and a count. A 4-entry prefetch
+FIFO in front of the list serves allocation and is refilled at one cell per cycle. Taking a cell
+from a list of more than one cell reads its link, so the refill shares the read port with egress
+link reads in read slots.
+
+Link writes from gk_ingress and the tail links written by splices share the write port through an
+8-entry queue (``gk_bufmgr_linkq``). A pop whose link is still in the queue, or written in the
+same cycle, takes the queued value by forwarding. Without this, a pop right after a splice onto a
+one-cell list would read a stale link and hand out a live cell twice. A splice is only granted
+while the queue has room for two entries, so a link write from gk_ingress in the same cycle always
+fits. The three splice ports are served round robin.
+
+Outside synthesis the unit tracks every cell it hands out and asserts that free cells plus cells
+handed out equal NUM_CELLS, that no cell is handed out twice and that every spliced chain is made
+of handed-out cells.
+
+Reorder engine (gk_reorder, gk_rtimer)
+--------------------------------------
+
+Context rows
+~~~~~~~~~~~~
+
+Each context has one 1,440-bit row in a 1R1W RAM of NUM_CONTEXTS rows. It holds the synced flag,
+E, the held, released and forward maps of 64 bits each, the head cell and cell count of each of
+the 64 slots, the hold slice, and the timer state (armed, on the wheel, deadline). Keeping every
+held handle in the row lets a classification release up to 64 packets without touching any other
+RAM, so classification never waits.
+
+Pipeline
+~~~~~~~~
+
+Descriptors wait in a 24-entry input FIFO. One operation is issued every second cycle, an arrival
+or a timer event, with arrivals first. A timer event is issued when the input FIFO is empty or
+after three arrivals in a row (GUARD), so timeouts cannot starve. REORDER_EN is read at issue and
+HELD_CAP two cycles later.
+
+The row is read in the issue cycle and written three cycles later. Two operations issued two
+cycles apart would otherwise read the same old row, so the row of the operation issued two cycles
+earlier is forwarded in place of the RAM data (``gk_reorder_decide``). The per-slice held-cell
+counter is written in the cycle after the decision stage, so the next operation on any context
+sees it.
+
+DUPLICATE and LATE packets are delayed to exactly 80 cycles after their descriptor arrived, so
+their admission release has a fixed time whatever the input backlog. The latest classification of
+such a packet is 78 cycles after arrival, which is asserted (``drop_in_time``). Their chains
+enter a 64-entry splice FIFO, and their drop events a 64-entry drop FIFO ahead of the fixed
+delay. ``desc_afull_o`` also rises when the splice FIFO could not take a chain for every
+descriptor in flight.
+
+Release queue
+~~~~~~~~~~~~~
+
+Each classification that frees packets writes one job carrying copies of the handles, so a later
+write to the row cannot change it. A job passes three register stages (ordering from E, counting
+the gaps, compaction, in ``gk_reorder_scan``), and is then rotated onto 64 banks of
+NUM_CELLS / 64 entries and written in one cycle (``gk_reorder_relq``). The queue holds one
+handle per cell of the build, so it cannot overflow and jobs never wait. The output gives one
+handle per ``enq_ready_i`` handshake, in job order.
+
+Hole timer
+~~~~~~~~~~
+
+gk_rtimer counts ticks of 256 × TICK_FACTOR cycles in a 7-bit tick number, and keeps a wheel of
+64 buckets, each a linked list of contexts through a NUM_CONTEXTS-entry link RAM. A context is on
+the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1 and appends the context
+to bucket deadline mod 64 if it is not on the wheel. At every tick edge the bucket of the new
+tick joins the due list, and due contexts are issued as timer events in list order.
+Cancellation is lazy. A timer event finds a context that is no longer armed and takes it off the
+wheel, or finds a later deadline and puts it back in that bucket. The link RAM is always written
+before it is read, so it needs no sweep.
+
+Model checking and proof
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two Murphi models are run by ``make model`` with rumur, outside CI. Both use two contexts and
+3-bit sequence numbers with a 2-slot window, because the 4-slot, 4-bit version ran past five
+minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Model
+     - Scope
+     - Result
+   * - ``reorder_msg.m``
+     - Arrivals with duplicates, late and unnumbered packets, jumps, held-cap advances, one
+       enable toggle, timer events at any time, release jobs and enqueues, four packets. An
+       unexpected message is an error.
+     - 3,938,864 states, no error, 107 s
+   * - ``reorder_pipe.m``
+     - The pipeline cycle by cycle: issue every second cycle with arrivals first and the timer
+       guard, row read at issue, forwarding from the operation one slot ahead, row and counter
+       write three cycles after issue, compared with sequential classification. Four arrivals
+       and two timer events.
+     - 2,923,442 states, no error, 106 s
+
+The models leave out handle and cell values, the release queue banks, the slice of each packet
+and the exact tick arithmetic (a timer event may occur at any time). They check that slot E is
+never held, that an unsynced context holds nothing, that a context holding packets is armed and on
+the wheel, that held cells stay within the cap, that a watched number is released at most once
+while it is behind E, that every packet is delivered or dropped, and that the pipeline matches
+the sequential result without reading and writing one row in one cycle.
+
+The models settled three points, each now a directed case in ``make unit-reorder``:
+
+* Two releases can be exactly 2^15 apart when E jumps by nearly half the number space and a
+  timeout then releases the held packet. Order is therefore checked against the progress of E,
+  which moves by at most 2^15 per operation, not against the distance between released numbers.
+* Without forwarding, a sync followed by a duplicate of it, or by a jump, on one context read the
+  same old row.
+* The held-cell counter must be updated before the next cap check, which fixed its write cycle.
+
+``formal/reorder/reorder.sby`` proves at the small build, as a bounded check of depth 8, that slot E
+is never held while synced, that an unsynced context holds nothing, that E moves by at most 2^15
+per operation, that only held numbers are released, that every in-order release lies in the range
+E passed, and that a watched number is released at most once while it is behind E.
+
+Queue manager (gk_qmgr)
+-----------------------
+
+gk_qmgr keeps one packet list per flow and one active list of flows per slice and class. A packet
+is named by its head cell. The flow table row (68 bits) holds the empty flag, head and tail packet,
+head length, deficit and bound slice and class. The flow-next RAM links the flows of each active
+list, the packet-info RAM (56 bits per cell) holds what gk_ingress wrote for each head cell, and
+the packet-link RAM (27 bits per cell) holds the next packet of a flow and its length. The 512
+active-list heads and tails are in flops.
+
+Enqueues and dequeues share one read-modify-write pipeline in alternate slots, with lookup, row,
+update and write stages. A dequeue looks up the head flow of the named list, reads the flow row
+and its list successor, charges the head packet, reads the removed packet's info and link, and
+updates the active list in one cycle. The rows of operations in flight are forwarded over the RAM
+data, latest last, so any mix of operations on one flow or list behaves as if each finished
+before the next. One case is split across two cycles to keep the timing. A dequeue in the update
+stage has not read its next packet yet, so an enqueue behind it takes the empty flag, tail and
+binding at once and the head, head length and deficit one cycle later.
+
+The note of an enqueue reports the bound slice and class, so gk_sched counts each packet in the
+list that will return it. The response of a dequeue carries the packet's own info, which egress,
+admission and counters use.
+
+Scheduler (gk_sched, gk_shaper)
+-------------------------------
+
+Class pickers and requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gk_sched keeps a packet count per slice and class from the enqueue notes, so a request never
+names an empty class. Each slice has a class picker (``gk_sched_class``) and a head FIFO of 10
+packets (``gk_sched_head``). A slice may request while its FIFO count plus its requests in flight
+is below the FIFO depth. Among those, the slices with the fewest packets held or in flight are
+served first, round robin among equals, and a slice is never granted in two consecutive cycles
+(``gk_sched_req``). Up to 16 requests are in flight, and the bound slice and class of each
+response come from a 16-entry tag FIFO. The three costs of a returned packet are multiplied in two
+stages on its way into the head FIFO, each a half 16 × 16 multiply per stage.
+
+The head FIFOs only fill while decisions are slower than requests. gk_qmgr serves one request
+every two cycles, the same as the decision rate, so while the egress keeps up each FIFO holds
+about one packet and the loop serves slices in the order their heads arrive. Weighted sharing is
+exact once the egress limits the decision rate.
+
+Selection loop
+~~~~~~~~~~~~~~
+
+A decision takes two cycles, and the two cycles alternate between compare and update. Each leaf
+(``gk_sched_leaf``) keeps S, F, D and its key, with the next values precomputed so that an update
+is a select. The key is the tier bit, 0 for committed, followed by D + committed cost of the head,
+or by F.
+
+1. In the first cycle each group of 8 slices finds its minimum key and its minimum (S, F) among
+   the excess slices by all-pairs comparison (``gk_sched_argmin``). Each group also adds C to
+   its minimum S for the V clamp.
+2. In the second cycle the 8 group winners are compared all-pairs, the minimum-S fallback is
+   selected when no excess slice is eligible, and the winner's leaf is updated.
+3. In the cycle after, V advances by the link cost of an excess decision and is clamped to
+   [min S, min S + C], never below its old value.
+
+Because V moves in the cycle after the decision, the next decision compares S with V from one
+decision earlier, and the minimum-S fallback keeps the loop busy in that case. Each stage holds
+one 32-bit comparison level. A decision is started only when the 2-entry output FIFO will have
+room for it. Assertions check that every live S stays within [V − C, V + C] and every live F within
+[V − C, V + 2C], one cycle after the update because S moves a cycle before V, and that D never
+leads now by more than one committed cost.
+
+Shaper
+~~~~~~
+
+gk_shaper keeps, per slice, a committed bucket, a peak bucket and the cap buckets of classes 0
+and 1 (``gk_shaper_bucket``), as signed byte counts with 12 fraction bits in flops. Every bucket
+is refilled by its rate every 8 cycles. A committed decision debits the committed and peak
+buckets, and an excess decision the peak bucket. The debit reaches the buckets one decision late,
+so ``tier_o`` also reports whether each bucket holds more than one maximum packet, and gk_sched
+uses that for the slice that won the previous decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - gk_sched port
+     - gk_shaper port
+     - Meaning
+   * - ``tier_i``
+     - ``tier_o``
+     - Per slice: committed tokens above zero (and rate set), above one maximum packet, peak
+       tokens above zero, above one maximum packet
+   * - ``cap_ok_i``
+     - ``cap_ok_o``
+     - Per slice and class 0 and 1: cap tokens above zero
+   * - ``shp_deq_*``
+     - ``deq_*``
+     - One decision: slice, length, committed or excess
+   * - ``shp_cap_take_*``
+     - ``cap_take_*``
+     - A class 0 or 1 pick, 9,216 bytes taken
+   * - ``shp_cap_fix_*``
+     - ``cap_fix_*``
+     - A class 0 or 1 response, 9,216 minus the length given back
+
+Measured decision rate in ``make unit-sched``, with responses after 6 or 8 cycles at every build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Traffic
+     - Decisions per cycle
+   * - One slice, one class, 78-byte packets
+     - 0.500
+   * - All slices backlogged
+     - 0.500
+   * - Slices entering and leaving at random, over the whole run
+     - 0.498
+
+Egress (gk_egress)
+------------------
+
+Decisions enter an 8-entry descriptor FIFO. ``dec_ready_o`` is registered and high while at
+least 4 entries are free after the current transfer. The read engine (``gk_egress_read``) reads
+one row per read slot, starting with row 0 of the head cell, and reads the next-cell pointer with
+row 0 of every cell except the last, two read slots ahead of its use. Rows are read ahead of the
+credit check into a data FIFO of 128 beats (``gk_egress_data``, two banks of 64 × 512 bits)
+whenever it has room for two more beats, and at most 64 packets can be between their first row
+read and their first beat.
+
+A packet with an odd beat count costs one read slot more than its beats, so 3-beat packets get
+only 0.75 useful beats per cycle. After a long packet credits build up and are spent in a burst,
+and the data FIFO covers such a burst for a MAC credit pool of up to 256 units.
+
+A packet starts when the credit counter covers its beats and its first beat is in the data FIFO.
+Its chain enters an 8-entry splice queue after its last beat, and a packet starts only while the
+splice queue plus the started packets hold fewer than 8 chains, so a slow free list pauses the
+egress between packets and never loses a chain.
+
+Registers and counters (gk_csr)
+-------------------------------
+
+gk_csr decodes APB4 with the read data and the refusal state taken in the setup cycle. The shadow
+set is copied to the active set at the end of a COMMIT access, and ``commit_o`` pulses in the
+first cycle the new set is visible. COMMIT_BUSY is held by gk_csr for two cycles (COMMIT_HOLD) and
+then follows ``commit_busy_i`` of gk_admit.
+
+Transmit bytes and packets of a slice share one 128-bit word of a 1R1W RAM and are updated by one
+read-modify-write per event (``gk_csr_counter``), with forwarding between events to one slice in
+consecutive cycles. A transmit counter read waits for a cycle without a transmit event. Drop
+events enter a 64-entry FIFO (``gk_csr_drop_fifo``) that takes both sources in one cycle, and
+drain one per cycle into the drop RAM of NUM_SLICES × 16 words of 64 bits. A drop counter read has
+priority over the drain. The TUSER counter is the reason-6 word of slice 0, which is otherwise
+unmapped.
+
+``unit_init_done_i`` has one bit each for gk_bufmgr, gk_admit, gk_reorder and gk_qmgr, in that
+order. ``init_done_o`` is registered and rises one cycle after all four bits and both counter
+sweeps are done.
+
+RAMs at the default build
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 30 22
+
+   * - RAM
+     - Owner
+     - Entries × bits
+     - Type
+   * - Packet buffer
+     - gk_bufmgr
+     - 16,384 × 1,024
+     - 1RW, even and odd slots
+   * - Cell links and free list
+     - gk_bufmgr
+     - 8,192 × 13
+     - 1R1W
+   * - Ingress staging rows
+     - gk_ingress
+     - 2 × 16 × 512
+     - 1R1W
+   * - Flow occupancy and cap
+     - gk_admit
+     - 16,384 × 28
+     - 1R1W
+   * - Context rows
+     - gk_reorder
+     - 1,024 × 1,440
+     - 1R1W
+   * - Release queue
+     - gk_reorder
+     - 64 banks of 128 × 13
+     - 1R1W
+   * - Timer links
+     - gk_rtimer
+     - 1,024 × 10
+     - 1R1W
+   * - Flow table
+     - gk_qmgr
+     - 16,384 × 68
+     - 1R1W
+   * - Flow next
+     - gk_qmgr
+     - 16,384 × 14
+     - 1R1W
+   * - Packet info
+     - gk_qmgr
+     - 8,192 × 56
+     - 1R1W
+   * - Packet links
+     - gk_qmgr
+     - 8,192 × 27
+     - 1R1W
+   * - Egress data FIFO
+     - gk_egress
+     - 2 × 64 × 512
+     - 1R1W
+   * - Transmit counters
+     - gk_csr
+     - 64 × 128
+     - 1R1W
+   * - Drop counters
+     - gk_csr
+     - 1,024 × 64
+     - 1R1W

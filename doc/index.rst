@@ -1,0 +1,7 @@
+Gakyid-TM documentation
+=======================
+
+* Gakyid-TM interface specification: everything seen at the ports and registers, written so that
+  you can build a reference model from it.
+* Gakyid-TM design notes: how each unit is built, its internal latencies, FIFOs and RAMs.
+* Design review: the failing cases found in the architecture and the fix and test for each.

@@ -1,0 +1,1233 @@
+Gakyid-TM interface specification
+=================================
+
+Gakyid-TM is a traffic manager for one direction of a 100 Gb/s 5G user-plane path. It accepts
+GTP-U packets from a classifier on a 512-bit AXI4-Stream port, checks them, admits or drops each
+whole packet, and stores the admitted ones in a shared buffer of 256-byte cells. Where you ask for
+it, the packets of a tunnel are put back into sequence order. The packets leave on a second
+512-bit AXI4-Stream port in an order set by slice guarantees and weights, paced by credits that
+the MAC returns. You configure the block and read its counters through an APB4 port.
+
+Everything runs on one clock, ``clk_i``, at 400 MHz. Cycle numbers in this document count from
+the first rising edge of ``clk_i`` at which ``rst_ni`` is high (cycle 0). Unless a rule says
+otherwise, "a beat accepted in cycle t" means that valid and ready were both high at the rising
+edge that ends cycle t.
+
+Build parameters
+----------------
+
+The block is built at one of three sizes, selected with Verilog defines. The reorder window is
+64 sequence numbers and the cell is 256 bytes in every build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Small
+     - Mid
+     - Default
+   * - ``GK_NUM_SLICES`` (NUM_SLICES)
+     - 8
+     - 16
+     - 64
+   * - ``GK_NUM_FLOWS`` (NUM_FLOWS)
+     - 1,024
+     - 4,096
+     - 16,384
+   * - ``GK_NUM_CONTEXTS`` (NUM_CONTEXTS)
+     - 64
+     - 256
+     - 1,024
+   * - ``GK_NUM_CELLS`` (NUM_CELLS)
+     - 1,024
+     - 4,096
+     - 8,192
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Reset, active low. Asserted asynchronously and deasserted synchronously to ``clk_i``
+   * - ``s_axis_tdata_i``
+     - in
+     - 512
+     - Ingress data, byte 0 of the packet in bits 7:0
+   * - ``s_axis_tkeep_i``
+     - in
+     - 64
+     - Ingress byte enables
+   * - ``s_axis_tlast_i``
+     - in
+     - 1
+     - Last beat of a packet
+   * - ``s_axis_tuser_i``
+     - in
+     - 48
+     - Classifier result, read on the first beat only
+   * - ``s_axis_tvalid_i``
+     - in
+     - 1
+     - Ingress beat valid
+   * - ``s_axis_tready_o``
+     - out
+     - 1
+     - Ingress beat ready
+   * - ``m_axis_tdata_o``
+     - out
+     - 512
+     - Egress data, byte 0 of the packet in bits 7:0
+   * - ``m_axis_tkeep_o``
+     - out
+     - 64
+     - Egress byte enables
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - Last beat of a packet
+   * - ``m_axis_tuser_o``
+     - out
+     - 40
+     - Packet fields on the first beat, zero on other beats
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - Egress beat valid
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - Egress beat ready
+   * - ``credit_valid_i``
+     - in
+     - 1
+     - Credit return from the MAC, one per cycle, no ready
+   * - ``credit_units_i``
+     - in
+     - 8
+     - Number of 64-byte units returned
+   * - ``psel_i``
+     - in
+     - 1
+     - APB select
+   * - ``penable_i``
+     - in
+     - 1
+     - APB enable
+   * - ``pwrite_i``
+     - in
+     - 1
+     - APB write
+   * - ``paddr_i``
+     - in
+     - 16
+     - APB byte address, bits 1:0 ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB protection, accepted and ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB read data
+   * - ``pready_o``
+     - out
+     - 1
+     - APB ready, low for wait states
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB error response
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, registered
+
+Ingress tuser
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Bits
+     - Field
+   * - 13:0
+     - Flow queue index
+   * - 19:14
+     - Slice index
+   * - 22:20
+     - Class (0 to 7)
+   * - 32:23
+     - Reorder context index
+   * - 33
+     - Reorder enable
+   * - 47:34
+     - Packet length L in bytes, which must equal the number of bytes sent
+
+Egress tuser
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Bits
+     - Field
+   * - 13:0
+     - Flow queue index of the packet
+   * - 19:14
+     - Slice index of the packet
+   * - 22:20
+     - Class of the packet
+   * - 36:23
+     - Packet length in bytes
+   * - 39:37
+     - Zero
+
+The flow, slice and class on egress are the values that the packet carried at ingress, even when
+the packet was scheduled in another slice and class because of flow binding (see Queues).
+
+Packet path
+-----------
+
+A packet that passes every check is written to the buffer, classified by the reorder engine,
+appended to its flow queue and sent when the scheduler picks it and the MAC has credit. The
+packet bytes leave unchanged. A packet is dropped at exactly one point and counted once, with one
+of the reasons below. The code is the value of the reason in the drop counters and the
+interrupt bit index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 78
+
+   * - Reason
+     - Code
+     - Cause
+   * - ETH
+     - 1
+     - Ethertype after the optional VLAN tag is neither IPv4 nor IPv6
+   * - IP
+     - 2
+     - IP header check failed
+   * - UDP
+     - 3
+     - UDP destination port is not 2152
+   * - GTP
+     - 4
+     - GTP-U header check failed
+   * - LENGTH
+     - 5
+     - A length field, the byte count or ``tkeep`` is inconsistent
+   * - TUSER
+     - 6
+     - Flow, slice or context index beyond the build
+   * - FLOW_CAP
+     - 7
+     - The flow's cell cap would be exceeded
+   * - BUFFER
+     - 8
+     - Neither the slice reservation nor the shared pool admits the packet
+   * - DUPLICATE
+     - 9
+     - The sequence number is held, or was released within the last 64 numbers
+   * - LATE
+     - 10
+     - The sequence number is behind the window and is not a duplicate
+
+Reset and initialization
+------------------------
+
+Every register leaves reset in the same cycle. The credit port and the APB port accept transfers
+from cycle 0, and nothing is accepted while ``rst_ni`` is low. Reset clears every queue, packet,
+counter and credit. A packet cut by reset is lost without a drop event, and a packet in flight on
+``m_axis`` is cut off without ``tlast``. The credit counter restarts at zero, so the MAC must
+return its whole free space after every reset of the block.
+
+RAM contents are not reset. After reset every unit with RAMs sweeps them, one entry per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sweep
+     - Length in cycles
+   * - Free list of cells
+     - NUM_CELLS
+   * - Flow occupancy and caps (cap set to NUM_CELLS)
+     - NUM_FLOWS
+   * - Reorder context rows
+     - NUM_CONTEXTS
+   * - Flow table
+     - NUM_FLOWS
+   * - Transmit and drop counters
+     - NUM_SLICES × 16
+
+The longest sweep is NUM_FLOWS cycles in every build, and all sweeps start in cycle 0. STATUS.INIT_DONE
+reads 1, and the INIT_DONE interrupt bit is set, from cycle NUM_FLOWS + 1. ``s_axis_tready_o``
+is low until then. With an idle ``s_axis`` it first rises in cycle NUM_FLOWS + 2 in the default
+build and in cycle NUM_FLOWS + 6 in the small and mid builds, where the free list ends its sweep
+in the same cycle and the ingress must first fill its cache of free cells. No decision is made
+before INIT_DONE.
+
+Flop registers can be read and written during the sweep. A low-word counter read waits with
+``pready_o`` low until INIT_DONE, and a cap command stays BUSY until the sweep of flow
+occupancy and caps is done. All token buckets are full from cycle 3.
+
+Ingress
+-------
+
+Decision beat and parse
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision beat of a packet is its second beat, or its only beat when ``tlast`` is set on the
+first beat. Only the first two beats are parsed (at most 98 bytes of headers are needed). A byte
+lane whose ``tkeep`` bit is low, and every lane of a second beat that does not exist, reads as
+zero to the parser. The ``tuser`` of the first beat is used and ``tuser`` on later beats is
+ignored.
+
+L is the ``tuser`` length. L2 is 18 when bytes 12 and 13 hold 0x8100 and 14 otherwise. Offsets
+count from the first byte of the frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Reason
+     - Header or check
+     - Condition that drops the packet
+   * - TUSER
+     - ``tuser`` fields
+     - Flow ≥ NUM_FLOWS, slice ≥ NUM_SLICES, or reorder enable set and context ≥ NUM_CONTEXTS.
+       When reorder enable is 0 the context field is not checked.
+   * - LENGTH
+     - ``tuser`` length
+     - L < 50 or L > 9,216.
+   * - ETH
+     - Ethertype at L2 − 2
+     - Neither 0x0800 nor 0x86DD.
+   * - IP
+     - IPv4 (ethertype 0x0800)
+     - Version is not 4, IHL < 5, MF set, fragment offset not zero, or protocol not 17.
+   * - IP
+     - IPv6 (ethertype 0x86DD)
+     - Version is not 6 or next header is not 17. Extension headers are therefore dropped.
+   * - UDP
+     - UDP header
+     - Destination port is not 2152.
+   * - GTP
+     - GTPv1-U header
+     - Version is not 1, PT is 0, or message type is not 255.
+   * - LENGTH
+     - Header extent
+     - The last byte of the Ethernet, IP, UDP or GTP header lies beyond L. The IPv4 header is
+       4 × IHL bytes (20 bytes when IHL < 5), IPv6 is 40 bytes, UDP is 8 bytes, and GTP is 8
+       bytes, or 12 bytes when any of E, S or PN is set.
+   * - LENGTH
+     - Length fields
+     - L differs from L_ip, unless L_ip < 60 and L is exactly 60 (Ethernet padding). L_ip is L2
+       plus the IPv4 total length, or L2 + 40 plus the IPv6 payload length. The UDP length must
+       equal the IPv4 total length minus 4 × IHL, or the IPv6 payload length. The GTP length
+       must equal the UDP length minus 16.
+   * - LENGTH
+     - Beats up to the decision beat
+     - ``tkeep`` not all ones on a beat without ``tlast``, ``tkeep`` on the ``tlast`` beat zero
+       or not contiguous from bit 0, running byte count above L, or byte count at ``tlast``
+       different from L.
+   * - FLOW_CAP, BUFFER
+     - Admission
+     - The admission rule refuses the packet (see Admission).
+   * - LENGTH
+     - Beats after the decision beat
+     - The beat rules above, checked on every later beat of an admitted packet.
+
+The IPv4 header checksum and the UDP checksum are not checked. The packet's sequence number is
+the 16-bit field at GTP offset 8, and the packet has one when the GTP S flag is set.
+
+The first rule that holds gives the reason, in this order:
+
+1. TUSER.
+2. LENGTH for L out of range.
+3. The header walk in the order Ethernet, IP, UDP, GTP. For each header, LENGTH if its extent
+   passes L, otherwise its own field checks (ETH, IP, UDP or GTP).
+4. LENGTH for the length fields.
+5. LENGTH for the beat rules on the beats up to the decision beat.
+6. FLOW_CAP or BUFFER from admission.
+7. LENGTH for the beat rules on later beats.
+
+A packet that passes rules 1 to 5 makes exactly one admission request. A packet refused by
+admission is reported with the refusal reason only, even when its later beats are malformed.
+The slice of a TUSER drop is not recorded, and other drops are counted against the packet's
+slice.
+
+A dropped packet is drained at full rate and is never written, except that an admitted packet
+that fails rule 7 stops writing at the failing beat, so it never holds more than ceil(L / 256)
+cells. Its cells and its admission charge are returned 26 cycles after its ``tlast`` beat.
+
+Stream ready
+~~~~~~~~~~~~
+
+``s_axis_tready_o`` is a register. It is low in every cycle that follows a cycle in which one of
+these holds:
+
+* INIT_DONE is low.
+* A one-beat packet was accepted, which keeps packet starts at least two cycles apart.
+* The ingress staging buffer, its cache of free cells, or the tracking of packets in flight is
+  near its limit.
+* The reorder input, the admission release FIFO or the drop event FIFO is nearly full.
+* Admission is paused after a commit.
+
+The ingress never refuses a beat for any other reason. Note that the stream can stop in the
+middle of a packet.
+
+Admission
+---------
+
+Rule
+~~~~
+
+Admission decides for every packet, before its first write, whether the buffer takes it. N is
+NUM_CELLS, n = ceil(L / 256) is the packet's cell count, f its flow and s its slice. occ_s is
+the number of cells charged to slice s, R_s its reserved cells (RESERVED_CELLS) and
+α_s = 2^k with k = ALPHA_SHIFT. U = Σ max(occ, R) over all slices and
+free_shared = max(0, N − U). The packet is admitted when all three conditions hold:
+
+1. Free cells: n ≤ N − Σ occ over all slices.
+2. Flow cap: flow_occ_f + n ≤ cap_f.
+3. Slice: either occ_s + n ≤ R_s, or both need ≤ free_shared and
+   max(0, occ_s − R_s) + need ≤ α_s × free_shared, where need = occ_s + n − max(occ_s, R_s).
+
+For k < 0, α_s × free_shared is free_shared shifted right by −k, rounded down. A dropped packet
+gets FLOW_CAP when condition 2 fails, whatever the others give, and BUFFER when condition 2
+holds and condition 1 or 3 fails. An admitted packet is charged n cells to occ_s and to
+flow_occ_f, and the charge is returned once, by the first of these that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome of the admitted packet
+     - Release presented to admission
+   * - Sent on ``m_axis``
+     - 1 cycle after its last ``m_axis`` beat is accepted
+   * - LENGTH drop (rule 7)
+     - 26 cycles after its ``tlast`` beat on ``s_axis``
+   * - DUPLICATE or LATE drop
+     - 106 cycles after its ``tlast`` beat on ``s_axis`` (the descriptor reaches the reorder
+       engine 26 cycles after ``tlast`` and is released 80 cycles after that)
+
+A commit that raises R_s while the shared pool is in use lets slice s use the raised reservation
+only as other slices release cells, because condition 1 still applies.
+
+Decision timing
+~~~~~~~~~~~~~~~
+
+Every packet that passes rules 1 to 5 is decided by one request. Let d be the cycle in which
+its decision beat is accepted on ``s_axis``. The request is made in cycle q = d + 6, or
+q = d + 7 for a one-beat packet, unless admission is paused (see Commit). A request in cycle q
+sees the admission of every earlier packet and every release presented in cycle q − 1 or
+earlier. A release presented in cycle q is not seen by that request and is seen by every later
+one. Combining this with the release times gives the rule you need for the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Release source
+     - Seen by the request in cycle q when
+   * - Packet sent on ``m_axis``
+     - its last ``m_axis`` beat was accepted in cycle q − 2 or earlier
+   * - LENGTH drop after admission
+     - its ``tlast`` beat was accepted on ``s_axis`` in cycle q − 27 or earlier
+   * - DUPLICATE or LATE drop
+     - its ``tlast`` beat was accepted on ``s_axis`` in cycle q − 107 or earlier
+
+For example, take a packet whose second beat is accepted in cycle 2,000, so q = 2,006. It sees
+the release of a packet whose last ``m_axis`` beat was accepted in cycle 2,004 but not one
+accepted in cycle 2,005. It sees a LENGTH release of a packet whose ``tlast`` was in cycle
+1,979, and a DUPLICATE release of a packet whose ``tlast`` was in cycle 1,899, but not those of
+cycles 1,980 and 1,900. For a one-beat packet accepted in cycle 2,000 every bound is one cycle
+later.
+
+Drop events for rules 1 to 6 are sent 11 cycles after the decision beat (12 for a one-beat
+packet). A LENGTH drop for rule 7 is sent 26 cycles after ``tlast``, and DUPLICATE and LATE
+drops 106 cycles after ``tlast``. Only one ingress drop event is sent per cycle, so an ingress
+drop event can be up to three cycles later than stated. These times matter only for the
+counters and interrupts.
+
+Caps and releases of one flow
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request and a cap access never meet in one cycle. When both are due, the request goes first
+and is decided with the old cap, and the cap access is made in the next cycle. A cap write
+therefore applies to every request in cycle a + 2 or later, where a is the access cycle of the
+CAP_CMD write, and never to a request in cycle a + 1 or earlier. Releases from the three
+sources can arrive in one cycle, for one flow or one slice, and are all applied. Their order
+does not matter.
+
+Commit
+~~~~~~
+
+A commit (see Commit under Registers) written with access cycle a takes effect in cycle
+c = a + 1. Admission is paused in cycles c to c + 3. A request accepted before cycle c is decided
+with the old reserved counts and alpha shifts, and a request in cycle c + 4 or later with the
+new ones. A request that falls due in the pause waits and is made in cycle c + 4. The requests and
+drop-rule decisions queued behind it follow in order, each two cycles after the one before,
+until they catch up with their own due cycles. The drop events, descriptors and releases of the
+delayed packets are late by at least the same number of cycles. ``s_axis_tready_o`` is low in
+cycles c + 1 to c + 4 because of the pause. Releases are taken as usual during the pause.
+
+For example, a COMMIT write whose access cycle is 5,000 puts the new set in force from cycle
+5,001 and pauses admission in cycles 5,001 to 5,004. A request due in cycle 5,002 is made in
+cycle 5,005 and decided with the new set, and a request due in cycle 5,006 is made in cycle
+5,007.
+
+Reordering
+----------
+
+A packet takes part in reordering when its ``tuser`` reorder enable bit is set. When the bit is
+clear the context index is ignored and the packet passes through as it arrives. A packet with
+the bit set uses the context named by its ``tuser``, and each context keeps the next expected
+sequence number E, a map of the held numbers in the window [E, E + 63], a map of the numbers of
+[E − 64, E − 1] that were released, and a forward map described below.
+
+Classification
+~~~~~~~~~~~~~~
+
+With the ``tuser`` bit set, the context is flushed when REORDER_EN of the packet's slice is 0 or
+the packet has no sequence number. A flush releases every held packet in sequence order, then the
+packet itself, and leaves the context unsynced. The first packet on an unsynced context syncs
+it: E is set to one past the packet's number and the packet is released. All 64 numbers
+behind E are marked as released only for the packet's own number. The other 63 are placed in
+the forward map.
+
+On a synced context the offset d = (seq − E) mod 2^16 selects the action:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - d
+     - Action
+   * - 0
+     - DUPLICATE if slot E is held. Otherwise the packet is released, then the held run after
+       it, and E moves past the run.
+   * - 1 to 63
+     - DUPLICATE if its slot is held. Otherwise the packet is held, unless the held-cell cap
+       refuses it.
+   * - 64 to 32,767
+     - E advances to seq − 63. Held packets below the new E are released in order and holes are
+       skipped. The held run at the new E is released, and the packet is then handled as
+       d = 0 or as a hold.
+   * - 32,768 to 65,535
+     - DUPLICATE if the number is in the released map. A number in the forward map is released
+       at once and marked released (forward once). Anything else is LATE.
+
+Every move of E, whether by an in-order packet, a jump, a held-cell advance or a timeout,
+releases the held run that starts at the new E, so slot E is never held between operations. When
+E passes a number while the context is synced, that number's forward bit is cleared. A number is
+therefore forwarded at most once, and only when it lies behind the number that synced the
+context. Sequence numbers wrap from 65,535 to 0 inside the window.
+
+Releases leave in classification order. Within one classification the released packets leave
+in sequence order, starting from the lowest.
+
+Held-cell cap
+~~~~~~~~~~~~~
+
+The held cells of each slice are counted. A packet that would be held is refused when the held
+cells of its slice plus its own cells exceed HELD_CAP of that slice, or when its context already
+holds packets of another slice. A refused packet advances its context to itself: everything held
+below it is released in order, holes are skipped, the packet is released, and so is the held run
+after it. The count used is the one before the classification, so cells released by a jump in
+the same classification do not count in the packet's favour. The count falls when a
+classification releases a held packet.
+
+Note that a context holds packets of one slice at a time. A tunnel carries one PDU session of one
+slice, so this only matters for a misconfigured classifier.
+
+Enabling under traffic
+~~~~~~~~~~~~~~~~~~~~~~
+
+A packet handled while its slice's REORDER_EN is 0 flushes its context and leaves it unsynced,
+so E is never stale when reordering is enabled again. The first packet after the change syncs
+the context. A packet that was overtaken across the change arrives behind E, is found in the
+forward map and is released instead of being dropped as LATE. It leaves after the packet that
+synced the context. The same rule covers the first packets of a new tunnel.
+
+REORDER_EN is sampled when a descriptor is issued to the classification pipeline, and HELD_CAP
+two cycles later. Issue follows the arrival of the descriptor (26 cycles after ``tlast``) by 1 to
+70 cycles, depending on the backlog of the reorder input. A change therefore applies at an
+exact packet boundary when no descriptor is waiting. To test the exact boundary, keep
+``s_axis`` idle for 80 cycles around the commit.
+
+Hole timeout
+~~~~~~~~~~~~
+
+Ticks are 256 × TICK_FACTOR cycles long. A context is armed when a classification leaves it
+holding packets and it was not armed, or moves its E while it still holds packets. A timeout
+fires more than TIMEOUT_TICKS ticks and at most TIMEOUT_TICKS + 1 ticks after the classification
+that armed the context, plus the time needed to issue the timer event. That event waits for the
+contexts due ahead of it and gives way to at most 3 descriptors in a row, so it is issued within
+about 4 + 8n cycles of the tick edge, where n is the number of contexts due ahead of it. The
+arming classification follows the issue of its descriptor, 1 to 70 cycles after the descriptor
+arrives. A timeout moves E
+to the first held number, releases the held run from there and sets the TIMEOUT_SKIP interrupt
+bit. The context is armed again if it still holds packets. When TIMEOUT_TICKS is lowered, a
+context that was armed before can still fire as late as the old timeout.
+
+An arrival and a timer event for one context that meet are applied arrival first. If the arrival
+moves E and the context still holds packets, the context is armed again and the timeout does not
+fire in that pass. A packet exactly 64 ahead that meets its context's timeout gives the same
+releases in either order, and only the number of TIMEOUT_SKIP events depends on it.
+
+Timing
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - Descriptor of a good packet reaches the reorder engine
+     - ``tlast`` + 26
+   * - DUPLICATE or LATE drop and its release
+     - ``tlast`` + 106, exact
+   * - Released packet offered to the flow queues, with an empty release queue
+     - ``tlast`` + 36 or + 37
+
+An in-order packet on a context with reordering on takes the same path as a packet with
+reordering off and gains no latency over it. The release queue holds one handle per cell of the
+build and never refuses a release.
+
+Queues
+------
+
+Every flow has one packet queue. A flow that is empty when a packet reaches it is bound to that
+packet's slice and class, and later packets join the flow where it is bound, whatever their own
+slice and class, until the flow empties. The scheduler serves a packet in the slice and class of
+its flow binding. Accounting (admission release, transmit counters, held cells) always uses the
+packet's own slice, and the egress ``tuser`` carries the packet's own fields.
+
+Within one slice and class the flows are served by deficit round robin in surplus form, with
+quantum FLOW_QUANTUM. A flow that becomes non-empty joins the tail of its list with its deficit
+set to the quantum. The length of each packet served from the head flow is subtracted from
+its deficit. A flow
+that empties leaves the list and its deficit is cleared. A flow whose deficit reaches zero or
+below gets the quantum added and moves to the tail, except that a flow alone in its list stays at
+the head. Otherwise the flow stays at the head. Packets of one flow leave in the order they were
+released by the reorder engine.
+
+Scheduler
+---------
+
+The scheduler makes at most one decision every two cycles. Each decision first picks a slice and
+then sends the head packet of that slice, which was fetched ahead of time by the class picker.
+
+Formats
+~~~~~~~
+
+A cost is a 14-bit length in bytes times a 16-bit inverse, so it is below C = 9,216 × 2^16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Value
+     - Format
+     - Meaning
+   * - INV_WEIGHT
+     - 16-bit integer
+     - round(2^16 / weight), 65,535 for weight 1 and 16 for weight 4,095
+   * - LINK_INV
+     - 16-bit integer
+     - round(2^16 / sum of all slice weights)
+   * - COMMIT_INV_RATE
+     - 16-bit integer
+     - Cycles per byte at the committed rate in units of 1/256 cycle, that is
+       2^23 / COMMIT_RATE
+   * - Rates
+     - Q12.12
+     - Bytes per period of 8 cycles
+   * - Depths
+     - 20-bit integer
+     - Bytes
+   * - S, F, V
+     - 32-bit modular
+     - Virtual time, compared by the sign of the 32-bit difference
+   * - D, now
+     - 32-bit modular
+     - Real time in units of 1/256 cycle. now advances by 256 every cycle from 0 at reset
+
+The weight cost of a packet is length × INV_WEIGHT, its link cost length × LINK_INV and its
+committed cost length × COMMIT_INV_RATE. The costs of a head packet are taken with the
+registers in force when it is fetched, so a weight change applies to the next packet fetched,
+never to packets already fetched.
+
+Class picker
+~~~~~~~~~~~~
+
+Within a slice the picker chooses:
+
+1. class 0 if it has packets and its class 0 cap bucket holds tokens, or CAP0_RATE.UNLIMITED is
+   set,
+2. otherwise class 1 under the same rule with the class 1 cap,
+3. otherwise the class at the DRR pointer among classes 2 to 7, if it has packets and its deficit
+   is above zero.
+
+The DRR among classes 2 to 7 is in surplus form with quantum CLASS_QUANTUM of the class. When
+the class at the pointer cannot be served, the pointer moves to the next class with packets in
+round-robin order and that class is credited its quantum. A class left empty has its deficit
+cleared. The real length is debited when the packet is fetched, and a deficit can be overdrawn by
+picks in flight, with the debt carried into the next round. A class 0 or 1 pick takes 9,216
+bytes from its cap at once and gives back 9,216 minus the real length when the packet is
+fetched, so picks in flight never overrun a cap by more than one maximum packet.
+
+Each slice holds up to 10 fetched head packets. A packet that arrives in a higher class waits
+behind at most those packets.
+
+Tiers
+~~~~~
+
+A slice with a fetched head packet is in the committed tier while its committed bucket and its
+peak bucket both hold tokens (above zero) and COMMIT_RATE is not zero. It is in the excess set
+while its peak bucket holds tokens and its committed bucket does not, or COMMIT_RATE is zero.
+Otherwise it is not served. The shaper sees the debit of a decision one decision late, so for the
+slice that won the previous decision, tokens count only when they exceed one maximum packet
+(9,216 bytes).
+
+Selection
+~~~~~~~~~
+
+The winner of a decision is:
+
+1. the committed slice with the smallest key D + committed cost of its head packet,
+2. otherwise the excess slice with S ≤ V that has the smallest F,
+3. otherwise the excess slice with the smallest S, ties broken by F.
+
+Ties left after these rules go to the lower slice number. Eligibility (S ≤ V) uses V as it was
+after the decision before the previous one, because V of the previous decision is still being
+computed when the next decision starts. Rule 3 keeps the scheduler busy when that lag leaves no
+slice eligible.
+
+On a committed win, S and V are unchanged and F is reloaded as S + weight cost of the new head. D
+becomes the deadline of the packet served, limited to one packet ahead of now, where now is
+sampled in the first cycle of the decision::
+
+   D = (D <= now ? D : now) + committed cost of the packet served
+
+On an excess win, S becomes the old F and F becomes S + weight cost of the new head. In the cycle
+after the decision V is updated as follows, where min S is the S of the slice found by rule 3
+when the decision started::
+
+   t = V + link cost of the packet served
+   V = min(max(t, min S), min S + C), and never below the old V
+
+A slice leaves the excess set when it has no head packet or its tier changes. While it is
+outside, its S is set to V whenever V has reached it, so on entry S = max(S, V). In the same way
+D is set to now whenever now has reached it while the slice is outside the committed tier. The D
+of a slice that stays in the committed tier is not limited from below, so the committed rates
+you set must add up to less than the link rate. A newly fetched head at an empty slice competes
+from the decision after the next one.
+
+Every live S stays within [V − C, V + C] and every live F within [V − C, V + 2C].
+
+Shaper
+~~~~~~
+
+Each slice has a committed bucket, a peak bucket and a cap bucket for each of classes 0 and 1.
+Every bucket is refilled by its rate once every 8 cycles, up to its depth. A depth below
+rate + 9,216 bytes is treated as that minimum, so a refill never clips tokens that a packet was
+owed. A committed decision takes the packet length from the committed and the peak bucket, and an
+excess decision from the peak bucket. The UNLIMITED bit of PEAK_RATE, CAP0_RATE or CAP1_RATE holds
+that bucket full. A change of depth does not refill a bucket, and tokens above a lowered depth
+are clipped at the next refill.
+
+Egress
+------
+
+Decisions are sent in the order they are made. A packet of n beats (n = ceil(length / 64))
+starts only when the credit counter holds at least n units and its first beat has been read
+from the buffer. The whole count n is debited in the cycle the packet starts, so a started
+packet never waits for credit. Once a packet has started, ``m_axis_tvalid_o`` falls inside it
+only while its next beat has not yet been read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Signal
+     - Value
+   * - ``tkeep``
+     - All ones, except on the last beat, where the low length − 64 × (n − 1) bits are set
+   * - ``tlast``
+     - High on beat n − 1
+   * - ``tuser``
+     - On the first beat the packet's own flow, slice, class and length, zero on every other beat
+
+Credits
+~~~~~~~
+
+The credit counter is 16 bits wide and counts 64-byte units. It is zero after reset and adds
+``credit_units_i`` in every cycle in which ``credit_valid_i`` is high, from cycle 0. A return
+in cycle t is visible to the credit check in cycle t + 1, so the first beat of a packet that
+waited only for credit is valid on ``m_axis`` in cycle t + 3 at the earliest. A return and a
+debit in the same cycle are both applied. A return that would take the counter above 65,535
+saturates it at 65,535, adds one to CREDIT_OVERFLOWS and sets the CREDIT_OVERFLOW interrupt bit.
+Each overflowing return counts once.
+
+The MAC's credit pool must hold at least 144 units, because a 9,216-byte packet starts only when
+the counter covers all of its beats. The read-ahead of the egress covers a pool of up to 256
+units, so with such a pool no beat is idle while credits allow.
+
+When the last beat of a packet is accepted in cycle t, the packet's admission charge is
+released in cycle t + 1 and its transmit counters are updated from cycle t + 1.
+
+Registers
+---------
+
+Every register is 32 bits wide. Bits that a table does not list are ignored on write and read as
+zero. The header ``include/gk_tm_regs.h`` gives every address below.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 8 14 51
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x474B_544D
+     - [31:0] block identifier ("GKTM")
+   * - 0x0004
+     - VERSION
+     - RO
+     - 0x0001_0000
+     - [31:16] major, [15:0] minor
+   * - 0x0008
+     - BUILD0
+     - RO
+     - build
+     - [15:0] NUM_SLICES, [31:16] NUM_FLOWS
+   * - 0x000C
+     - BUILD1
+     - RO
+     - build
+     - [15:0] NUM_CONTEXTS, [31:16] NUM_CELLS
+   * - 0x0010
+     - STATUS
+     - RO
+     - 0
+     - [0] INIT_DONE, [1] COMMIT_BUSY, [2] CAP_BUSY, [3] DROP_AFULL
+   * - 0x0014
+     - COMMIT
+     - WO
+     - 0
+     - [0] write 1 to copy every shadow register to the active set. Reads return zero
+   * - 0x0018
+     - SCRATCH
+     - RW
+     - 0
+     - [31:0] free for software
+   * - 0x0020
+     - INT_STATUS
+     - RW1C
+     - 0
+     - See Interrupts
+   * - 0x0024
+     - INT_ENABLE
+     - RW
+     - 0
+     - Same bit positions as INT_STATUS
+   * - 0x0028
+     - CREDIT_OVERFLOWS
+     - RO
+     - 0
+     - [31:0] credit counter overflows, wraps at 2^32
+   * - 0x002C
+     - FREE_CELLS
+     - RO
+     - NUM_CELLS
+     - [15:0] cells in the free list
+   * - 0x0040
+     - LINK_INV
+     - RW
+     - 256 / NUM_SLICES
+     - [15:0] virtual time per byte at link rate
+   * - 0x0044
+     - FLOW_QUANTUM
+     - RW
+     - 9,216
+     - [15:0] flow DRR quantum in bytes
+   * - 0x0048
+     - TICK_FACTOR
+     - RW
+     - 4
+     - [7:0] timer tick in units of 256 cycles
+   * - 0x004C
+     - TIMEOUT_TICKS
+     - RW
+     - 16
+     - [5:0] hole timeout in ticks
+   * - 0x0060
+     - CAP_INDEX
+     - RW
+     - 0
+     - [15:0] flow queue index
+   * - 0x0064
+     - CAP_VALUE
+     - RW
+     - 0
+     - [15:0] cap in cells, holds the read data after a read command
+   * - 0x0068
+     - CAP_CMD
+     - RW
+     - 0
+     - Write [1:0]: 1 reads the cap of CAP_INDEX, 2 writes CAP_VALUE to it, 0 does nothing.
+       Read [0]: BUSY
+
+The reset value of LINK_INV is 4 in the default build, 16 in the mid build and 32 in the small
+build, which matches the reset weights with every slice backlogged. FREE_CELLS shows the free
+list as it was in the setup cycle of the read. An idle block reads NUM_CELLS − 16 once traffic
+has started, because the ingress keeps 16 free cells of its own that are not counted.
+
+Per-slice registers
+~~~~~~~~~~~~~~~~~~~
+
+Slice s has a block of 0x80 bytes at 0x1000 + s × 0x80, for s from 0 to NUM_SLICES − 1. Rates
+are Q12.12 in bytes per period of 8 cycles and depths are in bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 12 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - INV_WEIGHT
+     - RW
+     - 256
+     - [15:0] virtual time per byte
+   * - 0x04
+     - COMMIT_INV_RATE
+     - RW
+     - 0
+     - [15:0] committed cycles per byte in units of 1/256 cycle (2^23 / COMMIT_RATE)
+   * - 0x08
+     - COMMIT_RATE
+     - RW
+     - 0
+     - [23:0] committed rate, 0 disables the committed tier
+   * - 0x0C
+     - COMMIT_DEPTH
+     - RW
+     - 0
+     - [19:0] committed bucket depth
+   * - 0x10
+     - PEAK_RATE
+     - RW
+     - 0x8000_0000
+     - [23:0] rate, [31] UNLIMITED
+   * - 0x14
+     - PEAK_DEPTH
+     - RW
+     - 0
+     - [19:0] depth
+   * - 0x18
+     - CAP0_RATE
+     - RW
+     - 0x8000_0000
+     - [23:0] class 0 cap rate, [31] UNLIMITED
+   * - 0x1C
+     - CAP0_DEPTH
+     - RW
+     - 0
+     - [19:0] depth
+   * - 0x20
+     - CAP1_RATE
+     - RW
+     - 0x8000_0000
+     - [23:0] class 1 cap rate, [31] UNLIMITED
+   * - 0x24
+     - CAP1_DEPTH
+     - RW
+     - 0
+     - [19:0] depth
+   * - 0x28
+     - RESERVED_CELLS
+     - RW
+     - 0
+     - [15:0] cells reserved for the slice
+   * - 0x2C
+     - ALPHA_SHIFT
+     - RW
+     - 0
+     - [2:0] k in two's complement, α = 2^k
+   * - 0x30
+     - HELD_CAP
+     - RW
+     - NUM_CELLS
+     - [15:0] cells the slice may hold for reordering
+   * - 0x34
+     - REORDER_EN
+     - RW
+     - 1
+     - [0] reordering enabled for the slice
+   * - 0x40 + 4 × (c − 2)
+     - CLASS_QUANTUM
+     - RW
+     - 9,216
+     - [15:0] DRR quantum of class c, for c from 2 to 7
+
+Offsets 0x38, 0x3C and 0x58 to 0x7C are unmapped. The reset values let traffic pass: equal
+weights, no committed rate, unlimited peak and class caps, no reservation, α = 1, quanta of 9,216
+bytes, reordering enabled and a timeout of 16 ticks of 4 × 256 cycles.
+
+Counters
+~~~~~~~~
+
+Every counter is 64 bits wide, read as a low and a high word, and wraps at 2^64. Counters are
+read-only and are cleared only by the sweep after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Address
+     - Name
+     - Counts
+   * - 0x3000 + s × 0x10 (+0, +4)
+     - TX_BYTES_LO, TX_BYTES_HI
+     - Bytes sent by slice s (sum of packet lengths)
+   * - 0x3000 + s × 0x10 + 8 (+0, +4)
+     - TX_PKTS_LO, TX_PKTS_HI
+     - Packets sent by slice s
+   * - 0x3800 (+0, +4)
+     - TUSER_DROPS_LO, TUSER_DROPS_HI
+     - Packets dropped as TUSER, all slices
+   * - 0x4000 + s × 0x80 + r × 8 (+0, +4)
+     - DROP_LO, DROP_HI
+     - Packets of slice s dropped with reason code r
+
+A TUSER drop is counted only in TUSER_DROPS. The drop words for r = 0, 6 and 11 to 15 are
+unmapped. Reading a low word returns the low 32 bits and captures the high 32 bits of the same
+counter in one capture register, which resets to zero. Reading any high word returns the
+capture register. To read a counter consistently, read its low word and then its high word with
+no other counter read in between.
+
+A low-word read takes a slot in the counter pipeline. A drop counter read takes the first cycle
+of its access phase, and a transmit counter read takes the first cycle of its access phase in
+which no transmit update arrives. The read returns the count of every event that entered the
+counter pipeline before its slot. A transmit update for a packet whose last beat was accepted
+in cycle t arrives in cycle t + 1 and is counted by a read whose slot is later than t + 1. A drop
+event is counted by a read whose slot comes at least 24 cycles after the event was sent.
+
+The drop events of both sources enter a 64-entry event FIFO. STATUS.DROP_AFULL is high while
+the FIFO holds 24 or more events, and ``s_axis_tready_o`` falls with it. Transmit updates never
+wait.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bit
+     - Name
+     - Set when
+   * - 1 to 10
+     - DROP_<reason>
+     - A drop event with the reason code equal to the bit index is sent (bit 6 is TUSER)
+   * - 11
+     - TIMEOUT_SKIP
+     - A hole timeout skips E forward
+   * - 12
+     - CREDIT_OVERFLOW
+     - A credit return saturates the credit counter
+   * - 13
+     - INIT_DONE
+     - INIT_DONE rises
+   * - 14
+     - COMMIT_DONE
+     - A commit has been copied and the admission pause is over
+
+A bit set by an event in cycle x reads 1 from cycle x + 1, and ``irq_o`` is high from cycle
+x + 2 when the bit is enabled in INT_ENABLE. ``irq_o`` is high while any bit is set in both
+INT_STATUS and INT_ENABLE, one cycle delayed. Writing 1 to a bit of INT_STATUS clears it. If an
+event sets a bit in the same cycle in which it is cleared, the bit stays set.
+
+APB transfers
+~~~~~~~~~~~~~
+
+Transfers are accepted from cycle 0. ``pstrb_i`` selects the bytes that a write changes, and a
+write with ``pstrb_i`` all zero changes nothing. On reads ``pstrb_i`` is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Access
+     - Wait states (cycles with ``pready_o`` low in the access phase)
+   * - Flop register, read or write
+     - 0
+   * - Counter high word
+     - 0
+   * - Counter low word
+     - 4 when its slot is free, more while INIT_DONE is low or its slot is taken
+   * - Access phase without a setup cycle (for example a setup cycle that fell inside reset)
+     - 1
+
+Read data, and the state that decides a refusal (CAP_BUSY, COMMIT_BUSY and the old value for the
+merge), are taken in the setup cycle. A status bit that changes in the access cycle is seen by
+the next read. A write takes effect at the end of its access cycle.
+
+``pslverr_o`` is asserted with ``pready_o`` for these transfers, and a refused write changes
+nothing:
+
+* any access to an unmapped address, including a slice block or counter with s ≥ NUM_SLICES,
+* a write to ID, VERSION, BUILD0, BUILD1, STATUS, CREDIT_OVERFLOWS, FREE_CELLS or any counter
+  word,
+* a write whose resulting field value is out of range, as listed below.
+
+The range check is made on the register value after the strobed bytes are merged with the old
+value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Register
+     - Refused value
+   * - INV_WEIGHT
+     - 0
+   * - FLOW_QUANTUM, CLASS_QUANTUM
+     - Below 9,216
+   * - ALPHA_SHIFT
+     - 3'b100 (k = −4)
+   * - RESERVED_CELLS, HELD_CAP
+     - Above NUM_CELLS
+   * - TICK_FACTOR, TIMEOUT_TICKS
+     - 0
+   * - CAP_INDEX
+     - NUM_FLOWS or above
+   * - CAP_VALUE
+     - Above NUM_CELLS
+   * - CAP_INDEX, CAP_VALUE, CAP_CMD
+     - Any write while CAP_BUSY is set
+   * - CAP_CMD
+     - Command 3
+   * - COMMIT
+     - 1 while COMMIT_BUSY is set
+
+Commit
+~~~~~~
+
+Writes to configuration registers change only the shadow set, and reads return the shadow set.
+A write of 1 to COMMIT with access cycle a copies every shadow to the active set at the end of
+cycle a, so the new set is in force from cycle c = a + 1. COMMIT_BUSY is high in cycles c to
+c + 3, so a read whose setup cycle falls in that range returns it set. COMMIT_DONE is set at the
+end of cycle c + 4. A COMMIT write whose setup cycle falls
+in c to c + 3 is refused, so the next commit can take effect in cycle c + 6 at the earliest.
+
+Each unit samples the active set once per packet, so a packet that a unit has started keeps the
+settings it sampled, and a change takes effect at one packet boundary in that unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Setting
+     - Sampled for a packet
+   * - RESERVED_CELLS, ALPHA_SHIFT
+     - At its admission request (see Commit under Admission)
+   * - REORDER_EN, HELD_CAP
+     - At issue to the classification pipeline, and two cycles later
+   * - FLOW_QUANTUM
+     - At each queue operation
+   * - INV_WEIGHT, LINK_INV, COMMIT_INV_RATE
+     - When the head packet is fetched by the scheduler
+   * - Rates, depths and UNLIMITED bits
+     - At every refill, once every 8 cycles
+   * - CLASS_QUANTUM
+     - When the DRR pointer moves to the class and credits it
+   * - TIMEOUT_TICKS
+     - When a classification arms the context
+   * - TICK_FACTOR
+     - In every cycle, by the tick counter
+
+Per-flow caps
+~~~~~~~~~~~~~
+
+To read a cap, write the flow to CAP_INDEX and 1 to CAP_CMD, poll CAP_CMD until BUSY is clear,
+and read CAP_VALUE. To write one, write CAP_INDEX and CAP_VALUE and then 2 to CAP_CMD. With the
+command written in access cycle a, the cap access is made in cycle a + 1, or a + 2 when an
+admission request is made in a + 1, and BUSY clears three cycles after the access. Every cap is
+NUM_CELLS after reset. A cap lowered below a flow's occupancy refuses the flow's packets until
+enough cells are released.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in one cycle or on one resource
+     - Outcome
+   * - Admission request and cap command for one flow
+     - The request is decided with the old cap, and the cap command is made in the next cycle.
+   * - Releases from egress, LENGTH and reordering for one flow or slice
+     - All are applied, in any order.
+   * - Admission request and a release presented in the same cycle
+     - The release is not seen by that request.
+   * - Admission request due in the commit pause
+     - The request waits until the pause is over and uses the new set.
+   * - Arrival and timer event on one context
+     - Arrival first.
+   * - Enqueue and dequeue on one flow or one list
+     - Applied in the order accepted, each seeing the one before.
+   * - Credit return and packet start
+     - Both applied.
+   * - Interrupt event and INT_STATUS clear of the same bit
+     - The bit stays set.
+   * - Drop events from ingress and reordering
+     - Both are counted, in any order.
+   * - Counter low-word read and drop events
+     - The read takes its slot first and the events wait in the FIFO.
+   * - Counter low-word read and transmit updates
+     - The updates go first and the read waits for a cycle without one.
+   * - COMMIT write while COMMIT_BUSY
+     - Refused with ``pslverr_o``.
+   * - Cap register write while CAP_BUSY
+     - Refused with ``pslverr_o``.

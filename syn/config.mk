@@ -1,0 +1,32 @@
+# Gakyid-TM flow configuration
+
+# Design, taken from syn.mk
+export PLATFORM = asap7
+export DESIGN_NAME = $(GK_TOP)
+export DESIGN_NICKNAME = $(GK_UNIT)_$(GK_BUILD)
+export VERILOG_FILES = $(GK_FILES)
+export VERILOG_INCLUDE_DIRS = $(GK_INCDIRS)
+export VERILOG_DEFINES = $(GK_DEFINES)
+export SDC_FILE = $(GK_SYN_DIR)/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 0
+export ADDER_MAP_FILE :=
+
+# Memories over SYNTH_MEMORY_MAX_BITS shrink to one row in the logic runs. The layout runs
+# turn this off, so a memory that is not a macro stops synthesis there.
+export SYNTH_MOCK_LARGE_MEMORIES = $(GK_MOCK_MEMORIES)
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,77 @@
+# Synthesis and layout rules
+
+SYN_HOME := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
+SYN_ROOT := $(patsubst %/,%,$(dir $(SYN_HOME)))
+
+UNIT ?= gk_tm
+BUILD ?= default
+SYN_CORES ?= 2
+PNR_MOCK_MEMORIES ?= 0
+SYN_WORK = $(abspath $(or $(OUT),build))/syn
+SYN_UNITS := gk_ingress gk_admit gk_bufmgr gk_reorder gk_qmgr gk_sched gk_egress gk_csr gk_tm
+
+# Unit sources
+syn_folder = $(if $(filter gk_tm,$(1)),top/tm,$(patsubst gk_%,%,$(1))/$(patsubst gk_%,%,$(1)))
+SYN_LISTS = $(if $(filter gk_tm,$(UNIT)),,$(SYN_ROOT)/rtl/common/common.f) \
+            $(SYN_ROOT)/rtl/$(call syn_folder,$(UNIT)).f
+
+# The scheduler is timed together with its shaper, because the selection loop runs through both.
+SYN_TOP = $(if $(filter gk_sched,$(UNIT)),gk_sched_block,$(UNIT))
+SYN_EXTRA = $(if $(filter gk_sched,$(UNIT)),$(SYN_HOME)/gk_sched_block.sv)
+
+SYN_DEFINES = $(subst +define+,-D,$(BUILD_DEFS_$(BUILD)))
+
+# Flow invocation
+# The flow runs in a clean make environment, so this Makefile's own variables (UNIT, BUILD,
+# OUT) cannot leak into it.
+syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
+  GK_UNIT=$(UNIT) GK_BUILD=$(BUILD) GK_TOP=$(SYN_TOP) GK_SYN_DIR=$(SYN_HOME) \
+  GK_MOCK_MEMORIES=$(2) \
+  GK_FILES="$$files" GK_INCDIRS="$$incdirs" GK_DEFINES="$(SYN_DEFINES)" \
+  make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_HOME)/config.mk \
+  WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(1) NUM_CORES=$(SYN_CORES)
+
+syn_sources = files="$$(python3 $(SYN_HOME)/flist.py files $(SYN_LISTS)) $(SYN_EXTRA)"; \
+  incdirs="$$(python3 $(SYN_HOME)/flist.py incdirs $(SYN_LISTS))"
+
+syn_nick = $(UNIT)_$(BUILD)
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(syn_nick)/synth
+SYN_LOGS = $(SYN_WORK)/logs/asap7/$(syn_nick)/synth
+SYN_OBJECTS = $(SYN_WORK)/objects/asap7/$(syn_nick)/synth
+PNR_LOGS = $(SYN_WORK)/logs/asap7/$(syn_nick)/pnr
+
+.PHONY: synth synth-check pnr
+
+synth-check:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || \
+	  { echo "synth: unknown unit '$(UNIT)', expected one of $(SYN_UNITS)"; exit 1; }
+	@test -n "$(filter $(BUILD),$(BUILDS))" || \
+	  { echo "synth: unknown build '$(BUILD)', expected one of $(BUILDS)"; exit 1; }
+
+# Logic synthesis and pre-placement timing
+synth: synth-check
+	@echo "synth: $(UNIT) ($(SYN_TOP)) at build $(BUILD) on $(SYN_CORES) cores"
+	@set -eo pipefail; $(syn_sources); \
+	$(call syn_flow,synth,1) clean_synth >/dev/null; \
+	rm -f $(SYN_REPORTS)/timing_summary.txt $(SYN_REPORTS)/timing_paths.rpt; \
+	mkdir -p $(SYN_LOGS); echo "synth: yosys, log in $(SYN_LOGS)"; \
+	$(call syn_flow,synth,1) synth > $(SYN_LOGS)/flow.log 2>&1 || \
+	  { tail -30 $(SYN_LOGS)/flow.log; echo "synth: FAIL in the flow"; exit 1; }; \
+	echo "synth: timing on data pins"; \
+	$(call syn_flow,synth,1) vars >/dev/null; \
+	bash -c "source $(SYN_OBJECTS)/vars.sh && export SCRIPTS_DIR=$(FLOW_HOME)/scripts && \
+	  cd $(SYN_OBJECTS) && \
+	  openroad -no_init -no_splash -exit -threads $(SYN_CORES) $(SYN_HOME)/timing.tcl" \
+	  > $(SYN_LOGS)/timing.log 2>&1 || \
+	  { tail -30 $(SYN_LOGS)/timing.log; echo "synth: FAIL in the timing run"; exit 1; }; \
+	python3 $(SYN_HOME)/summary.py $(SYN_REPORTS)
+
+# Full layout at both corners, for release runs
+# Memories stay whole here. Setting PNR_MOCK_MEMORIES=1 shrinks them as in synth, which gives a
+# layout of the logic alone and is never a release result.
+pnr: synth-check
+	@echo "pnr: $(UNIT) ($(SYN_TOP)) at build $(BUILD) on $(SYN_CORES) cores"
+	@set -eo pipefail; $(syn_sources); mkdir -p $(PNR_LOGS); \
+	$(call syn_flow,pnr,$(PNR_MOCK_MEMORIES)) finish 2>&1 | tee $(PNR_LOGS)/flow.log; \
+	echo "pnr: reports in $(SYN_WORK)/reports/asap7/$(syn_nick)/pnr"

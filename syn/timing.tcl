@@ -1,0 +1,113 @@
+# Pre-placement timing on data pins
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set summary_file $::env(REPORTS_DIR)/timing_summary.txt
+set paths_file $::env(REPORTS_DIR)/timing_paths.rpt
+set group core_clock
+
+# The reset net has no buffer tree before placement, so its recovery checks and any path from
+# rst_ni are left out here. The layout run times them once the tree is built.
+set_false_path -from [get_ports rst_ni]
+
+# Count cells and area
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+puts "timing: $cells cells, [format %.1f $area] um2"
+
+# Find the worst path
+set worst [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
+if { [llength $worst] != 1 } {
+  puts "timing: no constrained path in group $group"
+  exit 1
+}
+set worst [lindex $worst 0]
+set worst_slack [get_property $worst slack]
+set start_name [get_full_name [get_property $worst startpoint]]
+set end_name [get_full_name [get_property $worst endpoint]]
+set start_is_port [get_property [get_property $worst startpoint] is_port]
+
+# Count logic levels, leaving out the launching register
+set levels 0
+foreach point [get_property $worst points] {
+  set pin [get_property $point pin]
+  if { [get_property $pin direction] == "output" && ![get_property $pin is_port] } {
+    incr levels
+  }
+}
+if { !$start_is_port } {
+  incr levels -1
+}
+
+# Print the worst path before the next search, which frees it
+report_checks -path_delay max -path_group $group -group_path_count 10 \
+  -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 > $paths_file
+
+# Find the worst path between registers
+set internal [find_timing_paths -path_delay max -path_group $group -group_path_count 1 \
+  -from [all_registers] -to [all_registers]]
+if { [llength $internal] == 1 } {
+  set internal [lindex $internal 0]
+  set internal_slack [format %.1f [get_property $internal slack]]
+  set internal_start [get_full_name [get_property $internal startpoint]]
+  set internal_end [get_full_name [get_property $internal endpoint]]
+} else {
+  set internal_slack none
+  set internal_start none
+  set internal_end none
+}
+
+# Collect failing endpoints
+set failing [find_timing_paths -path_delay max -path_group $group \
+  -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]
+set tns 0.0
+foreach path $failing {
+  set tns [expr {$tns + [get_property $path slack]}]
+}
+
+# Group failing endpoints by register
+set register_slack [dict create]
+set register_count [dict create]
+foreach path $failing {
+  set name [get_full_name [get_property $path endpoint]]
+  regsub {/[A-Za-z0-9_]+$} $name {} name
+  regsub {\$_[A-Za-z0-9_]+$} $name {} name
+  regsub {(\[[0-9]+\])+$} $name {} name
+  set slack [get_property $path slack]
+  if { ![dict exists $register_slack $name] || $slack < [dict get $register_slack $name] } {
+    dict set register_slack $name $slack
+  }
+  dict incr register_count $name
+}
+
+# Write the summary
+set out [open $summary_file w]
+puts $out "design: $::env(DESIGN_NAME)"
+puts $out "cells: $cells"
+puts $out "area_um2: [format %.2f $area]"
+puts $out "period_ps: [get_property [get_clocks $group] period]"
+puts $out "worst_slack_ps: [format %.1f $worst_slack]"
+puts $out "start: $start_name"
+puts $out "end: $end_name"
+puts $out "levels: $levels"
+puts $out "internal_slack_ps: $internal_slack"
+puts $out "internal_start: $internal_start"
+puts $out "internal_end: $internal_end"
+puts $out "failing_endpoints: [llength $failing]"
+puts $out "tns_ps: [format %.1f $tns]"
+foreach name [lsort -command {apply {{a b} {
+  upvar register_slack slacks
+  expr {[dict get $slacks $a] < [dict get $slacks $b] ? -1 : 1}
+}}} [dict keys $register_slack]] {
+  puts $out "failing_register: [format %.1f [dict get $register_slack $name]]\
+    [dict get $register_count $name] $name"
+}
+close $out
+puts "timing: worst slack [format %.1f $worst_slack] ps, [llength $failing] failing endpoints"

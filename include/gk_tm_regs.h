@@ -13,6 +13,7 @@
 #define GK_INT_STATUS             0x0020u
 #define GK_INT_ENABLE             0x0024u
 #define GK_CREDIT_OVERFLOWS       0x0028u
+#define GK_FREE_CELLS             0x002Cu
 #define GK_LINK_INV               0x0040u
 #define GK_FLOW_QUANTUM           0x0044u
 #define GK_TICK_FACTOR            0x0048u

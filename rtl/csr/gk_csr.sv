@@ -34,6 +34,7 @@ module gk_csr
     input  gk_tx_t                              tx_i,
     input  logic                                timeout_skip_i,
     input  logic                                credit_overflow_i,
+    input  logic           [    CELL_CNT_W-1:0] free_cells_i,
     output logic                                cap_req_valid_o,
     input  logic                                cap_req_ready_i,
     output logic                                cap_req_write_o,
@@ -144,7 +145,8 @@ module gk_csr
       case ({
         paddr_i[APB_ADDR_W-1:2], 2'b00
       })
-        ADDR_ID, ADDR_VERSION, ADDR_BUILD0, ADDR_BUILD1, ADDR_STATUS, ADDR_CREDIT_OVERFLOWS:
+        ADDR_ID, ADDR_VERSION, ADDR_BUILD0, ADDR_BUILD1, ADDR_STATUS, ADDR_CREDIT_OVERFLOWS,
+        ADDR_FREE_CELLS:
         dec_sel = SEL_READ_ONLY;
         ADDR_COMMIT: dec_sel = SEL_COMMIT;
         ADDR_SCRATCH: dec_sel = SEL_SCRATCH;
@@ -180,6 +182,7 @@ module gk_csr
           ADDR_BUILD0: read_value = {16'(NUM_FLOWS), 16'(NUM_SLICES)};
           ADDR_BUILD1: read_value = {16'(NUM_CELLS), 16'(NUM_CONTEXTS)};
           ADDR_STATUS: read_value = status_value;
+          ADDR_FREE_CELLS: read_value = 32'(free_cells_i);
           default: read_value = credit_overflows_q;
         endcase
       end

@@ -4,8 +4,8 @@ package gk_csr_pkg;
   import gk_pkg::*;
 
   // Units with an initialization sweep, bit order of unit_init_done_i
-  // (0 gk_bufmgr, 1 gk_admit, 2 gk_reorder, 3 gk_rtimer, 4 gk_qmgr)
-  localparam int unsigned NUM_INIT_UNITS = 5;
+  // (0 gk_bufmgr, 1 gk_admit, 2 gk_reorder, 3 gk_qmgr)
+  localparam int unsigned NUM_INIT_UNITS = 4;
 
   // Identification
   localparam logic [31:0] ID_VALUE = 32'h474B_544D;
@@ -22,6 +22,7 @@ package gk_csr_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_INT_STATUS = 16'h0020;
   localparam logic [APB_ADDR_W-1:0] ADDR_INT_ENABLE = 16'h0024;
   localparam logic [APB_ADDR_W-1:0] ADDR_CREDIT_OVERFLOWS = 16'h0028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FREE_CELLS = 16'h002C;
   localparam logic [APB_ADDR_W-1:0] ADDR_LINK_INV = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] ADDR_FLOW_QUANTUM = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] ADDR_TICK_FACTOR = 16'h0048;

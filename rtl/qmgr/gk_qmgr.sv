@@ -570,8 +570,10 @@ module gk_qmgr
                    info_rd_en && pinfo_wr_valid_i && (info_rd_addr == pinfo_wr_head_i))
   `GK_ASSERT(enq_payload_stable, enq_held |=> enq_valid_i && $stable(enq_head_i))
   `GK_ASSERT(deq_payload_stable, deq_held |=> deq_req_valid_i && $stable(deq_req_i))
-  `GK_ASSERT(rsp_per_request, deq_rsp_valid_o == $past(deq_fire, RSP_LATENCY))
-  `GK_ASSERT(note_per_enqueue, enq_note_valid_o == $past(enq_fire, NOTE_LATENCY))
+  // Check the latencies only after the sweep. $past keeps its history across a reset, so a reset
+  // shorter than the latency would otherwise compare against a transfer the reset cancelled.
+  `GK_ASSERT(rsp_per_request, init_done_q |-> (deq_rsp_valid_o == $past(deq_fire, RSP_LATENCY)))
+  `GK_ASSERT(note_per_enqueue, init_done_q |-> (enq_note_valid_o == $past(enq_fire, NOTE_LATENCY)))
   `GK_ASSERT_NEVER(deq_empty_list, lookup_deq && !lookup_nonempty)
   `GK_ASSERT_NEVER(deq_empty_flow, row_deq && !row_fwd.nonempty)
   `GK_ASSERT_NEVER(deq_flow_unbound, row_deq && (row_fwd.bound != row_list_q))

@@ -7,7 +7,10 @@ module gk_reorder
     input  logic                            rst_ni,
     output logic                            init_done_o,
     input  gk_slice_cfg_t  [NUM_SLICES-1:0] slice_cfg_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the timeout is read here, the tick factor goes to gk_rtimer
     input  gk_global_cfg_t                  global_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            desc_valid_i,
     input  gk_desc_t                        desc_i,
     output logic                            desc_afull_o,
@@ -21,7 +24,14 @@ module gk_reorder
     output gk_occ_t                         rel_o,
     output logic                            drop_valid_o,
     output gk_drop_t                        drop_o,
-    output logic                            timeout_skip_o
+    output logic                            timeout_skip_o,
+    input  logic           [    TICK_W-1:0] now_tick_i,
+    output logic                            timer_insert_valid_o,
+    output logic           [     CTX_W-1:0] timer_insert_ctx_o,
+    output logic           [  BUCKET_W-1:0] timer_insert_bucket_o,
+    input  logic                            timer_due_valid_i,
+    input  logic           [     CTX_W-1:0] timer_due_ctx_i,
+    output logic                            timer_due_pop_o
 );
 
   `include "gk_assert.svh"
@@ -356,22 +366,16 @@ module gk_reorder
       .used_o     (relq_used)
   );
 
-  // Hole timer
-  gk_rtimer u_rtimer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .global_cfg_i   (global_cfg_i),
-      .run_i          (init_done_q),
-      .now_tick_o     (now_tick),
-      .insert_valid_i (decide_insert_q),
-      .insert_ctx_i   (decide_op_q.desc.ctx),
-      .insert_bucket_i(decide_bucket_q),
-      .due_valid_o    (due_valid),
-      .due_ctx_o      (due_ctx),
-      .due_pop_i      (take_timer)
-  );
+  // Hole timer, placed beside this unit
+  assign now_tick              = now_tick_i;
+  assign due_valid             = timer_due_valid_i;
+  assign due_ctx               = timer_due_ctx_i;
+  assign timer_due_pop_o       = take_timer;
+  assign timer_insert_valid_o  = decide_insert_q;
+  assign timer_insert_ctx_o    = decide_op_q.desc.ctx;
+  assign timer_insert_bucket_o = decide_bucket_q;
 
-  assign timeout_skip_o = decide_skip_q;
+  assign timeout_skip_o        = decide_skip_q;
 
   // Drops: a splice as soon as possible, the release and the event at a fixed time
   logic drop_push;

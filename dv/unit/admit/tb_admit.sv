@@ -12,6 +12,7 @@ module tb_admit;
   localparam int PAUSE = 4;
   localparam int REL_DEPTH = 32;
   localparam int REL_AFULL_LEVEL = 6;
+  localparam int REL_ROOM = 24;
 
   typedef struct {
     int flow;
@@ -910,27 +911,27 @@ module tb_admit;
     finish_test("commit_full_pool", start_errors);
   endtask
 
-  // Keep releasing for eight more after rel_afull_o rises
+  // Keep releasing for REL_ROOM more after rel_afull_o rises
   task automatic test_release_burst();
     int errors_at_start = errors;
     int late;
     bit seen;
     $display("[%0d] test release_burst", cycle);
     reset_plain();
-    for (int i = 0; i < 24; i++) begin
+    for (int i = 0; i < 40; i++) begin
       fill(40 + i, i % NUM_SLICES, 2);
     end
     repeat (4) @(negedge clk_i);
     late = 0;
     seen = 1'b0;
-    while ((held.size() != 0) && (late < 8)) begin
+    while ((held.size() != 0) && (late < REL_ROOM)) begin
       @(negedge clk_i);
       rel_valid = '0;
       if (rel_afull) begin
         seen = 1'b1;
       end
       for (int port = 0; port < 3; port++) begin
-        if ((held.size() != 0) && (late < 8)) begin
+        if ((held.size() != 0) && (late < REL_ROOM)) begin
           release_now(port, held.pop_front());
           if (seen) begin
             late++;
@@ -940,7 +941,7 @@ module tb_admit;
     end
     @(negedge clk_i);
     rel_valid = '0;
-    if (!seen || (late != 8)) begin
+    if (!seen || (late != REL_ROOM)) begin
       error($sformatf("release burst: afull seen %0d, %0d releases after it", seen, late));
     end
     release_all();

@@ -6,7 +6,8 @@ module tb_csr;
   import gk_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
-  localparam int unsigned INIT_UNITS = 5;
+  localparam int unsigned INIT_UNITS = 4;
+  localparam int unsigned DROP_ROOM = 39;
   localparam int unsigned SLICE_REGS = 32;
   localparam logic [15:0] SLICE_BASE = 16'h1000;
 
@@ -37,11 +38,12 @@ module tb_csr;
   logic                            commit_busy;
   logic ing_drop_valid, ro_drop_valid;
   gk_drop_t ing_drop, ro_drop;
-  logic   drop_afull;
-  logic   tx_valid;
+  logic drop_afull;
+  logic tx_valid;
   gk_tx_t tx;
-  logic   timeout_skip;
-  logic   credit_overflow;
+  logic timeout_skip;
+  logic credit_overflow;
+  logic [CELL_CNT_W-1:0] free_cells = CELL_CNT_W'(NUM_CELLS);
   logic cap_req_valid, cap_req_ready, cap_req_write;
   logic [    FLOW_W-1:0] cap_req_flow;
   logic [CELL_CNT_W-1:0] cap_req_value;
@@ -77,6 +79,7 @@ module tb_csr;
       .tx_i             (tx),
       .timeout_skip_i   (timeout_skip),
       .credit_overflow_i(credit_overflow),
+      .free_cells_i     (free_cells),
       .cap_req_valid_o  (cap_req_valid),
       .cap_req_ready_i  (cap_req_ready),
       .cap_req_write_o  (cap_req_write),
@@ -441,11 +444,11 @@ module tb_csr;
         tx_valid <= 1'b0;
       end
 
-      // Flood drops, sending at most 6 events from the first cycle of drop_afull_o
+      // Flood drops, sending at most DROP_ROOM events from the first cycle of drop_afull_o
       if (drop_afull && !afull_prev) after_afull = events_last;
       else if (drop_afull) after_afull += 0;
       afull_prev = drop_afull;
-      budget = drop_afull ? ((after_afull < 6) ? 6 - after_afull : 0) : 2;
+      budget = drop_afull ? ((after_afull < DROP_ROOM) ? DROP_ROOM - after_afull : 0) : 2;
       ing_fire = drop_enable && (budget > 0) && ($urandom_range(99) < drop_rate);
       if (ing_fire) budget--;
       ro_fire = drop_enable && (budget > 0) && ($urandom_range(99) < drop_rate);
@@ -591,6 +594,7 @@ module tb_csr;
     expect_read(16'h0014, 32'h0, "COMMIT");
     expect_read(16'h0020, 32'h2000, "INT_STATUS");
     expect_read(16'h0028, 32'h0, "CREDIT_OVERFLOWS");
+    expect_read(16'h002C, 32'(NUM_CELLS), "FREE_CELLS");
     expect_read(16'h0060, 32'h0, "CAP_INDEX");
     expect_read(16'h0064, 32'h0, "CAP_VALUE");
     expect_read(16'h0068, 32'h0, "CAP_CMD");
@@ -743,6 +747,7 @@ module tb_csr;
     expect_error(1'b1, 16'h0008, 1, "BUILD0");
     expect_error(1'b1, 16'h0010, 1, "STATUS");
     expect_error(1'b1, 16'h0028, 1, "CREDIT_OVERFLOWS");
+    expect_error(1'b1, 16'h002C, 1, "FREE_CELLS");
     expect_error(1'b1, 16'h3000, 1, "transmit counter");
     expect_error(1'b1, 16'h3804, 1, "TUSER counter");
     expect_error(1'b1, 16'h4008, 1, "drop counter");
@@ -818,6 +823,11 @@ module tb_csr;
       repeat ($urandom_range(0, 3)) @(posedge clk);
     end
     expect_read(16'h0028, base + 5, "CREDIT_OVERFLOWS");
+    for (int i = 0; i < 4; i++) begin
+      free_cells = CELL_CNT_W'($urandom_range(NUM_CELLS));
+      expect_read(16'h002C, 32'(free_cells), "FREE_CELLS");
+    end
+    free_cells = CELL_CNT_W'(NUM_CELLS);
     apb_read(16'h0020);
     if (last_rdata[12:11] != 2'b11) error($sformatf("status bits %h", last_rdata));
     if (!irq) error("irq_o low with both bits enabled");

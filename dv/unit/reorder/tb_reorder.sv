@@ -27,27 +27,55 @@ module tb_reorder;
   logic drop_valid;
   gk_drop_t drop;
   logic timeout_skip;
+  logic [gk_reorder_pkg::TICK_W-1:0] now_tick;
+  logic timer_insert_valid;
+  logic [CTX_W-1:0] timer_insert_ctx;
+  logic [gk_reorder_pkg::BUCKET_W-1:0] timer_insert_bucket;
+  logic timer_due_valid;
+  logic [CTX_W-1:0] timer_due_ctx;
+  logic timer_due_pop;
 
   gk_reorder u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .init_done_o   (init_done),
-      .slice_cfg_i   (slice_cfg),
-      .global_cfg_i  (global_cfg),
-      .desc_valid_i  (desc_valid),
-      .desc_i        (desc),
-      .desc_afull_o  (desc_afull),
-      .enq_valid_o   (enq_valid),
-      .enq_ready_i   (enq_ready),
-      .enq_head_o    (enq_head),
-      .splice_valid_o(splice_valid),
-      .splice_ready_i(splice_ready),
-      .splice_o      (splice),
-      .rel_valid_o   (rel_valid),
-      .rel_o         (rel),
-      .drop_valid_o  (drop_valid),
-      .drop_o        (drop),
-      .timeout_skip_o(timeout_skip)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .init_done_o          (init_done),
+      .slice_cfg_i          (slice_cfg),
+      .global_cfg_i         (global_cfg),
+      .desc_valid_i         (desc_valid),
+      .desc_i               (desc),
+      .desc_afull_o         (desc_afull),
+      .enq_valid_o          (enq_valid),
+      .enq_ready_i          (enq_ready),
+      .enq_head_o           (enq_head),
+      .splice_valid_o       (splice_valid),
+      .splice_ready_i       (splice_ready),
+      .splice_o             (splice),
+      .rel_valid_o          (rel_valid),
+      .rel_o                (rel),
+      .drop_valid_o         (drop_valid),
+      .drop_o               (drop),
+      .timeout_skip_o       (timeout_skip),
+      .now_tick_i           (now_tick),
+      .timer_insert_valid_o (timer_insert_valid),
+      .timer_insert_ctx_o   (timer_insert_ctx),
+      .timer_insert_bucket_o(timer_insert_bucket),
+      .timer_due_valid_i    (timer_due_valid),
+      .timer_due_ctx_i      (timer_due_ctx),
+      .timer_due_pop_o      (timer_due_pop)
+  );
+
+  gk_rtimer u_rtimer (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .global_cfg_i   (global_cfg),
+      .run_i          (init_done),
+      .now_tick_o     (now_tick),
+      .insert_valid_i (timer_insert_valid),
+      .insert_ctx_i   (timer_insert_ctx),
+      .insert_bucket_i(timer_insert_bucket),
+      .due_valid_o    (timer_due_valid),
+      .due_ctx_o      (timer_due_ctx),
+      .due_pop_i      (timer_due_pop)
   );
 
   initial clk = 1'b0;

@@ -1,0 +1,2 @@
+-F ../../../rtl/top/tm.f
+tb_top.sv

@@ -8,12 +8,14 @@ TB_JOBS ?= 2
 
 TB_SOURCES := dv/tb/gk_txn_pkg.sv dv/tb/gk_tm_if.sv dv/tb/gk_tb_pkg.sv dv/model/gk_model_pkg.sv \
               dv/tests/gk_tests_pkg.sv dv/tb/tb_top.sv
-TB_DEPS := $(wildcard dv/tb/*.sv dv/model/*.sv dv/model/*.svh dv/tests/*.sv rtl/*/*.sv rtl/*/*.f)
-TB_VFLAGS := $(VFLAGS) --timescale 1ps/1ps +incdir+dv/model -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
+TB_DEPS := $(wildcard dv/tb/*.sv dv/model/*.sv dv/model/*.svh dv/tests/*.sv dv/tests/*.svh rtl/*/*.sv \
+           rtl/*/*.f)
+TB_VFLAGS := $(VFLAGS) --timescale 1ps/1ps +incdir+dv/model +incdir+dv/tests -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
              -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module tb_top -o Vtb_top
 
 TB_TESTS := uc1_78 regs drops jumbo backpressure credit_single credit_burst reset_mid reset_first \
-            overlong_reserve raise_reserve full_reserve long_short reorder_slow regress
+            overlong_reserve raise_reserve full_reserve long_short reorder_slow regress uc2_guarantee \
+            uc3_share uc4_reorder uc5_reconfig corner_weight_drop corner_reset_traffic
 TB_LONG_TESTS := uc1_imix uc1_dup
 TB_REDUCED_TESTS := regs drops regress
 TB_LOOP_TESTS := gen_check loop_traffic loop_corpora loop_reset loop_meter loop_meter_stall

@@ -961,6 +961,8 @@ package gk_tests_pkg;
     endtask
   endclass
 
+  `include "gk_usecase_tests.svh"
+
   // Test selection and result
   class gk_test_runner;
     gk_vif vif;
@@ -1062,7 +1064,7 @@ package gk_tests_pkg;
           line.target = "tb-uc1_dup";
           return line;
         end
-        default: return null;
+        default: return usecase_test(name);
       endcase
     endfunction
 

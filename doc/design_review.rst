@@ -30,7 +30,8 @@ First review
      - S is the finish of the last excess packet and moves only on excess dequeues. A committed
        dequeue reloads F = S + cost of the new head. Entry to the excess set takes
        S = max(S, V).
-     - ``make unit-sched`` (tier hand-over case); weighted-sharing run ``uc3_share``
+     - ``make unit-sched`` (``tier_handover``); ``make tb-uc3_share`` hand-over phase, which is
+       a known issue (lag above the bound)
    * - R2
      - With D = max(D, now) + cost, a slice that burst alone led now by its whole bucket. A later
        slice then won every committed decision and the first was short of its committed bytes by
@@ -38,28 +39,29 @@ First review
      - Serious
      - D never leads now by more than one packet cost (see the committed-deadline rule in the
        interface specification).
-     - ``make unit-sched`` (two-phase committed case); ``uc2_guarantee``
+     - ``make unit-sched`` (``committed_two_phase``); ``make tb-uc2_guarantee``
    * - R3
      - E = 100 missing, 101 and 102 held, 164 arrives. E moved to 101 with slot 101 still held, so
        a retransmitted 101 was released twice or the held 101 leaked its cells.
      - Serious
      - Every advance of E also releases the held run at the new E. A d = 0 packet whose slot is
        held is a DUPLICATE. An assertion checks that slot E is never held between operations.
-     - ``make unit-reorder``; Murphi models (``make model``)
+     - ``make unit-reorder`` (jumps beyond the window, held-cap advance, model counterexamples);
+       Murphi models (``make model``)
    * - R4
      - A frame with a tuser length of 200 bytes that ran to 9,216 bytes was written in full and
        took 35 cells of an idle slice's reservation before tlast.
      - Serious
      - The byte count is checked on every beat. Writing stops at the first beat past the tuser
        length and the rest is drained.
-     - ``make unit-ingress``; ``overlong_reserve``
+     - ``make unit-ingress``; ``make tb-overlong_reserve``
    * - R5
      - A context stayed synced with E = 1,000 while its slice's reordering was off for 40,000
        packets. Once re-enabled, every packet read as behind the window and was dropped as LATE.
      - Serious
      - A packet handled with reordering off, or without a sequence number, clears the context's
        synced flag after flushing its held packets.
-     - ``make unit-reorder``
+     - ``make unit-reorder`` (flushes and enable changes); ``make tb-uc5_reconfig``
    * - R6
      - An internal reset synchronizer held the logic in reset for two cycles after rst_ni rose.
        Credits returned then were lost and egress hung, and the ports accepted transfers while
@@ -67,14 +69,15 @@ First review
      - Serious
      - No internal synchronizer. Every register leaves reset in the same cycle, and the credit
        and APB ports accept transfers from the first cycle with rst_ni high.
-     - ``make unit-egress``, ``make unit-csr``; ``reset_first``
+     - ``make unit-egress``, ``make unit-csr``; ``make tb-reset_first``,
+       ``make tb-corner_reset_traffic``
    * - R7
      - Two arrivals on one context two cycles apart both read the old context row, and the second
        write erased the first hold.
      - Serious
      - Every stage of the context read-modify-write pipeline forwards its row to later operations
        on the same context.
-     - ``make unit-reorder`` (back-to-back arrivals); Murphi pipeline model
+     - ``make unit-reorder`` (back-to-back arrivals on one context); Murphi pipeline model
    * - R8
      - A two-cell admission and a one-cell release of one flow overlapped in the flow-occupancy
        RAM, and two back-to-back admissions of one flow both read zero, so the count wrapped and
@@ -89,13 +92,13 @@ First review
      - Serious
      - Packet info carries the packet's own slice and cell count, and accounting always uses it.
        Held-cell counts are kept in the context row (see D5).
-     - ``make unit-qmgr`` (flow rebinding); ``make unit-reorder`` (held cap)
+     - ``make unit-qmgr`` (flow rebinding); ``make unit-reorder`` (held-cap advance)
    * - R10
      - A 1,500-byte packet then three 150-byte packets: each 3-beat packet needs two read slots,
        so the egress idled one beat per packet while credits allowed.
      - Serious
      - Rows are read ahead of the credit check into a 128-beat data FIFO.
-     - ``make unit-egress`` (long then short, zero idle beats); ``long_short``
+     - ``make unit-egress`` (long then short, zero idle beats); ``make tb-long_short``
    * - R11
      - Transmit bytes, transmit packets and drops shared one counter RAM at one update per cycle,
        so counts were lost or the egress stalled on 78-byte traffic.
@@ -115,7 +118,8 @@ First review
      - Serious
      - Every bucket is refilled every 8 cycles, and a depth below rate × 8 + 9,216 bytes is
        treated as that minimum.
-     - ``make unit-sched``; ``uc2_guarantee``
+     - ``make unit-sched``; ``make tb-uc2_guarantee``, which is a known issue for a 2,000-byte
+       depth at 40 Gb/s
    * - R14
      - With a flow quantum of 1,500 bytes, a flow of 9,216-byte packets got six times the bytes
        of a 78-byte flow and its deficit fell without bound.
@@ -128,14 +132,14 @@ First review
        slice was admitted for cells that did not exist.
      - Serious
      - Every admission also needs n ≤ NUM_CELLS − Σ occ.
-     - ``make unit-admit`` (commit with a full shared pool); ``raise_reserve``
+     - ``make unit-admit`` (commit with a full shared pool); ``make tb-raise_reserve``
    * - R16
      - DUPLICATE and LATE drops released occupancy when a drain engine reached them, which
        depended on hidden backlog, so the model and the design disagreed near the threshold.
      - Serious
      - Classification is a fixed-latency read-modify-write, releases are queued as jobs with
        copies of their handles, and every release has a fixed time after tlast.
-     - ``uc1_dup``
+     - ``make tb-uc1_dup`` (in ``make tb-long``)
    * - m1
      - Several class 0 picks in flight each saw positive cap tokens and overdrew the cap.
      - Minor
@@ -176,13 +180,13 @@ Second review
        290 kB.
      - Serious
      - V is capped at min S + C instead and never decreases.
-     - ``make unit-sched`` (heavy slice against jumbo slices)
+     - ``make unit-sched`` (``heavy_light_gps``); ``make tb-uc3_share`` (weight-63 phase)
    * - D2
      - The committed key left out the head packet's cost, so 63 low-rate slices with jumbo heads
        went ahead of a 50 Gb/s slice for 18,600 cycles.
      - Serious
      - The key is the head packet's own deadline (see the committed-deadline rule).
-     - ``make unit-sched``
+     - ``make unit-sched`` (``committed_two_phase``); ``make tb-uc2_guarantee``
    * - D3
      - One classification can release 64 handles, but a release queue that takes one handle per
        cycle could not absorb 128 such jobs arriving at line rate.
@@ -194,17 +198,19 @@ Second review
        context 0, which belonged to another tunnel.
      - Serious
      - With the tuser enable bit clear, the context field is ignored, including its range check.
-     - ``make unit-ingress``; ``make unit-reorder``
+     - ``make unit-ingress`` (precedence); ``make unit-reorder``
    * - D5
      - Held-cell counts fell only after the release queue drained, so the cap skipped a hole that
        was one position out of order and dropped the packet as LATE.
      - Serious
      - Each slot keeps its slice and cell count in the context row, and the counters fall at
        classification.
-     - ``make unit-reorder`` (held cap)
+     - ``make unit-reorder`` (held-cap advance). Held cells are counted for one slice per
+       context, and a packet of another slice advances the context
    * - D6
      - Enabling reordering under traffic started the window at the first packet seen, so a
        packet swapped across the change was dropped as LATE.
      - Serious
-     - See the enable rule in the interface specification.
-     - ``make unit-reorder``
+     - Numbers skipped when a context syncs are released once instead of dropped (the forward
+       rule in the interface specification).
+     - ``make unit-reorder`` (flushes and enable changes); ``make tb-uc5_reconfig``

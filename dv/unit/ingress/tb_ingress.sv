@@ -1279,6 +1279,29 @@ module tb_ingress;
     drain("reset in mid-packet");
   endtask
 
+  // Hold admission off for longer than the outcome window
+  task automatic long_admission_pauses();
+    bit traffic_done = 1'b0;
+    strict_timing = 1'b0;
+    fork
+      begin
+        random_traffic(300, "random with long admission pauses");
+        traffic_done = 1'b1;
+      end
+      begin
+        while (!traffic_done) begin
+          repeat ($urandom_range(200, 40)) @(posedge clk);
+          adm_req_ready <= 1'b0;
+          repeat ($urandom_range(90, 30)) @(posedge clk);
+          adm_req_ready <= 1'b1;
+        end
+      end
+    join
+    adm_req_ready <= 1'b1;
+    drain("long admission pauses");
+    strict_timing = 1'b1;
+  endtask
+
   initial begin
     s_tvalid = 1'b0;
     s_tdata = '0;
@@ -1319,6 +1342,7 @@ module tb_ingress;
     admission_pauses();
 
     reset_mid_packet();
+    long_admission_pauses();
 
     check(desc_after_max <= AFTER_AFULL_LIMIT, $sformatf(
           "descriptors after desc_afull %0d", desc_after_max));

@@ -1,0 +1,107 @@
+# Line and branch coverage, included by the Makefile
+
+COV_OUT := $(OUT)/coverage
+COV_BUILD_JOBS ?= 3
+COV_RUN_JOBS ?= 4
+COV_SEED ?= 1
+COV_TARGET ?= 90
+
+# Unit benches run at the small build, the top bench at the default build.
+# The model bench is left out because it instantiates no RTL.
+COV_UNITS = $(filter-out model,$(UNITS))
+COV_TESTS = $(TB_TESTS)
+COV_UNIT_DEFS := $(BUILD_DEFS_small)
+
+COV_VFLAGS := --coverage-line --coverage-user $(abspath dv/coverage/cover.vlt)
+COV_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(COV_SEED)
+COV_RTL := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f) dv/coverage/cover.vlt
+COV_TB := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/tests/*.sv dv/tests/*.svh)
+
+.PHONY: coverage cov-build cov-run cov-report
+
+# A figure below the target is printed as a MISS and does not fail the rule, so that the
+# measurement keeps running while tests are added. Set COV_STRICT=1 to fail on a miss.
+coverage:
+	@[ -n "$(COV_TESTS)" ] || { echo "coverage: no top tests, dv/tests.mk must be included first"; exit 1; }
+	@echo "coverage: build $(words $(COV_UNITS)) unit benches at small and the top bench at default"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j $(COV_BUILD_JOBS) cov-build || exit 1; \
+	echo "coverage: run $(words $(COV_UNITS)) unit benches and $(words $(COV_TESTS)) top tests"; \
+	$(MAKE) --no-print-directory -k -j $(COV_RUN_JOBS) cov-run; runs=$$?; \
+	$(MAKE) --no-print-directory cov-report; report=$$?; \
+	echo "coverage: done in $$(( $$(date +%s) - start )) s"; \
+	if [ $$runs -ne 0 ]; then echo "coverage: FAIL, a run crashed or wrote no data"; exit 1; fi; \
+	exit $$report
+
+cov-build: $(patsubst %,$(COV_OUT)/unit/%/Vtb,$(COV_UNITS)) $(COV_OUT)/top/Vtb_top
+
+cov-run: $(patsubst %,$(COV_OUT)/unit/%/coverage.dat,$(COV_UNITS)) \
+         $(patsubst %,$(COV_OUT)/top/%.dat,$(COV_TESTS))
+
+# Merge and report, reading only the data of benches and tests that passed
+cov-report:
+	@rm -f $(COV_OUT)/merged.dat
+	@set -e; dats=""; \
+	for unit in $(COV_UNITS); do \
+	  if [ -f $(COV_OUT)/unit/$$unit/passed ]; then dats="$$dats $(COV_OUT)/unit/$$unit/coverage.dat"; \
+	  elif [ -f $(COV_OUT)/unit/$$unit/coverage.dat ]; then \
+	    echo "coverage: unit-$$unit failed its checks, its data is not merged"; \
+	  else echo "coverage: unit-$$unit has no data"; fi; \
+	done; \
+	for test in $(COV_TESTS); do \
+	  if [ -f $(COV_OUT)/top/$$test.passed ]; then dats="$$dats $(COV_OUT)/top/$$test.dat"; \
+	  elif [ -f $(COV_OUT)/top/$$test.dat ]; then \
+	    echo "coverage: tb-$$test failed its checks, its data is not merged"; \
+	  else echo "coverage: tb-$$test has no data"; fi; \
+	done; \
+	[ -n "$$dats" ] || { echo "coverage: no passing run to merge"; exit 1; }; \
+	echo "coverage: merge $$(echo $$dats | wc -w) data files"; \
+	verilator_coverage --write $(COV_OUT)/merged.dat $$dats >$(COV_OUT)/merge.log 2>&1 \
+	  || { cat $(COV_OUT)/merge.log; exit 1; }
+	@python3 dv/coverage/report.py --target $(COV_TARGET) --exclude dv/coverage/exclusions.txt \
+	  --uncovered $(COV_OUT)/uncovered.txt $(if $(COV_STRICT),--strict) $(COV_OUT)/merged.dat
+
+# Build a unit bench from its own folder, as the unit-% rule does.
+# Unit builds take one job each so that they can share the machine with the top build.
+# The binary is stamped after each build because Verilator leaves it untouched when
+# nothing changed, which would otherwise rebuild it on every run.
+$(COV_OUT)/unit/%/Vtb: $(COV_RTL) dv/unit/%/tb.f
+	@mkdir -p $(@D)
+	@echo "coverage: build unit-$*"
+	@cd dv/unit/$* && $(VERILATOR) $(VFLAGS) -j 1 $(COV_VFLAGS) $(COV_UNIT_DEFS) -F tb.f \
+	  --top-module tb_$* -Mdir $(abspath $(@D)) -o Vtb >$(abspath $(@D))/build.log 2>&1 \
+	  || { tail -40 $(abspath $(@D))/build.log; exit 1; }
+	@touch $@
+
+$(foreach unit,$(COV_UNITS),$(eval $(COV_OUT)/unit/$(unit)/Vtb: $(wildcard dv/unit/$(unit)/*.sv)))
+
+# Run a unit bench; a crash or a missing data file fails, a failed check only keeps the data out
+$(COV_OUT)/unit/%/coverage.dat: $(COV_OUT)/unit/%/Vtb
+	@rm -f $@ $(@D)/passed
+	@$< $(COV_RUN_FLAGS) +verilator+coverage+file+$@ >$(@D)/run.log 2>&1 \
+	  || { rm -f $@; tail -20 $(@D)/run.log; echo "coverage: unit-$* crashed"; exit 1; }
+	@test -s $@ || { echo "coverage: unit-$* wrote no data"; exit 1; }
+	@result=$$(grep -E "[0-9]+ passed, [0-9]+ failed" $(@D)/run.log | tail -1); \
+	if [ -z "$$result" ]; then echo "coverage: unit-$* ended without a result line"; rm -f $@; exit 1; fi; \
+	if echo "$$result" | grep -q " 0 failed"; then touch $(@D)/passed; fi; \
+	echo "coverage: unit-$* $$result"
+
+$(COV_OUT)/top/Vtb_top: $(COV_RTL) $(COV_TB)
+	@mkdir -p $(@D)
+	@echo "coverage: build the top bench"
+	@$(VERILATOR) $(TB_VFLAGS) $(COV_VFLAGS) -F rtl/top/tm.f $(TB_SOURCES) -Mdir $(@D) \
+	  >$(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+	@touch $@
+
+# Run one top test from the repository root, where the bench finds its corpora
+$(COV_OUT)/top/%.dat: $(COV_OUT)/top/Vtb_top
+	@rm -f $@ $(@D)/$*.passed
+	@start=$$(date +%s); \
+	$< $(COV_RUN_FLAGS) +TEST=$* +CASES=dv/tests/cases +verilator+coverage+file+$@ >$(@D)/$*.log 2>&1 \
+	  || { rm -f $@; tail -20 $(@D)/$*.log; echo "coverage: tb-$* crashed"; exit 1; }; \
+	test -s $@ || { echo "coverage: tb-$* wrote no data"; exit 1; }; \
+	result=$$(grep -E "^TEST $* (PASSED|FAILED)" $(@D)/$*.log | tail -1); \
+	if [ -z "$$result" ]; then echo "coverage: tb-$* ended without a result line"; rm -f $@; exit 1; fi; \
+	if [ "$$result" = "TEST $* PASSED" ]; then touch $(@D)/$*.passed; fi; \
+	echo "coverage: tb-$* $${result#TEST $* } in $$(( $$(date +%s) - start )) s"

@@ -490,7 +490,9 @@ Commit
 A commit (see Commit under Registers) written with access cycle a takes effect in cycle
 c = a + 1. Admission is paused in cycles c to c + 3. A request accepted before cycle c is decided
 with the old reserved counts and alpha shifts, and a request in cycle c + 4 or later with the
-new ones. A request that falls due in the pause waits and is made in cycle c + 4. The requests and
+new ones. The request also fixes the reordering settings of the packet (see Settings carried by
+a packet under Reordering), so one commit splits the packet stream at the same packet for
+admission and reordering. A request that falls due in the pause waits and is made in cycle c + 4. The requests and
 drop-rule decisions queued behind it follow in order, each two cycles after the one before,
 until they catch up with their own due cycles. The drop events, descriptors and releases of the
 delayed packets are late by at least the same number of cycles. ``s_axis_tready_o`` is low in
@@ -574,17 +576,34 @@ the context. A packet that was overtaken across the change arrives behind E, is 
 forward map and is released instead of being dropped as LATE. It leaves after the packet that
 synced the context. The same rule covers the first packets of a new tunnel.
 
-REORDER_EN is sampled when a descriptor is issued to the classification pipeline, and HELD_CAP
-two cycles later. Issue follows the arrival of the descriptor (26 cycles after ``tlast``) by 1 to
-70 cycles, depending on the backlog of the reorder input. A change therefore applies at an
-exact packet boundary when no descriptor is waiting. To test the exact boundary, keep
-``s_axis`` idle for 80 cycles around the commit.
+Settings carried by a packet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+REORDER_EN and HELD_CAP of the packet's slice and TIMEOUT_TICKS are read at the packet's
+admission request, together with RESERVED_CELLS and ALPHA_SHIFT, and travel with the packet to
+the reorder engine. The classification of a packet uses the values it carries, whatever the
+active set holds when the packet is classified. A commit that takes effect in cycle c therefore
+applies to every packet whose admission request is made in cycle c + 4 or later, and to no packet
+whose request was made before cycle c, even when that packet is classified after the commit.
+Commits that follow each other while packets are still on their way behave the same way, because
+each packet carries its own copy. For example, with a COMMIT access in cycle 5,000 that clears
+REORDER_EN of slice 3, a packet of slice 3 whose request was made in cycle 4,998 is still
+reordered, and the next packet of slice 3, requested in cycle 5,005 or later, flushes its context.
+
+A packet that is not admitted never reaches the reorder engine, so its settings do not matter.
 
 Hole timeout
 ~~~~~~~~~~~~
 
-Ticks are 256 × TICK_FACTOR cycles long. A context is armed when a classification leaves it
-holding packets and it was not armed, or moves its E while it still holds packets. A timeout
+Ticks follow each other without a gap. The first tick starts in the cycle before
+``s_axis_tready_o`` first goes high after reset, and each tick is 256 × TICK_FACTOR cycles long,
+with the TICK_FACTOR in force in its first cycle. A commit that changes TICK_FACTOR therefore
+leaves the tick in progress as it is and sets the length of the next one.
+
+A context is armed when a classification leaves it holding packets and it was not armed, or moves
+its E while it still holds packets. The context then takes the TIMEOUT_TICKS carried by the packet
+of that classification and keeps it until a later classification arms it again. A timeout that
+arms the context again uses the value the context keeps. A timeout
 fires more than TIMEOUT_TICKS ticks and at most TIMEOUT_TICKS + 1 ticks after the classification
 that armed the context, plus the time needed to issue the timer event. That event waits for the
 contexts due ahead of it and gives way to at most 3 descriptors in a row, so it is issued within
@@ -1161,7 +1180,9 @@ end of cycle c + 4. A COMMIT write whose setup cycle falls
 in c to c + 3 is refused, so the next commit can take effect in cycle c + 6 at the earliest.
 
 Each unit samples the active set once per packet, so a packet that a unit has started keeps the
-settings it sampled, and a change takes effect at one packet boundary in that unit.
+settings it sampled, and a change takes effect at one packet boundary in that unit. The settings
+of the arrival side are all sampled at the packet's admission request and carried with the
+packet, so admission and reordering switch at the same packet.
 
 .. list-table::
    :header-rows: 1
@@ -1169,10 +1190,11 @@ settings it sampled, and a change takes effect at one packet boundary in that un
 
    * - Setting
      - Sampled for a packet
-   * - RESERVED_CELLS, ALPHA_SHIFT
+   * - RESERVED_CELLS, ALPHA_SHIFT, REORDER_EN, HELD_CAP, TIMEOUT_TICKS
      - At its admission request (see Commit under Admission)
-   * - REORDER_EN, HELD_CAP
-     - At issue to the classification pipeline, and two cycles later
+   * - Flow caps (CAP_CMD write, not shadowed)
+     - At its admission request, from the request in cycle a + 2 (see Caps and releases of one
+       flow)
    * - FLOW_QUANTUM
      - At each queue operation
    * - INV_WEIGHT, LINK_INV, COMMIT_INV_RATE
@@ -1181,10 +1203,8 @@ settings it sampled, and a change takes effect at one packet boundary in that un
      - At every refill, once every 8 cycles
    * - CLASS_QUANTUM
      - When the DRR pointer moves to the class and credits it
-   * - TIMEOUT_TICKS
-     - When a classification arms the context
    * - TICK_FACTOR
-     - In every cycle, by the tick counter
+     - Not per packet, in the first cycle of every tick (see Hole timeout)
 
 Per-flow caps
 ~~~~~~~~~~~~~

@@ -595,17 +595,20 @@ A packet that is not admitted never reaches the reorder engine, so its settings 
 Hole timeout
 ~~~~~~~~~~~~
 
-Ticks follow each other without a gap. The first tick starts in the cycle before
-``s_axis_tready_o`` first goes high after reset, and each tick is 256 × TICK_FACTOR cycles long,
-with the TICK_FACTOR in force in its first cycle. A commit that changes TICK_FACTOR therefore
-leaves the tick in progress as it is and sets the length of the next one.
+Ticks are 256 × TICK_FACTOR cycles long and follow each other without a gap. The tick counter
+counts periods of 256 cycles, and the first period starts in the cycle before ``s_axis_tready_o``
+first goes high after reset. A tick ends with the first period that brings its length to at
+least TICK_FACTOR periods, compared with the TICK_FACTOR in force in the last cycle of that
+period. A commit that changes TICK_FACTOR therefore applies to the tick in progress from the end
+of the current period. For example, with TICK_FACTOR 4 and a tick that has lasted 2 periods, a
+commit to 2 ends the tick with the current period, and a commit to 8 stretches it to 8 periods.
 
 A context is armed when a classification leaves it holding packets and it was not armed, or moves
 its E while it still holds packets. The context then takes the TIMEOUT_TICKS carried by the packet
 of that classification and keeps it until a later classification arms it again. A timeout that
-arms the context again uses the value the context keeps. A timeout
-fires more than TIMEOUT_TICKS ticks and at most TIMEOUT_TICKS + 1 ticks after the classification
-that armed the context, plus the time needed to issue the timer event. That event waits for the
+arms the context again uses the value the context keeps. With T the value the context keeps, a
+timeout fires more than T ticks and at most T + 1 ticks after the classification that armed the
+context, plus the time needed to issue the timer event. That event waits for the
 contexts due ahead of it and gives way to at most 3 descriptors in a row, so it is issued within
 about 4 + 8n cycles of the tick edge, where n is the number of contexts due ahead of it. The
 arming classification follows the issue of its descriptor, 1 to 70 cycles after the descriptor
@@ -1204,7 +1207,7 @@ packet, so admission and reordering switch at the same packet.
    * - CLASS_QUANTUM
      - When the DRR pointer moves to the class and credits it
    * - TICK_FACTOR
-     - Not per packet, in the first cycle of every tick (see Hole timeout)
+     - Not per packet, in the last cycle of every 256-cycle period (see Hole timeout)
 
 Per-flow caps
 ~~~~~~~~~~~~~

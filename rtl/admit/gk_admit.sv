@@ -7,6 +7,7 @@ module gk_admit
     input  logic                           rst_ni,
     output logic                           init_done_o,
     input  gk_slice_cfg_t [NUM_SLICES-1:0] slice_cfg_i,
+    input  logic          [ TIMEOUT_W-1:0] timeout_ticks_i,
     input  logic                           commit_i,
     output logic                           commit_busy_o,
     input  logic                           adm_req_valid_i,
@@ -69,6 +70,7 @@ module gk_admit
   logic          [  PKT_CELLS_W-1:0]                 s1_ncells_q;
   logic          [   CELL_CNT_W-1:0]                 s1_reserved_q;
   logic signed   [      ALPHA_W-1:0]                 s1_alpha_q;
+  gk_ro_cfg_t                                        s1_ro_cfg_q;
   logic signed   [          X_W-1:0]                 s1_over;
   logic          [          X_W-1:0]                 s1_need;
   logic                                              s1_buffer_ok;
@@ -78,6 +80,7 @@ module gk_admit
   logic          [      SLICE_W-1:0]                 s2_slice_q;
   logic          [  PKT_CELLS_W-1:0]                 s2_ncells_q;
   logic signed   [      ALPHA_W-1:0]                 s2_alpha_q;
+  gk_ro_cfg_t                                        s2_ro_cfg_q;
   logic                                              s2_in_reserve_q;
   logic          [          X_W-1:0]                 s2_over_q;
   logic          [          X_W-1:0]                 s2_need_q;
@@ -98,6 +101,7 @@ module gk_admit
   gk_drop_e                                          s3_reason_q;
   logic          [      SLICE_W-1:0]                 s3_slice_q;
   logic          [  PKT_CELLS_W-1:0]                 s3_ncells_q;
+  gk_ro_cfg_t                                        s3_ro_cfg_q;
 
   // Count the pause after a commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,12 +216,18 @@ module gk_admit
       s1_ncells_q   <= '0;
       s1_reserved_q <= '0;
       s1_alpha_q    <= '0;
+      s1_ro_cfg_q   <= '0;
     end else begin
       s1_valid_q    <= req_go;
       s1_slice_q    <= adm_req_i.slice;
       s1_ncells_q   <= adm_req_i.ncells;
       s1_reserved_q <= slice_cfg_i[adm_req_i.slice].reserved;
       s1_alpha_q    <= slice_cfg_i[adm_req_i.slice].alpha_shift;
+      s1_ro_cfg_q   <= '{
+          reorder_enable: slice_cfg_i[adm_req_i.slice].reorder_enable,
+          held_cap: slice_cfg_i[adm_req_i.slice].held_cap,
+          timeout_ticks: timeout_ticks_i
+      };
     end
   end
 
@@ -239,6 +249,7 @@ module gk_admit
       s2_slice_q      <= '0;
       s2_ncells_q     <= '0;
       s2_alpha_q      <= '0;
+      s2_ro_cfg_q     <= '0;
       s2_in_reserve_q <= 1'b0;
       s2_over_q       <= '0;
       s2_need_q       <= '0;
@@ -250,6 +261,7 @@ module gk_admit
       s2_slice_q      <= s1_slice_q;
       s2_ncells_q     <= s1_ncells_q;
       s2_alpha_q      <= s1_alpha_q;
+      s2_ro_cfg_q     <= s1_ro_cfg_q;
       s2_in_reserve_q <= (s1_over <= 0);
       s2_over_q       <= (s1_over <= 0) ? '0 : X_W'(s1_over);
       s2_need_q       <= (s1_over <= 0) ? '0 : s1_need;
@@ -290,11 +302,13 @@ module gk_admit
       s3_reason_q <= DROP_NONE;
       s3_slice_q  <= '0;
       s3_ncells_q <= '0;
+      s3_ro_cfg_q <= '0;
     end else begin
       s3_valid_q  <= s2_valid_q;
       s3_admit_q  <= s2_valid_q && s2_flow_ok && s2_buffer_ok_q && s2_slice_ok;
       s3_slice_q  <= s2_slice_q;
       s3_ncells_q <= s2_ncells_q;
+      s3_ro_cfg_q <= s2_ro_cfg_q;
       if (!s2_flow_ok) begin
         s3_reason_q <= DROP_FLOW_CAP;
       end else if (!(s2_buffer_ok_q && s2_slice_ok)) begin
@@ -308,6 +322,7 @@ module gk_admit
   assign adm_rsp_valid_o = s3_valid_q;
   assign adm_rsp_o.admit = s3_admit_q;
   assign adm_rsp_o.reason = s3_reason_q;
+  assign adm_rsp_o.ro_cfg = s3_ro_cfg_q;
 
   // Check the request timing
   assign req_held = adm_req_valid_i && !adm_req_ready_o;

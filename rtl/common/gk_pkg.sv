@@ -121,8 +121,16 @@ package gk_pkg;
 
   localparam int unsigned NUM_DROP_REASONS = 16;
 
+  // Reordering settings read at the admission request
+  typedef struct packed {
+    logic                  reorder_enable;
+    logic [CELL_CNT_W-1:0] held_cap;
+    logic [TIMEOUT_W-1:0]  timeout_ticks;
+  } gk_ro_cfg_t;
+
   // Packet descriptor from ingress to reorder
   typedef struct packed {
+    gk_ro_cfg_t             ro_cfg;
     logic [CELL_W-1:0]      head;
     logic [CELL_W-1:0]      tail;
     logic [PKT_CELLS_W-1:0] ncells;
@@ -168,8 +176,9 @@ package gk_pkg;
 
   // Admission result
   typedef struct packed {
-    logic     admit;
-    gk_drop_e reason;
+    logic       admit;
+    gk_drop_e   reason;
+    gk_ro_cfg_t ro_cfg;
   } gk_adm_rsp_t;
 
   // Slice and class of an active list

@@ -308,6 +308,7 @@ module gk_ingress
   logic          [    NUM_IDS-1:0] info_bad_q;
   logic          [    NUM_IDS-1:0] info_done_q;
   gk_chain_t                       info_chain_q   [NUM_IDS];
+  gk_ro_cfg_t                      info_ro_cfg_q  [NUM_IDS];
 
   logic                            fate_valid_q;
   logic          [       ID_W-1:0] fate_id_q;
@@ -315,6 +316,7 @@ module gk_ingress
   gk_drop_e                        fate_reason_q;
   logic          [    SLICE_W-1:0] fate_slice_q;
   logic          [PKT_CELLS_W-1:0] fate_ncells_q;
+  gk_ro_cfg_t                      fate_ro_cfg_q;
 
   logic                            done_valid;
   logic          [       ID_W-1:0] done_id;
@@ -359,6 +361,7 @@ module gk_ingress
     end
     if (fate_valid_q) begin
       info_admit_q[fate_id_q] <= fate_admit_q;
+      info_ro_cfg_q[fate_id_q] <= fate_ro_cfg_q;
     end
     if (done_valid) begin
       info_chain_q[done_id] <= done_chain;
@@ -435,6 +438,7 @@ module gk_ingress
       fate_id_q <= wait_entry_q[RSP_DELAY-1].id;
       fate_slice_q <= wait_entry_q[RSP_DELAY-1].occ.slice;
       fate_ncells_q <= wait_entry_q[RSP_DELAY-1].occ.ncells;
+      fate_ro_cfg_q <= adm_rsp_i.ro_cfg;
       if (wait_entry_q[RSP_DELAY-1].request) begin
         fate_admit_q  <= adm_rsp_i.admit;
         fate_reason_q <= adm_rsp_i.reason;
@@ -570,6 +574,7 @@ module gk_ingress
       desc_o.reorder_en <= finish_user.reorder_en;
       desc_o.has_seq <= info_has_seq_q[finish_head.id];
       desc_o.seq <= info_seq_q[finish_head.id];
+      desc_o.ro_cfg <= info_ro_cfg_q[finish_head.id];
       pinfo_wr_head_o <= finish_chain.head;
       pinfo_wr_o.len <= finish_user.length;
       pinfo_wr_o.flow <= finish_user.flow[FLOW_W-1:0];

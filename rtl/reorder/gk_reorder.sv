@@ -6,11 +6,6 @@ module gk_reorder
     input  logic                            clk_i,
     input  logic                            rst_ni,
     output logic                            init_done_o,
-    input  gk_slice_cfg_t  [NUM_SLICES-1:0] slice_cfg_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the timeout is read here, the tick factor goes to gk_rtimer
-    input  gk_global_cfg_t                  global_cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            desc_valid_i,
     input  gk_desc_t                        desc_i,
     output logic                            desc_afull_o,
@@ -138,7 +133,7 @@ module gk_reorder
     if (in_pop) begin
       issue_op.valid = 1'b1;
       issue_op.touch = in_head.desc.reorder_en;
-      issue_op.slice_en = slice_cfg_i[in_head.desc.slice].reorder_enable;
+      issue_op.slice_en = in_head.desc.ro_cfg.reorder_enable;
       issue_op.stamp = in_head.stamp;
       issue_op.desc = in_head.desc;
     end else if (take_timer) begin
@@ -243,15 +238,20 @@ module gk_reorder
   logic insert_valid;
   logic [BUCKET_W-1:0] insert_bucket;
   logic skip;
+  logic [TIMEOUT_W-1:0] timeout_ticks;
+
+  // Take the timeout of the arming packet, or the one the context keeps for a timer event
+  assign timeout_ticks = scan_op_q.timer ? scan_row_q.timeout_ticks :
+                         scan_op_q.desc.ro_cfg.timeout_ticks;
 
   gk_reorder_decide u_decide (
       .row_i          (scan_row_q),
       .op_i           (scan_op_q),
       .scan_i         (scan_q),
       .held_count_i   (held_count_q[scan_op_q.desc.slice]),
-      .held_cap_i     (slice_cfg_i[scan_op_q.desc.slice].held_cap),
+      .held_cap_i     (scan_op_q.desc.ro_cfg.held_cap),
       .now_tick_i     (now_tick),
-      .timeout_ticks_i(global_cfg_i.timeout_ticks),
+      .timeout_ticks_i(timeout_ticks),
       .act_o          (act),
       .row_o          (next_row),
       .row_write_o    (next_write),

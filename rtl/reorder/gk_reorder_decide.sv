@@ -201,6 +201,7 @@ module gk_reorder_decide
         if ((adv != '0) || !row_i.armed) begin
           row_o.armed = 1'b1;
           row_o.deadline = new_deadline;
+          row_o.timeout_ticks = timeout_ticks_i;
         end
         if (!row_i.on_wheel) begin
           row_o.on_wheel  = 1'b1;

@@ -16,6 +16,7 @@ package gk_reorder_pkg;
     logic [WINDOW-1:0][PKT_CELLS_W-1:0] cells;
     logic [SLICE_W-1:0]                 hold_slice;
     logic [TICK_W-1:0]                  deadline;
+    logic [TIMEOUT_W-1:0]               timeout_ticks;
     logic                               armed;
     logic                               on_wheel;
     logic [WINDOW-1:0]                  forward;

@@ -22,15 +22,17 @@ module tb_admit;
   } packet_t;
 
   typedef struct {
-    longint due;
-    bit     admit;
-    int     reason;
+    longint     due;
+    bit         admit;
+    int         reason;
+    gk_ro_cfg_t ro_cfg;
   } expect_t;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
 
   gk_slice_cfg_t [NUM_SLICES-1:0] slice_cfg;
+  logic [TIMEOUT_W-1:0] timeout_ticks;
   logic commit;
   logic commit_busy;
   logic init_done;
@@ -55,6 +57,7 @@ module tb_admit;
       .rst_ni         (rst_ni),
       .init_done_o    (init_done),
       .slice_cfg_i    (slice_cfg),
+      .timeout_ticks_i(timeout_ticks),
       .commit_i       (commit),
       .commit_busy_o  (commit_busy),
       .adm_req_valid_i(adm_req_valid),
@@ -84,6 +87,7 @@ module tb_admit;
   int occ[NUM_SLICES];
   int res[NUM_SLICES];
   int alpha[NUM_SLICES];
+  gk_ro_cfg_t ro_cfg[NUM_SLICES];
   int flow_occ[int];
   int cap[int];
   packet_t held[$];
@@ -94,6 +98,7 @@ module tb_admit;
   // Results of accepted requests, by accept cycle
   int decided_admit[longint];
   int decided_reason[longint];
+  gk_ro_cfg_t decided_ro[longint];
   int dut_admit[longint];
   int dut_reason[longint];
 
@@ -210,6 +215,10 @@ module tb_admit;
                   expected[0].reason
                   ));
           end
+          if (adm_rsp.ro_cfg !== expected[0].ro_cfg) begin
+            error($sformatf("response carries reordering settings %p, in force at the request %p",
+                            adm_rsp.ro_cfg, expected[0].ro_cfg));
+          end
           dut_admit[cycle-RSP_LAT]  = int'(adm_rsp.admit);
           dut_reason[cycle-RSP_LAT] = int'(adm_rsp.reason);
         end
@@ -239,6 +248,8 @@ module tb_admit;
         item.due = cycle + RSP_LAT;
         item.admit = admit;
         item.reason = reason;
+        item.ro_cfg = ro_cfg[int'(adm_req.slice)];
+        decided_ro[cycle] = item.ro_cfg;
         expected.push_back(item);
         decided_admit[cycle] = admit;
         decided_reason[cycle] = reason;
@@ -326,13 +337,26 @@ module tb_admit;
   endtask
 
   // Drive one configuration for every slice
+  // with fresh reordering settings that the response must carry
   task automatic drive_config(int reserved[NUM_SLICES], int shift[NUM_SLICES]);
+    timeout_ticks = TIMEOUT_W'($urandom_range(63));
     for (int s = 0; s < NUM_SLICES; s++) begin
       slice_cfg[s] = '0;
       slice_cfg[s].reserved = CELL_CNT_W'(reserved[s]);
       slice_cfg[s].alpha_shift = ALPHA_W'(shift[s]);
+      slice_cfg[s].reorder_enable = 1'($urandom_range(1));
+      slice_cfg[s].held_cap = CELL_CNT_W'($urandom_range(N));
     end
   endtask
+
+  // Take the reordering settings into the model once they are in force
+  function automatic void model_ro_cfg();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      ro_cfg[s].reorder_enable = slice_cfg[s].reorder_enable;
+      ro_cfg[s].held_cap = slice_cfg[s].held_cap;
+      ro_cfg[s].timeout_ticks = timeout_ticks;
+    end
+  endfunction
 
   // Reset with a given configuration and wait for the init sweep
   task automatic reset_dut(int reserved[NUM_SLICES], int shift[NUM_SLICES]);
@@ -341,6 +365,7 @@ module tb_admit;
     rst_ni = 1'b0;
     idle_inputs();
     drive_config(reserved, shift);
+    model_ro_cfg();
     for (int s = 0; s < NUM_SLICES; s++) begin
       res[s]   = reserved[s];
       alpha[s] = shift[s];
@@ -509,6 +534,7 @@ module tb_admit;
     end
     @(negedge clk_i);
     commit = 1'b0;
+    model_ro_cfg();
     for (int s = 0; s < NUM_SLICES; s++) begin
       res[s]   = reserved[s];
       alpha[s] = shift[s];
@@ -835,6 +861,62 @@ module tb_admit;
     finish_test("one_flow_full_rate", start_errors);
   endtask
 
+  // A commit between two requests of one slice: the first keeps the old reordering settings,
+  // the one held in the pause gets the new ones
+  task automatic test_commit_boundary();
+    int start_errors = errors;
+    int reserved[NUM_SLICES];
+    int shift[NUM_SLICES];
+    longint first;
+    longint second;
+    longint commit_cycle;
+    gk_ro_cfg_t old_cfg;
+    $display("[%0d] test commit_boundary", cycle);
+    reset_plain();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      reserved[s] = 0;
+      shift[s] = 0;
+    end
+    for (int round = 0; round < 8; round++) begin
+      old_cfg = ro_cfg[1];
+      request(round, 1, 1, first);
+
+      // Commit in the cycle after the request was accepted, then hold the next one in the pause
+      drive_config(reserved, shift);
+      slice_cfg[1].reorder_enable = !old_cfg.reorder_enable;
+      slice_cfg[1].held_cap = CELL_CNT_W'((int'(old_cfg.held_cap) + 1) % (N + 1));
+      timeout_ticks = old_cfg.timeout_ticks + TIMEOUT_W'(1);
+      commit = 1'b1;
+      commits++;
+      commit_cycle = cycle;
+      @(negedge clk_i);
+      commit = 1'b0;
+      model_ro_cfg();
+      adm_req_valid = 1'b1;
+      adm_req.flow = FLOW_W'(round);
+      adm_req.slice = SLICE_W'(1);
+      adm_req.ncells = PKT_CELLS_W'(1);
+      #1;
+      while (!adm_req_ready) begin
+        @(negedge clk_i);
+        #1;
+      end
+      second = cycle;
+      @(negedge clk_i);
+      adm_req_valid = 1'b0;
+      if (second != commit_cycle + PAUSE) begin
+        error($sformatf("request waiting in the pause accepted %0d cycles after the commit",
+                        second - commit_cycle));
+      end
+      if (decided_ro[first] != old_cfg || decided_ro[second] == old_cfg) begin
+        error("boundary requests not split by the commit in the model");
+      end
+      repeat (RSP_LAT + 2) @(negedge clk_i);
+    end
+    release_all();
+    finish_test("commit_boundary", start_errors);
+  endtask
+
   // Back-to-back admissions of one flow up to its cap
   task automatic test_back_to_back();
     int start_errors = errors;
@@ -1075,6 +1157,7 @@ module tb_admit;
     test_one_flow_full_rate();
     test_back_to_back();
     test_commit_full_pool();
+    test_commit_boundary();
     test_release_burst();
     test_random(20000);
     test_reset_in_traffic();

@@ -39,6 +39,7 @@ module tb_ingress;
     bit                         single;
     bit                         admitted;
     gk_drop_e                   admit_reason;
+    gk_ro_cfg_t                 ro_cfg;
 
     function int beats();
       return keep.size();
@@ -314,19 +315,24 @@ module tb_ingress;
                 "request of %s at %0d, expected %0d", p.label, cycle, due_request));
           if (!strict_timing) due_request = cycle;
           case (p.policy)
-            ADMIT_YES: answer = '{admit: 1'b1, reason: DROP_NONE};
-            ADMIT_FLOW_CAP: answer = '{admit: 1'b0, reason: DROP_FLOW_CAP};
-            ADMIT_BUFFER: answer = '{admit: 1'b0, reason: DROP_BUFFER};
+            ADMIT_YES: answer = '{admit: 1'b1, reason: DROP_NONE, ro_cfg: '0};
+            ADMIT_FLOW_CAP: answer = '{admit: 1'b0, reason: DROP_FLOW_CAP, ro_cfg: '0};
+            ADMIT_BUFFER: answer = '{admit: 1'b0, reason: DROP_BUFFER, ro_cfg: '0};
             default: begin
               if ($urandom_range(99) < admit_percent) begin
-                answer = '{admit: 1'b1, reason: DROP_NONE};
+                answer = '{admit: 1'b1, reason: DROP_NONE, ro_cfg: '0};
               end else if ($urandom_range(1) == 0) begin
-                answer = '{admit: 1'b0, reason: DROP_FLOW_CAP};
+                answer = '{admit: 1'b0, reason: DROP_FLOW_CAP, ro_cfg: '0};
               end else begin
-                answer = '{admit: 1'b0, reason: DROP_BUFFER};
+                answer = '{admit: 1'b0, reason: DROP_BUFFER, ro_cfg: '0};
               end
             end
           endcase
+          // Give every answer its own reordering settings for the descriptor to carry
+          answer.ro_cfg.reorder_enable = 1'($urandom_range(1));
+          answer.ro_cfg.held_cap = CELL_CNT_W'($urandom_range(NUM_CELLS));
+          answer.ro_cfg.timeout_ticks = TIMEOUT_W'($urandom_range(63));
+          p.ro_cfg = answer.ro_cfg;
           answers.push_back('{due: cycle + ADMIT_LATENCY, answer: answer});
           p.admitted = answer.admit;
           p.admit_reason = answer.reason;
@@ -473,6 +479,7 @@ module tb_ingress;
     check(desc.has_seq == p.has_seq && (!p.has_seq || desc.seq == p.seq), $sformatf(
           "descriptor sequence of %s", p.label));
     check(desc.ncells == PKT_CELLS_W'(expect_cells), $sformatf("descriptor cells of %s", p.label));
+    check(desc.ro_cfg == p.ro_cfg, $sformatf("reordering settings carried by %s", p.label));
     check(pinfo_wr_head == desc.head && pinfo_wr.tail == desc.tail, $sformatf(
           "packet info cells of %s", p.label));
     check(

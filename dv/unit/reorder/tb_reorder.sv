@@ -39,8 +39,6 @@ module tb_reorder;
       .clk_i                (clk),
       .rst_ni               (rst_n),
       .init_done_o          (init_done),
-      .slice_cfg_i          (slice_cfg),
-      .global_cfg_i         (global_cfg),
       .desc_valid_i         (desc_valid),
       .desc_i               (desc),
       .desc_afull_o         (desc_afull),
@@ -174,7 +172,7 @@ module tb_reorder;
     int slot = slot_of(d.seq);
     bit [SEQ_W-1:0] offset;
     bit cap_fail;
-    bit enabled = slice_cfg[d.slice].reorder_enable;
+    bit enabled = d.ro_cfg.reorder_enable;
     drop_exp_t drop_item;
     drop_item = '{
         due: arrival + DROP_LATENCY,
@@ -205,7 +203,7 @@ module tb_reorder;
       return;
     end
     offset = d.seq - ctxs[c].e;
-    cap_fail = (held_cells[d.slice] + int'(d.ncells) > int'(slice_cfg[d.slice].held_cap)) ||
+    cap_fail = (held_cells[d.slice] + int'(d.ncells) > int'(d.ro_cfg.held_cap)) ||
                (model_held_count(c) != 0 && ctxs[c].hold_slice != int'(d.slice));
     if (offset == 0 || offset < WINDOW) begin
       if (ctxs[c].held[slot]) begin
@@ -367,6 +365,15 @@ module tb_reorder;
     end
   end
 
+  // Settings as admission would attach them to the packet now
+  function automatic gk_ro_cfg_t carried_cfg(int slice_index);
+    gk_ro_cfg_t cfg;
+    cfg.reorder_enable = slice_cfg[slice_index].reorder_enable;
+    cfg.held_cap = slice_cfg[slice_index].held_cap;
+    cfg.timeout_ticks = global_cfg.timeout_ticks;
+    return cfg;
+  endfunction
+
   // Queue one descriptor and wait until the design has taken it
   task automatic send(int c, int seq, bit en = 1, bit has_seq = 1, int slice_index = 0,
                       int ncells = 1, int gap = 1);
@@ -387,6 +394,7 @@ module tb_reorder;
     d.reorder_en = en;
     d.has_seq = has_seq;
     d.seq = SEQ_W'(seq);
+    d.ro_cfg = carried_cfg(slice_index);
     index = popped_count + send_q.size();
     send_q.push_back(d);
     while (popped_count <= index) @(posedge clk);
@@ -607,6 +615,81 @@ module tb_reorder;
     end_case("flushes and enable changes", eb);
   endtask
 
+  // Queue descriptors back to back, each with its own settings, while the slice setting differs
+  task automatic queue_with(int c, int seq, int slice_index, bit enable, int cap, int ticks);
+    gk_desc_t d;
+    d = '0;
+    d.head = CELL_W'(free_handles.pop_front());
+    d.tail = d.head;
+    d.ncells = PKT_CELLS_W'(1);
+    d.len = LEN_W'(CELL_BYTES);
+    d.flow = FLOW_W'(c);
+    d.slice = SLICE_W'(slice_index);
+    d.ctx = CTX_W'(c);
+    d.reorder_en = 1'b1;
+    d.has_seq = 1'b1;
+    d.seq = SEQ_W'(seq);
+    d.ro_cfg.reorder_enable = enable;
+    d.ro_cfg.held_cap = CELL_CNT_W'(cap);
+    d.ro_cfg.timeout_ticks = TIMEOUT_W'(ticks);
+    send_q.push_back(d);
+  endtask
+
+  task automatic case_carried_settings();
+    int eb;
+    int target;
+    begin_case("settings carried by each packet", eb);
+    slice_cfg[4].reorder_enable = 1'b0;
+    slice_cfg[4].held_cap = CELL_CNT_W'(0);
+    queue_with(40, 10, 4, 1, NUM_CELLS, QUIET_TICKS);
+    queue_with(40, 12, 4, 1, NUM_CELLS, QUIET_TICKS);
+    queue_with(40, 14, 4, 1, NUM_CELLS, QUIET_TICKS);
+    queue_with(40, 15, 4, 0, NUM_CELLS, QUIET_TICKS);
+    queue_with(40, 20, 4, 1, NUM_CELLS, QUIET_TICKS);
+    queue_with(40, 22, 4, 1, NUM_CELLS, QUIET_TICKS);
+    queue_with(40, 24, 4, 1, 1, QUIET_TICKS);
+    queue_with(40, 26, 4, 1, NUM_CELLS, QUIET_TICKS);
+    queue_with(40, 25, 4, 1, NUM_CELLS, QUIET_TICKS);
+    target = popped_count + send_q.size();
+    while (popped_count < target) @(posedge clk);
+    slice_cfg[4].reorder_enable = 1'b1;
+    slice_cfg[4].held_cap = CELL_CNT_W'(NUM_CELLS);
+    drain();
+    end_case("settings carried by each packet", eb);
+  endtask
+
+  // The context keeps the timeout of the packet that armed it, also when a timeout re-arms it
+  task automatic case_carried_timeout();
+    int eb;
+    int target;
+    longint armed_at;
+    begin_case("timeout carried by the arming packet", eb);
+    set_timer(1, QUIET_TICKS);
+    queue_with(41, 100, 0, 1, NUM_CELLS, 2);
+    queue_with(41, 102, 0, 1, NUM_CELLS, 2);
+    queue_with(42, 100, 0, 1, NUM_CELLS, 40);
+    queue_with(42, 102, 0, 1, NUM_CELLS, 40);
+    queue_with(41, 104, 0, 1, NUM_CELLS, 40);
+    target = popped_count + send_q.size();
+    while (popped_count < target) @(posedge clk);
+    idle(2);
+    armed_at = cycle;
+    model_timeout(41);
+    model_timeout(41);
+    idle(8 * 256);
+    check(skips_seen == 2, $sformatf("%0d timeout skips %0d cycles after arming, expected 2",
+                                     skips_seen, cycle - armed_at));
+    check(exp_enq.size() == 0, $sformatf("%0d releases of context 41 missing", exp_enq.size()));
+    model_timeout(42);
+    idle(30 * 256);
+    check(skips_seen == 2, "context 42 timed out before its own timeout of 40 ticks");
+    idle(14 * 256);
+    check(skips_seen == 3, "context 42 did not time out after its own timeout of 40 ticks");
+    drain();
+    set_timer(QUIET_FACTOR, QUIET_TICKS);
+    end_case("timeout carried by the arming packet", eb);
+  endtask
+
   task automatic case_wrap();
     int eb;
     begin_case("sequence wrap inside a window", eb);
@@ -816,6 +899,8 @@ module tb_reorder;
     case_held_cap();
     case_flush_and_enable();
     case_wrap();
+    case_carried_settings();
+    case_carried_timeout();
     case_back_to_back();
     case_bursts();
     case_timeouts();

@@ -14,18 +14,21 @@ package gk_pkg;
 `ifndef GK_NUM_CELLS
 `define GK_NUM_CELLS 8192
 `endif
+`ifndef GK_WINDOW
+`define GK_WINDOW 64
+`endif
 
   // Build parameters
   localparam int unsigned NUM_SLICES = `GK_NUM_SLICES;
   localparam int unsigned NUM_FLOWS = `GK_NUM_FLOWS;
   localparam int unsigned NUM_CONTEXTS = `GK_NUM_CONTEXTS;
   localparam int unsigned NUM_CELLS = `GK_NUM_CELLS;
+  localparam int unsigned WINDOW = `GK_WINDOW;
 
   // Fixed sizes
   localparam int unsigned NUM_CLASSES = 8;
   localparam int unsigned NUM_DRR_CLASSES = 6;
   localparam int unsigned FIRST_DRR_CLASS = 2;
-  localparam int unsigned WINDOW = 64;
   localparam int unsigned CELL_BYTES = 256;
   localparam int unsigned BEAT_BYTES = 64;
   localparam int unsigned BEATS_PER_ROW = 2;

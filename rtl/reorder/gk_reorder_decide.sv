@@ -245,6 +245,6 @@ module gk_reorder_decide
     job_o.valid = |job_o.mask;
   end
 
-  `GK_ASSERT_STATIC(window_is_64, WINDOW == 64)
+  `GK_ASSERT_STATIC(window_power_of_two, (WINDOW >= 4) && ((WINDOW & (WINDOW - 1)) == 0))
 
 endmodule

@@ -232,6 +232,7 @@ module gk_reorder_relq
   assign used_o = stored_q + CELL_CNT_W'(read_pending_q) + CELL_CNT_W'(out_count_q);
 
   `GK_ASSERT_STATIC(cells_fill_banks, (NUM_CELLS % WINDOW) == 0)
+  `GK_ASSERT_STATIC(cells_above_window, NUM_CELLS > WINDOW)
   `GK_ASSERT(
       relq_no_overflow,
       {1'b0, used_o} + (pack_valid_q ? (CELL_CNT_W + 1)'(pack_total_q) : '0) <= (CELL_CNT_W + 1)'(NUM_CELLS))

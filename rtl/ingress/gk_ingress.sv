@@ -66,31 +66,19 @@ module gk_ingress
   localparam int unsigned SPARE_W = $clog2(CACHE_DEPTH) + 3;
   localparam logic signed [SPARE_W-1:0] SPARE_MIN = 4;
   localparam int unsigned ALIVE_LIMIT = NUM_IDS - 4;
-  localparam int unsigned ADM_DEPTH = 4;
-  localparam int unsigned RSP_DELAY = 3;
   localparam int unsigned SPLICE_DEPTH = 16;
   localparam int unsigned DROP_DEPTH = 8;
   localparam int unsigned STAMP_W = 8;
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH) + 1;
   localparam int unsigned FATE_COUNT_W = $clog2(FATE_DEPTH) + 1;
-  localparam int unsigned ADM_PTR_W = $clog2(ADM_DEPTH);
-  localparam int unsigned ADM_COUNT_W = ADM_PTR_W + 1;
   localparam int unsigned SPLICE_PTR_W = $clog2(SPLICE_DEPTH);
   localparam int unsigned SPLICE_COUNT_W = SPLICE_PTR_W + 1;
-  localparam int unsigned DROP_PTR_W = $clog2(DROP_DEPTH);
-  localparam int unsigned DROP_COUNT_W = DROP_PTR_W + 1;
+  localparam int unsigned DROP_COUNT_W = $clog2(DROP_DEPTH) + 1;
   // Cycles from the stage that sees tlast to the descriptor stage. It covers the admission
   // answer and a full staging buffer drained at one row per two cycles.
   localparam int unsigned FINISH_WAIT = 2 * (ROW_LIMIT + 2) + 4;
   localparam int unsigned COUNT_W = LEN_W + 1;
   localparam int unsigned INDEX_W = $clog2(KEEP_W) + 1;
-
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    logic            request;
-    gk_drop_e        reason;
-    gk_occ_t         occ;
-  } adm_entry_t;
 
   typedef struct packed {
     logic [ID_W-1:0]    id;
@@ -310,13 +298,13 @@ module gk_ingress
   gk_chain_t                       info_chain_q   [NUM_IDS];
   gk_ro_cfg_t                      info_ro_cfg_q  [NUM_IDS];
 
-  logic                            fate_valid_q;
-  logic          [       ID_W-1:0] fate_id_q;
-  logic                            fate_admit_q;
-  gk_drop_e                        fate_reason_q;
-  logic          [    SLICE_W-1:0] fate_slice_q;
-  logic          [PKT_CELLS_W-1:0] fate_ncells_q;
-  gk_ro_cfg_t                      fate_ro_cfg_q;
+  logic                            fate_valid;
+  logic          [       ID_W-1:0] fate_id;
+  logic                            fate_admit;
+  gk_drop_e                        fate_reason;
+  logic          [    SLICE_W-1:0] fate_slice;
+  logic          [PKT_CELLS_W-1:0] fate_ncells;
+  gk_ro_cfg_t                      fate_ro_cfg;
 
   logic                            done_valid;
   logic          [       ID_W-1:0] done_id;
@@ -325,7 +313,7 @@ module gk_ingress
   logic                            finish_pop;
   finish_entry_t                   finish_head;
 
-  assign fate_drops_beat = fate_valid_q && !fate_admit_q && (fate_id_q == packet_id_q) &&
+  assign fate_drops_beat = fate_valid && !fate_admit && (fate_id == packet_id_q) &&
       !(beat_valid_q && beat_first_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,8 +327,8 @@ module gk_ingress
         info_bad_q[beat_id]   <= 1'b0;
         info_done_q[beat_id]  <= 1'b0;
       end
-      if (fate_valid_q) begin
-        info_fated_q[fate_id_q] <= 1'b1;
+      if (fate_valid) begin
+        info_fated_q[fate_id] <= 1'b1;
       end
       if (late_error) begin
         info_bad_q[beat_id] <= 1'b1;
@@ -359,95 +347,46 @@ module gk_ingress
       info_has_seq_q[result_id] <= result_has_seq;
       info_seq_q[result_id] <= result_seq;
     end
-    if (fate_valid_q) begin
-      info_admit_q[fate_id_q] <= fate_admit_q;
-      info_ro_cfg_q[fate_id_q] <= fate_ro_cfg_q;
+    if (fate_valid) begin
+      info_admit_q[fate_id]  <= fate_admit;
+      info_ro_cfg_q[fate_id] <= fate_ro_cfg;
     end
     if (done_valid) begin
       info_chain_q[done_id] <= done_chain;
     end
   end
 
-  // Queue admission requests
-  adm_entry_t                   adm_mem_q      [ADM_DEPTH];
-  logic       [ADM_COUNT_W-1:0] adm_wr_q;
-  logic       [ADM_COUNT_W-1:0] adm_rd_q;
-  adm_entry_t                   adm_head;
-  adm_entry_t                   adm_push_entry;
-  logic                         adm_head_valid;
-  logic                         adm_issue;
-  logic                         issued_q;
-  assign adm_push_entry = '{
-          id: result_id,
-          request: result_reason == DROP_NONE,
-          reason: result_reason,
-          occ: '{
-              flow : info_user_q[result_id].flow[FLOW_W-1:0],
-              slice: info_user_q[result_id].slice[SLICE_W-1:0],
-              ncells: cells_for_len(info_user_q[result_id].length)
-          }
+  // Queue admission requests and wait for the answers
+  gk_occ_t push_occ;
+
+  assign push_occ = '{
+          flow : info_user_q[result_id].flow[FLOW_W-1:0],
+          slice: info_user_q[result_id].slice[SLICE_W-1:0],
+          ncells: cells_for_len(info_user_q[result_id].length)
       };
-  assign adm_head = adm_mem_q[adm_rd_q[ADM_PTR_W-1:0]];
-  assign adm_head_valid = adm_wr_q != adm_rd_q;
-  assign adm_issue = adm_head_valid && !issued_q && (!adm_head.request || adm_req_ready_i);
-  assign adm_req_valid_o = adm_head_valid && !issued_q && adm_head.request;
-  assign adm_req_o = adm_head.occ;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      adm_wr_q <= '0;
-      adm_rd_q <= '0;
-      issued_q <= 1'b0;
-    end else begin
-      if (result_valid) begin
-        adm_wr_q <= adm_wr_q + 1'b1;
-      end
-      if (adm_issue) begin
-        adm_rd_q <= adm_rd_q + 1'b1;
-      end
-      issued_q <= adm_issue;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (result_valid) begin
-      adm_mem_q[adm_wr_q[ADM_PTR_W-1:0]] <= adm_push_entry;
-    end
-  end
-
-  // Wait for the admission answer
-  logic       [RSP_DELAY-1:0] wait_valid_q;
-  adm_entry_t                 wait_entry_q [RSP_DELAY];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_valid_q <= '0;
-      fate_valid_q <= 1'b0;
-    end else begin
-      wait_valid_q <= {wait_valid_q[RSP_DELAY-2:0], adm_issue};
-      fate_valid_q <= wait_valid_q[RSP_DELAY-1];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    wait_entry_q[0] <= adm_head;
-    for (int i = 1; i < RSP_DELAY; i++) begin
-      wait_entry_q[i] <= wait_entry_q[i-1];
-    end
-    if (wait_valid_q[RSP_DELAY-1]) begin
-      fate_id_q <= wait_entry_q[RSP_DELAY-1].id;
-      fate_slice_q <= wait_entry_q[RSP_DELAY-1].occ.slice;
-      fate_ncells_q <= wait_entry_q[RSP_DELAY-1].occ.ncells;
-      fate_ro_cfg_q <= adm_rsp_i.ro_cfg;
-      if (wait_entry_q[RSP_DELAY-1].request) begin
-        fate_admit_q  <= adm_rsp_i.admit;
-        fate_reason_q <= adm_rsp_i.reason;
-      end else begin
-        fate_admit_q  <= 1'b0;
-        fate_reason_q <= wait_entry_q[RSP_DELAY-1].reason;
-      end
-    end
-  end
+  gk_ingress_adm #(
+      .ID_W(ID_W)
+  ) u_adm (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_valid_i   (result_valid),
+      .push_id_i      (result_id),
+      .push_reason_i  (result_reason),
+      .push_occ_i     (push_occ),
+      .adm_req_valid_o(adm_req_valid_o),
+      .adm_req_ready_i(adm_req_ready_i),
+      .adm_req_o      (adm_req_o),
+      .adm_rsp_valid_i(adm_rsp_valid_i),
+      .adm_rsp_i      (adm_rsp_i),
+      .fate_valid_o   (fate_valid),
+      .fate_id_o      (fate_id),
+      .fate_admit_o   (fate_admit),
+      .fate_reason_o  (fate_reason),
+      .fate_slice_o   (fate_slice),
+      .fate_ncells_o  (fate_ncells),
+      .fate_ro_cfg_o  (fate_ro_cfg)
+  );
 
   // Stage rows and write the buffer
   logic [ROW_COUNT_W-1:0]   rows_used;
@@ -470,10 +409,10 @@ module gk_ingress
       .close_i        (push_close),
       .rows_used_o    (rows_used),
       .cells_spare_o  (cells_spare),
-      .fate_valid_i   (fate_valid_q),
-      .fate_id_i      (fate_id_q),
-      .fate_admit_i   (fate_admit_q),
-      .fate_ncells_i  (fate_ncells_q),
+      .fate_valid_i   (fate_valid),
+      .fate_id_i      (fate_id),
+      .fate_admit_i   (fate_admit),
+      .fate_ncells_i  (fate_ncells),
       .fates_used_o   (fates_used),
       .done_valid_o   (done_valid),
       .done_id_o      (done_id),
@@ -620,44 +559,28 @@ module gk_ingress
   end
 
   // Queue drop events, two sources a cycle
-  gk_drop_t                    drop_mem_q [DROP_DEPTH];
-  logic     [DROP_COUNT_W-1:0] drop_wr_q;
-  logic     [DROP_COUNT_W-1:0] drop_rd_q;
   logic     [DROP_COUNT_W-1:0] drop_used;
   logic                        fate_drop;
   gk_drop_t                    fate_event;
   gk_drop_t                    fail_event;
 
-  assign fate_drop = fate_valid_q && !fate_admit_q;
-  assign fate_event = '{
-          slice: (fate_reason_q == DROP_TUSER) ? '0 : fate_slice_q,
-          reason: fate_reason_q
-      };
+  assign fate_drop  = fate_valid && !fate_admit;
+  assign fate_event = '{slice: (fate_reason == DROP_TUSER) ? '0 : fate_slice, reason: fate_reason};
   assign fail_event = '{slice: finish_user.slice[SLICE_W-1:0], reason: DROP_LENGTH};
-  assign drop_used = drop_wr_q - drop_rd_q;
-  assign drop_valid_o = drop_used != '0;
-  assign drop_o = drop_mem_q[drop_rd_q[DROP_PTR_W-1:0]];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drop_wr_q <= '0;
-      drop_rd_q <= '0;
-    end else begin
-      drop_wr_q <= drop_wr_q + DROP_COUNT_W'(fate_drop) + DROP_COUNT_W'(finish_fail);
-      if (drop_valid_o) begin
-        drop_rd_q <= drop_rd_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fate_drop) begin
-      drop_mem_q[drop_wr_q[DROP_PTR_W-1:0]] <= fate_event;
-    end
-    if (finish_fail) begin
-      drop_mem_q[drop_wr_q[DROP_PTR_W-1:0]+DROP_PTR_W'(fate_drop)] <= fail_event;
-    end
-  end
+  gk_ingress_drop #(
+      .DROP_DEPTH(DROP_DEPTH)
+  ) u_drop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fate_drop_i (fate_drop),
+      .fate_event_i(fate_event),
+      .fail_drop_i (finish_fail),
+      .fail_event_i(fail_event),
+      .used_o      (drop_used),
+      .drop_valid_o(drop_valid_o),
+      .drop_o      (drop_o)
+  );
 
   // Decide tready for the next cycle
   logic tready_d;
@@ -686,38 +609,6 @@ module gk_ingress
   `GK_ASSERT_NEVER(StartSpacing_A, beat_valid_q && beat_first_q && beat_last_q && accept)
   `GK_ASSERT_NEVER(ReadyBeforeInit_A, tready_q && !$past(init_done_i))
 
-  // Check admission requests
-  `GK_ASSERT(RequestStable_A, adm_req_valid_o && !adm_req_ready_i |=> adm_req_valid_o && $stable
-                              (adm_req_o))
-  `GK_ASSERT_NEVER(RequestSpacing_A, adm_req_valid_o && adm_req_ready_i && issued_q)
-  `GK_ASSERT(ResponseOnTime_A,
-             wait_valid_q[RSP_DELAY-1] && wait_entry_q[RSP_DELAY-1].request |-> adm_rsp_valid_i)
-  `GK_ASSERT_NEVER(
-      ResponseUnexpected_A,
-      adm_rsp_valid_i && !(wait_valid_q[RSP_DELAY-1] && wait_entry_q[RSP_DELAY-1].request))
-  `GK_ASSERT_NEVER(AdmissionOverflow_A,
-                   result_valid && (adm_wr_q - adm_rd_q == ADM_COUNT_W'(ADM_DEPTH)))
-
-`ifndef SYNTHESIS
-  // Check that each packet asks once
-  logic [NUM_IDS-1:0] asked_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      asked_q <= '0;
-    end else begin
-      if (beat_valid_q && beat_first_q) begin
-        asked_q[beat_id] <= 1'b0;
-      end
-      if (adm_req_valid_o && adm_req_ready_i) begin
-        asked_q[adm_head.id] <= 1'b1;
-      end
-    end
-  end
-
-  `GK_ASSERT_NEVER(RequestTwice_A, adm_req_valid_o && adm_req_ready_i && asked_q[adm_head.id])
-`endif
-
   // Check that outcomes are never late unless admission stalled
   logic stalled_q;
 
@@ -738,7 +629,6 @@ module gk_ingress
       FinishOverflow_A,
       beat_valid_q && beat_last_q && (finish_wr_q - finish_rd_q == (ID_W + 1)'(NUM_IDS)))
   `GK_ASSERT_NEVER(AliveOverflow_A, alive_q > (ID_W + 1)'(NUM_IDS))
-  `GK_ASSERT_NEVER(DropOverflow_A, drop_used > DROP_COUNT_W'(DROP_DEPTH))
   `GK_ASSERT(SpliceStable_A, splice_valid_o && !splice_ready_i |=> splice_valid_o && $stable
                              (splice_o))
   `GK_ASSERT_NEVER(SpliceOverflow_A, finish_fail && splice_full)

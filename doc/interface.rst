@@ -492,11 +492,20 @@ c = a + 1. Admission is paused in cycles c to c + 3. A request accepted before c
 with the old reserved counts and alpha shifts, and a request in cycle c + 4 or later with the
 new ones. The request also fixes the reordering settings of the packet (see Settings carried by
 a packet under Reordering), so one commit splits the packet stream at the same packet for
-admission and reordering. A request that falls due in the pause waits and is made in cycle c + 4. The requests and
-drop-rule decisions queued behind it follow in order, each two cycles after the one before,
-until they catch up with their own due cycles. The drop events, descriptors and releases of the
-delayed packets are late by at least the same number of cycles. ``s_axis_tready_o`` is low in
-cycles c + 1 to c + 4 because of the pause. Releases are taken as usual during the pause.
+admission and reordering. ``s_axis_tready_o`` is low in cycles c + 1 to c + 4 because of the
+pause. Releases are taken as usual during the pause.
+
+Every packet that passes rules 1 to 5 makes its request in a decision slot, and so does a packet
+dropped by rules 1 to 5, without a request. Slots are taken in packet order, and slot k is taken
+in the first cycle t_k that is at or after its due cycle q_k (d + 6, or d + 7 for a one-beat
+packet) and at or after t_(k-1) + 2, and that lies outside the pause when slot k holds a request.
+The pause therefore holds a rule 1 to 5 drop only when a request is ahead of it. Without a
+commit t_k = q_k. The drop event of a rule 1 to 6 drop is sent in cycle t_k + 5. The descriptor
+of an admitted packet, and the release and drop event of a rule 7 failure, are sent at ``tlast``
++ 26, or later when slot k was late, once the admission answer is in and the packet's staged
+rows are written, and always in packet order. That delay depends on the rows waiting in the
+staging buffer and is not specified exactly. A DUPLICATE or LATE release follows the arrival of
+its descriptor at the reorder engine by exactly 80 cycles, so it takes the same delay.
 
 For example, a COMMIT write whose access cycle is 5,000 puts the new set in force from cycle
 5,001 and pauses admission in cycles 5,001 to 5,004. A request due in cycle 5,002 is made in

@@ -101,7 +101,9 @@ the first two beats for the parser (``gk_ingress_parse``), which evaluates drop 
 decision beat. Each decided packet then enters an in-order admission queue that issues one entry
 every second cycle. A packet with a request waits for ``adm_req_ready_i``, and a packet already
 dropped by the parser takes its slot in the queue without a request, so drop events keep packet
-order. The answer comes back three cycles after issue.
+order. The answer comes back three cycles after issue. The queue and the wait for the answer are
+in ``gk_ingress_adm``. The answer also carries the reordering settings that admission read with
+the request, and they are kept by packet until the descriptor is sent.
 
 Beats are staged in a 16-row buffer (two 512-bit RAMs of 16 entries) until their packet is
 decided, and the stream stops at 8 rows in use. Rows of admitted packets are written to the packet buffer in write slots
@@ -109,7 +111,8 @@ decided, and the stream stops at 8 rows in use. Rows of admitted packets are wri
 stream stops while fewer than four cached cells are spare. Up to 32 packets are tracked between
 their first beat and their outcome, and the stream stops at 28. The admission queue has 4
 entries. A splice queue of 16 chains and a drop queue of 8 events hold outputs that wait for their
-consumer, and the stream stops at two waiting chains or four waiting events.
+consumer, and the stream stops at two waiting chains or four waiting events. The drop queue,
+which takes two events in one cycle, is in ``gk_ingress_drop``.
 
 Admission (gk_admit)
 --------------------
@@ -122,6 +125,11 @@ max(occ, R) of every slice changed in that cycle. After a commit, U is recompute
 a radix-4 adder tree of three levels over 64 leaves, which is what pauses admission for four
 cycles (COMMIT_PAUSE). An assertion compares the running sums with a full recount outside the
 pause.
+
+The first stage of a request also reads REORDER_EN and HELD_CAP of the slice and TIMEOUT_TICKS,
+and returns them with the answer (``gk_ro_cfg_t``). Admission is the one place where every
+arrival-side setting is sampled, so one commit switches admission and reordering at the same
+packet, however long the descriptor later waits at the reorder input.
 
 Flow occupancy and cap share one 28-bit word per flow in a 1R1W RAM (``gk_admit_flow``). Every
 operation, whether admission, release or cap command, takes one issue slot of a read-modify-write
@@ -165,9 +173,10 @@ Reorder engine (gk_reorder, gk_rtimer)
 Context rows
 ~~~~~~~~~~~~
 
-Each context has one 1,440-bit row in a 1R1W RAM of NUM_CONTEXTS rows. It holds the synced flag,
+Each context has one 1,446-bit row in a 1R1W RAM of NUM_CONTEXTS rows. It holds the synced flag,
 E, the held, released and forward maps of 64 bits each, the head cell and cell count of each of
-the 64 slots, the hold slice, and the timer state (armed, on the wheel, deadline). Keeping every
+the 64 slots, the hold slice, and the timer state (armed, on the wheel, deadline, and the
+TIMEOUT_TICKS of the packet that armed it). Keeping every
 held handle in the row lets a classification release up to 64 packets without touching any other
 RAM, so classification never waits.
 
@@ -176,8 +185,9 @@ Pipeline
 
 Descriptors wait in a 24-entry input FIFO. One operation is issued every second cycle, an arrival
 or a timer event, with arrivals first. A timer event is issued when the input FIFO is empty or
-after three arrivals in a row (GUARD), so timeouts cannot starve. REORDER_EN is read at issue and
-HELD_CAP two cycles later.
+after three arrivals in a row (GUARD), so timeouts cannot starve. The engine reads no register.
+REORDER_EN, HELD_CAP and TIMEOUT_TICKS come in the descriptor, as admission read them, and a timer
+event uses the timeout kept in the row.
 
 The row is read in the issue cycle and written three cycles later. Two operations issued two
 cycles apart would otherwise read the same old row, so the row of the operation issued two cycles
@@ -206,7 +216,8 @@ Hole timer
 ~~~~~~~~~~
 
 gk_rtimer counts ticks of 256 × TICK_FACTOR cycles in a 7-bit tick number, and keeps a wheel of
-64 buckets, each a linked list of contexts through a NUM_CONTEXTS-entry link RAM. A context is on
+64 buckets, each a linked list of contexts through a NUM_CONTEXTS-entry link RAM. It starts
+counting with INIT_DONE, so tick edges can be placed from ``s_axis_tready_o``. A context is on
 the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1 and appends the context
 to bucket deadline mod 64 if it is not on the wheel. At every tick edge the bucket of the new
 tick joins the due list, and due contexts are issued as timer events in list order.
@@ -260,6 +271,10 @@ The models settled three points, each now a directed case in ``make unit-reorder
 is never held while synced, that an unsynced context holds nothing, that E moves by at most 2^15
 per operation, that only held numbers are released, that every in-order release lies in the range
 E passed, and that a watched number is released at most once while it is behind E.
+
+The window is 64 at every shipped build. For proofs of the whole engine you can shrink it with
+``+define+GK_WINDOW=<n>`` (a power of two of at least 4, below NUM_CELLS). A proof that does so
+states the window it used.
 
 Queue manager (gk_qmgr)
 -----------------------
@@ -445,7 +460,7 @@ RAMs at the default build
      - 1R1W
    * - Context rows
      - gk_reorder
-     - 1,024 × 1,440
+     - 1,024 × 1,446
      - 1R1W
    * - Release queue
      - gk_reorder

@@ -112,6 +112,7 @@ module tb_reorder;
   int failed_cases;
   int skips_seen;
   int skips_expected;
+  longint skip_cycles[$];
   int enq_seen;
   int enq_gap;
   int enq_ready_pattern;
@@ -323,7 +324,10 @@ module tb_reorder;
           free_handles.push_back(int'(splice.head));
         end
       end
-      if (timeout_skip) skips_seen++;
+      if (timeout_skip) begin
+        skips_seen++;
+        skip_cycles.push_back(cycle);
+      end
     end
   end
 
@@ -641,19 +645,29 @@ module tb_reorder;
     begin_case("settings carried by each packet", eb);
     slice_cfg[4].reorder_enable = 1'b0;
     slice_cfg[4].held_cap = CELL_CNT_W'(0);
+    slice_cfg[5].held_cap = CELL_CNT_W'(0);
+
+    // A packet with reordering off flushes, so the repeated 12 syncs instead of a duplicate
     queue_with(40, 10, 4, 1, NUM_CELLS, QUIET_TICKS);
     queue_with(40, 12, 4, 1, NUM_CELLS, QUIET_TICKS);
+    queue_with(40, 13, 4, 0, NUM_CELLS, QUIET_TICKS);
+    queue_with(40, 12, 4, 1, NUM_CELLS, QUIET_TICKS);
     queue_with(40, 14, 4, 1, NUM_CELLS, QUIET_TICKS);
-    queue_with(40, 15, 4, 0, NUM_CELLS, QUIET_TICKS);
-    queue_with(40, 20, 4, 1, NUM_CELLS, QUIET_TICKS);
-    queue_with(40, 22, 4, 1, NUM_CELLS, QUIET_TICKS);
-    queue_with(40, 24, 4, 1, 1, QUIET_TICKS);
-    queue_with(40, 26, 4, 1, NUM_CELLS, QUIET_TICKS);
-    queue_with(40, 25, 4, 1, NUM_CELLS, QUIET_TICKS);
+    queue_with(40, 16, 4, 1, NUM_CELLS, QUIET_TICKS);
+    queue_with(40, 15, 4, 1, NUM_CELLS, QUIET_TICKS);
+
+    // A carried cap of 0 advances past the hole, so 51 is late, and a cap of 1 holds one cell
+    queue_with(43, 50, 5, 1, NUM_CELLS, QUIET_TICKS);
+    queue_with(43, 52, 5, 1, 0, QUIET_TICKS);
+    queue_with(43, 51, 5, 1, NUM_CELLS, QUIET_TICKS);
+    queue_with(43, 54, 5, 1, 1, QUIET_TICKS);
+    queue_with(43, 56, 5, 1, 1, QUIET_TICKS);
+    queue_with(43, 55, 5, 1, 1, QUIET_TICKS);
     target = popped_count + send_q.size();
     while (popped_count < target) @(posedge clk);
     slice_cfg[4].reorder_enable = 1'b1;
     slice_cfg[4].held_cap = CELL_CNT_W'(NUM_CELLS);
+    slice_cfg[5].held_cap = CELL_CNT_W'(NUM_CELLS);
     drain();
     end_case("settings carried by each packet", eb);
   endtask
@@ -674,12 +688,20 @@ module tb_reorder;
     while (popped_count < target) @(posedge clk);
     idle(2);
     armed_at = cycle;
+    skip_cycles.delete();
     model_timeout(41);
     model_timeout(41);
     idle(8 * 256);
     check(skips_seen == 2, $sformatf("%0d timeout skips %0d cycles after arming, expected 2",
                                      skips_seen, cycle - armed_at));
     check(exp_enq.size() == 0, $sformatf("%0d releases of context 41 missing", exp_enq.size()));
+    // Re-armed by its timeout, the context waits its kept 2 ticks again, not 1 or 41
+    if (skip_cycles.size() == 2) begin
+      check((skip_cycles[1] - skip_cycles[0] > 2 * 256) &&
+                (skip_cycles[1] - skip_cycles[0] < 3 * 256 + 64),
+            $sformatf("second timeout %0d cycles after the first, expected 2 to 3 ticks",
+                      skip_cycles[1] - skip_cycles[0]));
+    end
     model_timeout(42);
     idle(30 * 256);
     check(skips_seen == 2, "context 42 timed out before its own timeout of 40 ticks");

@@ -109,7 +109,6 @@ These stand open. Each failing test stays in the suite and is listed in
 | Mutants 8 and 28 survive, mutant 29 not run | Both survivors look equivalent (an assertion enable and a reset value that the init sweep overrides), but the eqy proofs did not finish. Row 29's line now appears twice in its file. Only the rows of units with every row killed run in CI (`make mutants-ci`) |
 | Formal proofs are bounded | The buffer manager's cell-count properties are proved to depth 17 and the reorder release properties to depth 8, not by induction |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |
-| Reorder configuration boundary | The reorder enable and held-cell cap of a slice are sampled when a descriptor is issued to the classification pipeline, up to 70 cycles after it arrives, so a commit takes effect at an exact packet boundary only while no descriptor waits |
 | GPS checker and weight changes | The scoreboard's GPS check applies a new weight at the commit, while the scheduler applies it to heads fetched afterwards, so `tb-uc5_reconfig` runs without the GPS check |
 | Coverage of the top-level tests | `make coverage` builds the top-level bench with coverage, which takes over 25 minutes to compile, so it has not run to the end and is not in CI. The unit benches alone reach 99.7% of lines and 99.6% of branches in the units measured (reorder excluded from that run) |
 | `tb-uc1_dup` | The 100,000-packet run with duplicates and late packets (R16) is in `make tb-long` and has not been rerun on the final sources |

@@ -3,30 +3,30 @@ module gk_reorder
   import gk_pkg::*;
   import gk_reorder_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    output logic                            init_done_o,
-    input  logic                            desc_valid_i,
-    input  gk_desc_t                        desc_i,
-    output logic                            desc_afull_o,
-    output logic                            enq_valid_o,
-    input  logic                            enq_ready_i,
-    output logic           [    CELL_W-1:0] enq_head_o,
-    output logic                            splice_valid_o,
-    input  logic                            splice_ready_i,
-    output gk_chain_t                       splice_o,
-    output logic                            rel_valid_o,
-    output gk_occ_t                         rel_o,
-    output logic                            drop_valid_o,
-    output gk_drop_t                        drop_o,
-    output logic                            timeout_skip_o,
-    input  logic           [    TICK_W-1:0] now_tick_i,
-    output logic                            timer_insert_valid_o,
-    output logic           [     CTX_W-1:0] timer_insert_ctx_o,
-    output logic           [  BUCKET_W-1:0] timer_insert_bucket_o,
-    input  logic                            timer_due_valid_i,
-    input  logic           [     CTX_W-1:0] timer_due_ctx_i,
-    output logic                            timer_due_pop_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    output logic                     init_done_o,
+    input  logic                     desc_valid_i,
+    input  gk_desc_t                 desc_i,
+    output logic                     desc_afull_o,
+    output logic                     enq_valid_o,
+    input  logic                     enq_ready_i,
+    output logic      [  CELL_W-1:0] enq_head_o,
+    output logic                     splice_valid_o,
+    input  logic                     splice_ready_i,
+    output gk_chain_t                splice_o,
+    output logic                     rel_valid_o,
+    output gk_occ_t                  rel_o,
+    output logic                     drop_valid_o,
+    output gk_drop_t                 drop_o,
+    output logic                     timeout_skip_o,
+    input  logic      [  TICK_W-1:0] now_tick_i,
+    output logic                     timer_insert_valid_o,
+    output logic      [   CTX_W-1:0] timer_insert_ctx_o,
+    output logic      [BUCKET_W-1:0] timer_insert_bucket_o,
+    input  logic                     timer_due_valid_i,
+    input  logic      [   CTX_W-1:0] timer_due_ctx_i,
+    output logic                     timer_due_pop_o
 );
 
   `include "gk_assert.svh"
@@ -202,8 +202,18 @@ module gk_reorder
   gk_ctx_row_t decide_row_q;
   logic decide_write_q;
 
-  assign read_row = (decide_op_q.valid && decide_op_q.touch &&
-                     (decide_op_q.desc.ctx == read_op_q.desc.ctx)) ? decide_row_q : row_rd_data;
+  // Compare the contexts a cycle ahead, so the wide row mux has a registered select
+  logic forward_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= 1'b0;
+    end else begin
+      forward_q <= scan_op_q.valid && scan_op_q.touch && (scan_op_q.desc.ctx == issue_op.desc.ctx);
+    end
+  end
+
+  assign read_row = forward_q ? decide_row_q : row_rd_data;
 
   gk_reorder_scan u_scan (
       .row_i (read_row),
@@ -501,6 +511,9 @@ module gk_reorder
   `GK_ASSERT(
       held_count_no_wrap,
       decide_op_q.valid && decide_op_q.touch |-> ({1'b0, held_count_q[decide_slice_q]} + (CELL_CNT_W + 1)'(decide_add_q)) >= (CELL_CNT_W + 1)'(released_cells))
+  `GK_ASSERT(
+      forward_matches,
+      forward_q == (decide_op_q.valid && decide_op_q.touch && (decide_op_q.desc.ctx == read_op_q.desc.ctx)))
   `GK_ASSERT_KNOWN(enq_known, enq_valid_o)
   `GK_ASSERT_KNOWN(rel_known, rel_valid_o)
 

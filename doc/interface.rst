@@ -524,8 +524,8 @@ sequence number E, a map of the held numbers in the window [E, E + 63], a map of
 Classification
 ~~~~~~~~~~~~~~
 
-With the ``tuser`` bit set, the context is flushed when REORDER_EN of the packet's slice is 0 or
-the packet has no sequence number. A flush releases every held packet in sequence order, then the
+With the ``tuser`` bit set, the context is flushed when the REORDER_EN that the packet carries
+(see Settings carried by a packet) is 0 or the packet has no sequence number. A flush releases every held packet in sequence order, then the
 packet itself, and leaves the context unsynced. The first packet on an unsynced context syncs
 it: E is set to one past the packet's number and the packet is released. All 64 numbers
 behind E are marked as released only for the packet's own number. The other 63 are placed in
@@ -566,7 +566,7 @@ Held-cell cap
 ~~~~~~~~~~~~~
 
 The held cells of each slice are counted. A packet that would be held is refused when the held
-cells of its slice plus its own cells exceed HELD_CAP of that slice, or when its context already
+cells of its slice plus its own cells exceed the HELD_CAP that the packet carries, or when its context already
 holds packets of another slice. A refused packet advances its context to itself: everything held
 below it is released in order, holes are skipped, the packet is released, and so is the held run
 after it. The count used is the one before the classification, so cells released by a jump in
@@ -579,7 +579,7 @@ slice, so this only matters for a misconfigured classifier.
 Enabling under traffic
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A packet handled while its slice's REORDER_EN is 0 flushes its context and leaves it unsynced,
+A packet that carries REORDER_EN 0 flushes its context and leaves it unsynced,
 so E is never stale when reordering is enabled again. The first packet after the change syncs
 the context. A packet that was overtaken across the change arrives behind E, is found in the
 forward map and is released instead of being dropped as LATE. It leaves after the packet that

@@ -9,6 +9,12 @@ export VERILOG_INCLUDE_DIRS = $(GK_INCDIRS)
 export VERILOG_DEFINES = $(GK_DEFINES)
 export SDC_FILE = $(GK_SYN_DIR)/constraints.sdc
 
+# RAM macros, the shapes that gk_ram_pkg can choose
+GK_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
+            fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(GK_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(GK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -30,3 +36,10 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Timing repair
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 0
+
+# Per-corner figures for pnr_summary.py
+export POST_FINAL_REPORT_TCL = $(GK_SYN_DIR)/pnr_report.tcl

@@ -69,9 +69,20 @@ synth: synth-check
 
 # Full layout at both corners, for release runs
 # Memories stay whole here. Setting PNR_MOCK_MEMORIES=1 shrinks them as in synth, which gives a
-# layout of the logic alone and is never a release result.
+# layout of the logic alone and is never a release result. The layout runs at the small build
+# unless BUILD is given, because the default build is far beyond what the flow routes here.
+PNR_REPORTS = $(SYN_WORK)/reports/asap7/$(syn_nick)/pnr
+
+.PHONY: pnr-report
+pnr pnr-report: BUILD = small
+
 pnr: synth-check
 	@echo "pnr: $(UNIT) ($(SYN_TOP)) at build $(BUILD) on $(SYN_CORES) cores"
 	@set -eo pipefail; $(syn_sources); mkdir -p $(PNR_LOGS); \
 	$(call syn_flow,pnr,$(PNR_MOCK_MEMORIES)) finish 2>&1 | tee $(PNR_LOGS)/flow.log; \
-	echo "pnr: reports in $(SYN_WORK)/reports/asap7/$(syn_nick)/pnr"
+	echo "pnr: reports in $(PNR_REPORTS)"
+	@python3 $(SYN_HOME)/pnr_summary.py $(PNR_REPORTS) $(PNR_LOGS)
+
+# Figures of a finished layout
+pnr-report:
+	@python3 $(SYN_HOME)/pnr_summary.py $(PNR_REPORTS) $(PNR_LOGS)

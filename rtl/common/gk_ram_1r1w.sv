@@ -1,44 +1,115 @@
 // One-read one-write RAM wrapper
 module gk_ram_1r1w #(
-  parameter int unsigned DEPTH = 1024,
-  parameter int unsigned WIDTH = 32,
+  parameter  int unsigned DEPTH  = 1024,
+  parameter  int unsigned WIDTH  = 32,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              clk_i,
   input  logic              rd_en_i,
   input  logic [ADDR_W-1:0] rd_addr_i,
-  output logic [WIDTH-1:0]  rd_data_o,
+  output logic [ WIDTH-1:0] rd_data_o,
   input  logic              wr_en_i,
   input  logic [ADDR_W-1:0] wr_addr_i,
-  input  logic [WIDTH-1:0]  wr_data_i
+  input  logic [ WIDTH-1:0] wr_data_i
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
-  logic [WIDTH-1:0] rd_data_q;
+  if (DEPTH * WIDTH <= gk_ram_pkg::FLOP_MAX_BITS) begin : g_flops
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rd_data_q;
 
-  // Write, and read with one cycle of latency
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i) begin
-      mem_q[wr_addr_i] <= wr_data_i;
+    // Write, and read with one cycle of latency
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem_q[wr_addr_i] <= wr_data_i;
+      end
+      if (rd_en_i) begin
+        rd_data_q <= mem_q[rd_addr_i];
+      end
     end
-    if (rd_en_i) begin
-      rd_data_q <= mem_q[rd_addr_i];
-    end
-  end
 
 `ifdef SYNTHESIS
-  assign rd_data_o = rd_data_q;
+    assign rd_data_o = rd_data_q;
 `else
-  // Return unknown data for a read that meets a write on one address, as the
-  // macro gives no ordering there; the user must forward the write instead
-  logic collide_q;
+    // Return unknown data for a read that meets a write on one address, as the
+    // macro gives no ordering there; the user must forward the write instead
+    logic collide_q;
 
-  always_ff @(posedge clk_i) begin
-    collide_q <= rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i);
+    always_ff @(posedge clk_i) begin
+      collide_q <= rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i);
+    end
+
+    assign rd_data_o = collide_q ? {WIDTH{1'bx}} : rd_data_q;
+`endif
+  end else begin : g_macros
+    localparam int unsigned SHAPE = gk_ram_pkg::regfile_pick(DEPTH, WIDTH);
+    localparam int unsigned TILE_DEPTH = gk_ram_pkg::REGFILE_DEPTH[SHAPE];
+    localparam int unsigned TILE_WIDTH = gk_ram_pkg::REGFILE_WIDTH[SHAPE];
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PAD_W = COLUMNS * TILE_WIDTH;
+
+    logic [TILE_ADDR_W-1:0] rd_offset;
+    logic [TILE_ADDR_W-1:0] wr_offset;
+    logic [      ROW_W-1:0] rd_row;
+    logic [      ROW_W-1:0] wr_row;
+    logic [      ROW_W-1:0] rd_row_q;
+    logic [      PAD_W-1:0] wr_data_pad;
+    // The padding columns of the last tile are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [      PAD_W-1:0] row_data    [ROWS];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Split addresses into tile row and offset
+    if (ROWS > 1) begin : g_rows
+      assign rd_offset = rd_addr_i[TILE_ADDR_W-1:0];
+      assign wr_offset = wr_addr_i[TILE_ADDR_W-1:0];
+      assign rd_row = rd_addr_i[ADDR_W-1:TILE_ADDR_W];
+      assign wr_row = wr_addr_i[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      assign rd_offset = TILE_ADDR_W'(rd_addr_i);
+      assign wr_offset = TILE_ADDR_W'(wr_addr_i);
+      assign rd_row = '0;
+      assign wr_row = '0;
+    end
+
+    assign wr_data_pad = PAD_W'(wr_data_i);
+
+    // Tile the array in depth and width
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_rd_en;
+      logic row_wr_en;
+
+      assign row_rd_en = rd_en_i && (rd_row == ROW_W'(r));
+      assign row_wr_en = wr_en_i && (wr_row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        gk_ram_tile_1r1w #(
+            .SHAPE(SHAPE)
+        ) u_tile (
+            .clk_i    (clk_i),
+            .rd_en_i  (row_rd_en),
+            .rd_addr_i(rd_offset),
+            .rd_data_o(row_data[r][c*TILE_WIDTH+:TILE_WIDTH]),
+            .wr_en_i  (row_wr_en),
+            .wr_addr_i(wr_offset),
+            .wr_data_i(wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
+
+    // Register the read row, as the tiles register their data
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_row_q <= rd_row;
+      end
+    end
+
+    assign rd_data_o = row_data[rd_row_q][WIDTH-1:0];
   end
 
-  assign rd_data_o = collide_q ? {WIDTH{1'bx}} : rd_data_q;
-
+`ifndef SYNTHESIS
   // Check that addresses are in range
   always_ff @(posedge clk_i) begin
     if (rd_en_i && (int'(rd_addr_i) >= DEPTH)) begin

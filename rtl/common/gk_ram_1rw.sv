@@ -1,31 +1,91 @@
 // Single-port RAM wrapper
 module gk_ram_1rw #(
-  parameter int unsigned DEPTH = 1024,
-  parameter int unsigned WIDTH = 32,
+  parameter  int unsigned DEPTH  = 1024,
+  parameter  int unsigned WIDTH  = 32,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              clk_i,
   input  logic              req_i,
   input  logic              we_i,
   input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+  input  logic [ WIDTH-1:0] wdata_i,
+  output logic [ WIDTH-1:0] rdata_o
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
-  logic [WIDTH-1:0] rdata_q;
+  if (DEPTH * WIDTH <= gk_ram_pkg::FLOP_MAX_BITS) begin : g_flops
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
 
-  // Write, or read with one cycle of latency
-  always_ff @(posedge clk_i) begin
-    if (req_i && we_i) begin
-      mem_q[addr_i] <= wdata_i;
+    // Write, or read with one cycle of latency
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end
+      if (req_i && !we_i) begin
+        rdata_q <= mem_q[addr_i];
+      end
     end
-    if (req_i && !we_i) begin
-      rdata_q <= mem_q[addr_i];
+
+    assign rdata_o = rdata_q;
+  end else begin : g_macros
+    localparam int unsigned SHAPE = gk_ram_pkg::ram_pick(DEPTH, WIDTH);
+    localparam int unsigned TILE_DEPTH = gk_ram_pkg::RAM_DEPTH[SHAPE];
+    localparam int unsigned TILE_WIDTH = gk_ram_pkg::RAM_WIDTH[SHAPE];
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PAD_W = COLUMNS * TILE_WIDTH;
+
+    logic [TILE_ADDR_W-1:0] offset;
+    logic [      ROW_W-1:0] row;
+    logic [      ROW_W-1:0] rd_row_q;
+    logic [      PAD_W-1:0] wdata_pad;
+    // The padding columns of the last tile are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [      PAD_W-1:0] row_data  [ROWS];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Split the address into tile row and offset
+    if (ROWS > 1) begin : g_rows
+      assign offset = addr_i[TILE_ADDR_W-1:0];
+      assign row = addr_i[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      assign offset = TILE_ADDR_W'(addr_i);
+      assign row = '0;
     end
+
+    assign wdata_pad = PAD_W'(wdata_i);
+
+    // Tile the array in depth and width
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_ce;
+
+      assign row_ce = req_i && (row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        gk_ram_tile_1rw #(
+            .SHAPE(SHAPE)
+        ) u_tile (
+            .clk_i  (clk_i),
+            .ce_i   (row_ce),
+            .we_i   (we_i),
+            .addr_i (offset),
+            .wdata_i(wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rdata_o(row_data[r][c*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
+
+    // Register the read row, as the tiles register their data
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        rd_row_q <= row;
+      end
+    end
+
+    assign rdata_o = row_data[rd_row_q][WIDTH-1:0];
   end
-
-  assign rdata_o = rdata_q;
 
 `ifndef SYNTHESIS
   // Check that the address is in range

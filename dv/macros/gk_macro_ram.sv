@@ -1,0 +1,44 @@
+// Simulation model of a one-port fakeram macro
+module gk_macro_ram #(
+  parameter  int unsigned DEPTH  = 256,
+  parameter  int unsigned WIDTH  = 32,
+  localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              clk,
+  input  logic              ce_in,
+  input  logic              we_in,
+  input  logic [ADDR_W-1:0] addr_in,
+  input  logic [ WIDTH-1:0] wd_in,
+  output logic [ WIDTH-1:0] rd_out
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic             spoil;
+
+  // Flag an unknown enable or address, which Yosys cannot model
+`ifdef SYNTHESIS
+  assign spoil = 1'b0;
+`else
+  assign spoil = (ce_in !== 1'b0) && $isunknown({ce_in, we_in, addr_in});
+`endif
+
+  // Write a whole row, or read one with one cycle of latency.
+  // The library promises no output hold, so the output is unknown after any cycle without a
+  // read, and an unknown enable or address spoils the whole array.
+  always_ff @(posedge clk) begin
+    if (spoil) begin
+      for (int unsigned k = 0; k < DEPTH; k++) begin
+        mem[k] <= 'x;
+      end
+      rd_out <= 'x;
+    end else if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+      rd_out <= 'x;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule

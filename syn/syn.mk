@@ -86,3 +86,6 @@ pnr: synth-check
 # Figures of a finished layout
 pnr-report:
 	@python3 $(SYN_HOME)/pnr_summary.py $(PNR_REPORTS) $(PNR_LOGS)
+
+# Gate-level checks of the layout netlist
+-include $(SYN_ROOT)/dv/gate/gate.mk

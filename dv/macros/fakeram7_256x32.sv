@@ -1,11 +1,11 @@
 // Simulation model of the fakeram7_256x32 macro
 module fakeram7_256x32 (
-  input  logic        clk,
-  input  logic        ce_in,
-  input  logic        we_in,
-  input  logic [ 7:0] addr_in,
-  input  logic [31:0] wd_in,
-  output logic [31:0] rd_out
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
 );
 
   gk_macro_ram #(
@@ -19,5 +19,10 @@ module fakeram7_256x32 (
       .wd_in  (wd_in),
       .rd_out (rd_out)
   );
+
+  // Load a row directly, for tests that preset contents
+  function automatic void load(input logic [7:0] address, input logic [31:0] data);
+    u_model.load(address, data);
+  endfunction
 
 endmodule

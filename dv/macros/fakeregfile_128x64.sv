@@ -1,14 +1,14 @@
 // Simulation model of the fakeregfile_128x64 macro
 module fakeregfile_128x64 (
-  input  logic        rclk,
-  input  logic        ren_in,
-  input  logic [ 6:0] raddr_in,
-  output logic [63:0] rdata_out,
-  input  logic        wclk,
-  input  logic        wen_in,
-  input  logic [ 6:0] waddr_in,
-  input  logic [63:0] wdata_in,
-  input  logic [63:0] wmask_in
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
 );
 
   gk_macro_regfile #(
@@ -25,5 +25,10 @@ module fakeregfile_128x64 (
       .wdata_in (wdata_in),
       .wmask_in (wmask_in)
   );
+
+  // Load a row directly, for tests that preset contents
+  function automatic void load(input logic [6:0] address, input logic [63:0] data);
+    u_model.load(address, data);
+  endfunction
 
 endmodule

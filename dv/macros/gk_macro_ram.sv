@@ -1,18 +1,18 @@
 // Simulation model of a one-port fakeram macro
 module gk_macro_ram #(
-  parameter  int unsigned DEPTH  = 256,
-  parameter  int unsigned WIDTH  = 32,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              clk,
-  input  logic              ce_in,
-  input  logic              we_in,
-  input  logic [ADDR_W-1:0] addr_in,
-  input  logic [ WIDTH-1:0] wd_in,
-  output logic [ WIDTH-1:0] rd_out
+    input  logic              clk,
+    input  logic              ce_in,
+    input  logic              we_in,
+    input  logic [ADDR_W-1:0] addr_in,
+    input  logic [ WIDTH-1:0] wd_in,
+    output logic [ WIDTH-1:0] rd_out
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem   [DEPTH];
   logic             spoil;
 
   // Flag an unknown enable or address, which Yosys cannot model
@@ -25,7 +25,7 @@ module gk_macro_ram #(
   // Write a whole row, or read one with one cycle of latency.
   // The library promises no output hold, so the output is unknown after any cycle without a
   // read, and an unknown enable or address spoils the whole array.
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (spoil) begin
       for (int unsigned k = 0; k < DEPTH; k++) begin
         mem[k] <= 'x;
@@ -40,5 +40,10 @@ module gk_macro_ram #(
       rd_out <= 'x;
     end
   end
+
+  // Load a row directly, for tests that preset contents
+  function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);
+    mem[address] = data;
+  endfunction
 
 endmodule

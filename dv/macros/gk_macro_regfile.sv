@@ -1,21 +1,21 @@
 // Simulation model of a 1R1W fakeregfile macro
 module gk_macro_regfile #(
-  parameter  int unsigned DEPTH  = 64,
-  parameter  int unsigned WIDTH  = 64,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              rclk,
-  input  logic              ren_in,
-  input  logic [ADDR_W-1:0] raddr_in,
-  output logic [ WIDTH-1:0] rdata_out,
-  input  logic              wclk,
-  input  logic              wen_in,
-  input  logic [ADDR_W-1:0] waddr_in,
-  input  logic [ WIDTH-1:0] wdata_in,
-  input  logic [ WIDTH-1:0] wmask_in
+    input  logic              rclk,
+    input  logic              ren_in,
+    input  logic [ADDR_W-1:0] raddr_in,
+    output logic [ WIDTH-1:0] rdata_out,
+    input  logic              wclk,
+    input  logic              wen_in,
+    input  logic [ADDR_W-1:0] waddr_in,
+    input  logic [ WIDTH-1:0] wdata_in,
+    input  logic [ WIDTH-1:0] wmask_in
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem   [DEPTH];
   logic             spoil;
 
   // Flag an unknown write enable or address, which Yosys cannot model
@@ -26,7 +26,7 @@ module gk_macro_regfile #(
 `endif
 
   // Write the masked bits of a row, or spoil the whole array
-  always_ff @(posedge wclk) begin
+  always @(posedge wclk) begin
     if (spoil) begin
       for (int unsigned k = 0; k < DEPTH; k++) begin
         mem[k] <= 'x;
@@ -39,12 +39,17 @@ module gk_macro_regfile #(
   // Read with one cycle of latency.
   // The output is unknown after a cycle without a read, and after a read of the row being
   // written, because the library promises neither a hold nor an order.
-  always_ff @(posedge rclk) begin
+  always @(posedge rclk) begin
     if (ren_in === 1'b1 && !(wen_in !== 1'b0 && raddr_in == waddr_in)) begin
       rdata_out <= mem[raddr_in];
     end else begin
       rdata_out <= 'x;
     end
   end
+
+  // Load a row directly, for tests that preset contents
+  function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);
+    mem[address] = data;
+  endfunction
 
 endmodule

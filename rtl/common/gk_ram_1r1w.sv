@@ -13,7 +13,7 @@ module gk_ram_1r1w #(
   input  logic [ WIDTH-1:0] wr_data_i
 );
 
-  if (DEPTH * WIDTH <= gk_ram_pkg::FLOP_MAX_BITS) begin : g_flops
+  if (DEPTH * WIDTH <= gk_ram_pkg::FLOP_MAX_BITS) begin : g_array
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rd_data_q;
 
@@ -39,8 +39,12 @@ module gk_ram_1r1w #(
     end
 
     assign rd_data_o = collide_q ? {WIDTH{1'bx}} : rd_data_q;
+
+    function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);
+      mem_q[address] = data;
+    endfunction
 `endif
-  end else begin : g_macros
+  end else begin : g_array
     localparam int unsigned SHAPE = gk_ram_pkg::regfile_pick(DEPTH, WIDTH);
     localparam int unsigned TILE_DEPTH = gk_ram_pkg::REGFILE_DEPTH[SHAPE];
     localparam int unsigned TILE_WIDTH = gk_ram_pkg::REGFILE_WIDTH[SHAPE];
@@ -60,6 +64,26 @@ module gk_ram_1r1w #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [      PAD_W-1:0] row_data    [ROWS];
     /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+    // A loaded row waits here, numbered, until each tile of its row has taken its columns
+    logic        [PAD_W-1:0] load_data  [DEPTH];
+    int unsigned             load_number[DEPTH];
+    int unsigned             load_count;
+
+    initial begin
+      load_count = 0;
+      for (int unsigned k = 0; k < DEPTH; k++) begin
+        load_number[k] = 0;
+      end
+    end
+
+    function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);
+      load_count++;
+      load_data[address]   = PAD_W'(data);
+      load_number[address] = load_count;
+    endfunction
+`endif
 
     // Split addresses into tile row and offset
     if (ROWS > 1) begin : g_rows
@@ -96,6 +120,23 @@ module gk_ram_1r1w #(
             .wr_addr_i(wr_offset),
             .wr_data_i(wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH])
         );
+
+`ifndef SYNTHESIS
+        // Take the loads of this tile that are newer than the last taken
+        int unsigned taken;
+
+        initial taken = 0;
+
+        always @(load_count) begin
+          for (int unsigned k = 0; k < TILE_DEPTH; k++) begin
+            if ((r * TILE_DEPTH + k < DEPTH) && (load_number[r*TILE_DEPTH+k] > taken)) begin
+              u_tile.g_macro.u_macro.load(TILE_ADDR_W'(k),
+                                          load_data[r*TILE_DEPTH+k][c*TILE_WIDTH+:TILE_WIDTH]);
+            end
+          end
+          taken = load_count;
+        end
+`endif
       end
     end
 
@@ -110,6 +151,11 @@ module gk_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
+  // Load a row directly, for tests that preset contents
+  function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);
+    g_array.load(address, data);
+  endfunction
+
   // Check that addresses are in range
   always_ff @(posedge clk_i) begin
     if (rd_en_i && (int'(rd_addr_i) >= DEPTH)) begin

@@ -12,7 +12,7 @@ module gk_ram_1rw #(
   output logic [ WIDTH-1:0] rdata_o
 );
 
-  if (DEPTH * WIDTH <= gk_ram_pkg::FLOP_MAX_BITS) begin : g_flops
+  if (DEPTH * WIDTH <= gk_ram_pkg::FLOP_MAX_BITS) begin : g_array
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
@@ -27,7 +27,13 @@ module gk_ram_1rw #(
     end
 
     assign rdata_o = rdata_q;
-  end else begin : g_macros
+
+`ifndef SYNTHESIS
+    function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);
+      mem_q[address] = data;
+    endfunction
+`endif
+  end else begin : g_array
     localparam int unsigned SHAPE = gk_ram_pkg::ram_pick(DEPTH, WIDTH);
     localparam int unsigned TILE_DEPTH = gk_ram_pkg::RAM_DEPTH[SHAPE];
     localparam int unsigned TILE_WIDTH = gk_ram_pkg::RAM_WIDTH[SHAPE];
@@ -45,6 +51,26 @@ module gk_ram_1rw #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [      PAD_W-1:0] row_data  [ROWS];
     /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+    // A loaded row waits here, numbered, until each tile of its row has taken its columns
+    logic        [PAD_W-1:0] load_data  [DEPTH];
+    int unsigned             load_number[DEPTH];
+    int unsigned             load_count;
+
+    initial begin
+      load_count = 0;
+      for (int unsigned k = 0; k < DEPTH; k++) begin
+        load_number[k] = 0;
+      end
+    end
+
+    function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);
+      load_count++;
+      load_data[address]   = PAD_W'(data);
+      load_number[address] = load_count;
+    endfunction
+`endif
 
     // Split the address into tile row and offset
     if (ROWS > 1) begin : g_rows
@@ -74,6 +100,23 @@ module gk_ram_1rw #(
             .wdata_i(wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rdata_o(row_data[r][c*TILE_WIDTH+:TILE_WIDTH])
         );
+
+`ifndef SYNTHESIS
+        // Take the loads of this tile that are newer than the last taken
+        int unsigned taken;
+
+        initial taken = 0;
+
+        always @(load_count) begin
+          for (int unsigned k = 0; k < TILE_DEPTH; k++) begin
+            if ((r * TILE_DEPTH + k < DEPTH) && (load_number[r*TILE_DEPTH+k] > taken)) begin
+              u_tile.g_macro.u_macro.load(TILE_ADDR_W'(k),
+                                          load_data[r*TILE_DEPTH+k][c*TILE_WIDTH+:TILE_WIDTH]);
+            end
+          end
+          taken = load_count;
+        end
+`endif
       end
     end
 
@@ -88,6 +131,11 @@ module gk_ram_1rw #(
   end
 
 `ifndef SYNTHESIS
+  // Load a row directly, for tests that preset contents
+  function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);
+    g_array.load(address, data);
+  endfunction
+
   // Check that the address is in range
   always_ff @(posedge clk_i) begin
     if (req_i && (int'(addr_i) >= DEPTH)) begin

@@ -19,8 +19,9 @@ module gk_ram_tile_1r1w #(
 
   assign wr_mask = '1;
 
-  // Macro of the chosen shape
-  if (SHAPE == 0) begin : g_32x46
+  // Place the macro of the chosen shape. Every shape uses one block name, so that a test
+  // can load rows into the simulation model through one path.
+  if (SHAPE == 0) begin : g_macro
     fakeregfile_32x46 u_macro (
         .rclk     (clk_i),
         .ren_in   (rd_en_i),
@@ -32,7 +33,7 @@ module gk_ram_tile_1r1w #(
         .wdata_in (wr_data_i),
         .wmask_in (wr_mask)
     );
-  end else if (SHAPE == 1) begin : g_64x64
+  end else if (SHAPE == 1) begin : g_macro
     fakeregfile_64x64 u_macro (
         .rclk     (clk_i),
         .ren_in   (rd_en_i),
@@ -44,7 +45,7 @@ module gk_ram_tile_1r1w #(
         .wdata_in (wr_data_i),
         .wmask_in (wr_mask)
     );
-  end else begin : g_128x64
+  end else begin : g_macro
     fakeregfile_128x64 u_macro (
         .rclk     (clk_i),
         .ren_in   (rd_en_i),

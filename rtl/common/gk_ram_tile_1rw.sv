@@ -13,8 +13,9 @@ module gk_ram_tile_1rw #(
   output logic [ WIDTH-1:0] rdata_o
 );
 
-  // Macro of the chosen shape
-  if (SHAPE == 0) begin : g_64x256
+  // Place the macro of the chosen shape. Every shape uses one block name, so that a test
+  // can load rows into the simulation model through one path.
+  if (SHAPE == 0) begin : g_macro
     fakeram7_64x256 u_macro (
         .clk    (clk_i),
         .ce_in  (ce_i),
@@ -23,7 +24,7 @@ module gk_ram_tile_1rw #(
         .wd_in  (wdata_i),
         .rd_out (rdata_o)
     );
-  end else if (SHAPE == 1) begin : g_256x256
+  end else if (SHAPE == 1) begin : g_macro
     fakeram7_256x256 u_macro (
         .clk    (clk_i),
         .ce_in  (ce_i),
@@ -32,7 +33,7 @@ module gk_ram_tile_1rw #(
         .wd_in  (wdata_i),
         .rd_out (rdata_o)
     );
-  end else if (SHAPE == 2) begin : g_256x32
+  end else if (SHAPE == 2) begin : g_macro
     fakeram7_256x32 u_macro (
         .clk    (clk_i),
         .ce_in  (ce_i),
@@ -41,7 +42,7 @@ module gk_ram_tile_1rw #(
         .wd_in  (wdata_i),
         .rd_out (rdata_o)
     );
-  end else begin : g_2048x39
+  end else begin : g_macro
     fakeram7_2048x39 u_macro (
         .clk    (clk_i),
         .ce_in  (ce_i),

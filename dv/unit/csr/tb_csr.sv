@@ -865,9 +865,9 @@ module tb_csr;
     for (int s = 0; s < NUM_SLICES; s += 3) begin
       model_tx_bytes[s] = 64'h0000_0000_FFFF_0000 - 64'($urandom_range(0, 50000));
       model_tx_pkts[s] = 64'h0000_0000_FFFF_FFF0;
-      dut.u_tx_counter.u_ram.mem_q[s] = {model_tx_pkts[s], model_tx_bytes[s]};
+      dut.u_tx_counter.u_ram.load(s, {model_tx_pkts[s], model_tx_bytes[s]});
       model_drops[s][9] = 64'h0000_0001_FFFF_FFF8;
-      dut.u_drop_counter.u_ram.mem_q[{SLICE_W'(s), 4'd9}] = model_drops[s][9];
+      dut.u_drop_counter.u_ram.load({SLICE_W'(s), 4'd9}, model_drops[s][9]);
     end
 
     apb_write(16'h0024, 32'h07FE);

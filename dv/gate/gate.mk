@@ -20,7 +20,7 @@ gate-netlist:
 gate-test: gate-netlist $(TB_PY)
 	@mkdir -p $(GATE_OUT)/tb/$(GATE_BUILD)
 	@echo "gate-test: building the $(GATE_BUILD) netlist bench"
-	@$(VERILATOR) $(TB_VFLAGS) -Wno-lint -Wno-style -Wno-SPECIFYIGNORE $(GATE_DEFS) \
+	@$(VERILATOR) $(TB_VFLAGS) -Wno-lint -Wno-style -Wno-SPECIFYIGN $(GATE_DEFS) \
 	  rtl/common/gk_pkg.sv -F dv/macros/macros.f $(GATE_LOGIC_CELLS) $(GATE_CELLS)/dff.v \
 	  $(GATE_CELLS)/empty.v dv/gate/gk_gate_dffasr.sv $(GATE_NETLIST) $(TB_SOURCES) \
 	  -Mdir $(GATE_OUT)/tb/$(GATE_BUILD) >$(GATE_OUT)/tb/build.log 2>&1 \

@@ -1,5 +1,5 @@
 // Flip-flop with asynchronous reset and set for Verilator
-// Verilator does not run the UDP tables of the ASAP7 sequential models, so the gate-level
+// The UDP tables of the ASAP7 sequential models do not run in Verilator, so the gate-level
 // bench uses this model of the cell instead. The other cells come from the PDK.
 module DFFASRHQNx1_ASAP7_75t_R (
     output logic QN,

@@ -12,34 +12,33 @@ module gk_macro_ram #(
     output logic [ WIDTH-1:0] rd_out
 );
 
-  logic [WIDTH-1:0] mem   [DEPTH];
-  logic             spoil;
-
-  // Flag an unknown enable or address, which Yosys cannot model
-`ifdef SYNTHESIS
-  assign spoil = 1'b0;
-`else
-  assign spoil = (ce_in !== 1'b0) && $isunknown({ce_in, we_in, addr_in});
-`endif
+  logic [WIDTH-1:0] mem[DEPTH];
 
   // Write a whole row, or read one with one cycle of latency.
   // The library promises no output hold, so the output is unknown after any cycle without a
-  // read, and an unknown enable or address spoils the whole array.
+  // read.
   always @(posedge clk) begin
-    if (spoil) begin
-      for (int unsigned k = 0; k < DEPTH; k++) begin
-        mem[k] <= 'x;
-      end
-      rd_out <= 'x;
-    end else if (ce_in && we_in) begin
+    if (ce_in === 1'b1 && we_in === 1'b1) begin
       mem[addr_in] <= wd_in;
       rd_out <= 'x;
-    end else if (ce_in) begin
+    end else if (ce_in === 1'b1 && we_in === 1'b0) begin
       rd_out <= mem[addr_in];
     end else begin
       rd_out <= 'x;
     end
   end
+
+`ifndef SYNTHESIS
+  // Spoil the whole array on an unknown enable or address. Yosys reads this model in
+  // elaboration, so the loop stays out of its view.
+  always @(posedge clk) begin
+    if ((ce_in !== 1'b0) && $isunknown({ce_in, we_in, addr_in})) begin
+      for (int unsigned k = 0; k < DEPTH; k++) begin
+        mem[k] <= 'x;
+      end
+    end
+  end
+`endif
 
   // Load a row directly, for tests that preset contents
   function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);

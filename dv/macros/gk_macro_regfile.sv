@@ -15,26 +15,26 @@ module gk_macro_regfile #(
     input  logic [ WIDTH-1:0] wmask_in
 );
 
-  logic [WIDTH-1:0] mem   [DEPTH];
-  logic             spoil;
+  logic [WIDTH-1:0] mem[DEPTH];
 
-  // Flag an unknown write enable or address, which Yosys cannot model
-`ifdef SYNTHESIS
-  assign spoil = 1'b0;
-`else
-  assign spoil = (wen_in !== 1'b0) && $isunknown({wen_in, waddr_in});
-`endif
-
-  // Write the masked bits of a row, or spoil the whole array
+  // Write the masked bits of a row
   always @(posedge wclk) begin
-    if (spoil) begin
-      for (int unsigned k = 0; k < DEPTH; k++) begin
-        mem[k] <= 'x;
-      end
-    end else if (wen_in) begin
+    if (wen_in === 1'b1) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
+
+`ifndef SYNTHESIS
+  // Spoil the whole array on an unknown enable or address. Yosys reads this model in
+  // elaboration, so the loop stays out of its view.
+  always @(posedge wclk) begin
+    if ((wen_in !== 1'b0) && $isunknown({wen_in, waddr_in})) begin
+      for (int unsigned k = 0; k < DEPTH; k++) begin
+        mem[k] <= 'x;
+      end
+    end
+  end
+`endif
 
   // Read with one cycle of latency.
   // The output is unknown after a cycle without a read, and after a read of the row being

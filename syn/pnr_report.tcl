@@ -3,31 +3,28 @@
 set report_file $::env(REPORTS_DIR)/6_gk_layout.rpt
 set out [open $report_file w]
 
-# Count cells and macros
+# Count logic cells and macros, leaving out fill, decap and tap cells
 set block [ord::get_db_block]
+set physical [find_physical_only_masters]
 set cells 0
 set macros 0
+set area 0.0
 foreach inst [$block getInsts] {
-  set type [[$inst getMaster] getType]
-  if { $type == "BLOCK" } {
+  set master [$inst getMaster]
+  if { [lsearch -exact $physical [$master getName]] >= 0 } {
+    continue
+  }
+  if { [$master getType] == "BLOCK" } {
     incr macros
-  } elseif { $type == "CORE" } {
+  } else {
     incr cells
   }
+  set area [expr {$area + [ord::dbu_to_microns [$master getWidth]] \
+    * [ord::dbu_to_microns [$master getHeight]]}]
 }
 puts $out "cells $cells"
 puts $out "macros $macros"
 
-# Report the placed area
-set area 0.0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  set type [$master getType]
-  if { $type == "BLOCK" || $type == "CORE" } {
-    set area [expr {$area + [ord::dbu_to_microns [$master getWidth]] \
-      * [ord::dbu_to_microns [$master getHeight]]}]
-  }
-}
 puts $out [format "area_um2 %.1f" $area]
 set die [$block getDieArea]
 puts $out [format "die_um2 %.1f" [expr {[ord::dbu_to_microns [$die dx]] \

@@ -483,3 +483,31 @@ RAMs at the default build
      - gk_csr
      - 1,024 × 64
      - 1R1W
+
+RAM macros
+----------
+
+``gk_ram_1rw`` and ``gk_ram_1r1w`` keep an array of 4,096 bits or fewer in flip-flops. A larger
+array is tiled in depth and width from the macros of the ASAP7 PDK: the one-port fakeram7 macros
+(64 × 256, 256 × 256, 256 × 32 and 2,048 × 39) for ``gk_ram_1rw``, and the 1R1W fakeregfile macros
+(32 × 46, 64 × 64 and 128 × 64) for ``gk_ram_1r1w``. ``gk_ram_pkg`` picks the shape whose tiling
+has the least total macro area. The wrapper decodes the upper address bits to the enable of one
+tile row and registers the row of each read, so that the read data of the tile row is selected in
+the next cycle. The same tiling is simulated, with models of the macros in ``dv/macros``.
+
+Read data of a macro array is valid only in the cycle after the read. The models return unknown
+data after any cycle without a read, and after a write on the one-port RAM, because the PDK's
+library promises no output hold. The flip-flop form holds its data, but a user must not rely on
+that, since the same array can become a macro at another build.
+
+Writes are always whole rows. The fakeram macros have no write mask, and the mask of the
+fakeregfile macros is tied high. Where a unit changes one field of a row, it reads the row, merges
+the field and writes the whole row back (read-modify-write). The admission flow words, the context
+rows, the flow table and the counters of gk_csr are updated this way.
+``make unit-ram`` checks each tiling shape, partial last tiles in depth and width, the flip-flop
+form and such a read-modify-write against a plain array.
+
+A test can preset a row in either form with the wrapper's ``load`` function (for example
+``u_ram.load(address, data)``), which reaches the flip-flops or the macro models. At the small
+build the design contains 141 macros: 32 fakeram7_256x256 in the packet buffer, 49
+fakeregfile_128x64, 36 fakeregfile_64x64 and 24 fakeregfile_32x46.

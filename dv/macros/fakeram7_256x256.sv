@@ -20,9 +20,11 @@ module fakeram7_256x256 (
       .rd_out (rd_out)
   );
 
+`ifndef SYNTHESIS
   // Load a row directly, for tests that preset contents
   function automatic void load(input logic [7:0] address, input logic [255:0] data);
     u_model.load(address, data);
   endfunction
+`endif
 
 endmodule

@@ -26,9 +26,11 @@ module fakeregfile_32x46 (
       .wmask_in (wmask_in)
   );
 
+`ifndef SYNTHESIS
   // Load a row directly, for tests that preset contents
   function automatic void load(input logic [4:0] address, input logic [45:0] data);
     u_model.load(address, data);
   endfunction
+`endif
 
 endmodule

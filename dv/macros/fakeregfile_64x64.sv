@@ -26,9 +26,11 @@ module fakeregfile_64x64 (
       .wmask_in (wmask_in)
   );
 
+`ifndef SYNTHESIS
   // Load a row directly, for tests that preset contents
   function automatic void load(input logic [5:0] address, input logic [63:0] data);
     u_model.load(address, data);
   endfunction
+`endif
 
 endmodule

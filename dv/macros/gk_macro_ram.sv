@@ -20,8 +20,8 @@ module gk_macro_ram #(
   always @(posedge clk) begin
     if (ce_in === 1'b1 && we_in === 1'b1) begin
       mem[addr_in] <= wd_in;
-      rd_out <= 'x;
-    end else if (ce_in === 1'b1 && we_in === 1'b0) begin
+    end
+    if (ce_in === 1'b1 && we_in === 1'b0) begin
       rd_out <= mem[addr_in];
     end else begin
       rd_out <= 'x;
@@ -40,9 +40,11 @@ module gk_macro_ram #(
   end
 `endif
 
+`ifndef SYNTHESIS
   // Load a row directly, for tests that preset contents
   function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);
     mem[address] = data;
   endfunction
+`endif
 
 endmodule

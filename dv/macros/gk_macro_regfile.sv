@@ -47,9 +47,11 @@ module gk_macro_regfile #(
     end
   end
 
+`ifndef SYNTHESIS
   // Load a row directly, for tests that preset contents
   function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);
     mem[address] = data;
   endfunction
+`endif
 
 endmodule

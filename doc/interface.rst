@@ -763,6 +763,62 @@ excess decision from the peak bucket. The UNLIMITED bit of PEAK_RATE, CAP0_RATE 
 that bucket full. A change of depth does not refill a bucket, and tokens above a lowered depth
 are clipped at the next refill.
 
+Fluid reference
+~~~~~~~~~~~~~~~
+
+The weighted share of excess is measured against a fluid GPS server as Parekh and Gallager
+define it, normalized to the scheduler's own work. When a packet sent on an excess decision
+starts on ``m_axis``, the fluid server does work equal to the packet's length in bytes, so the
+reference needs no link rate and is not disturbed by credit stalls. The work is divided among
+the slices backlogged in the reference in proportion to their weights, 2^16 / INV_WEIGHT. A
+slice whose backlog runs out takes only what it holds, and the rest of that work is divided
+among the others in the same way.
+
+A packet arrives at the reference in the cycle in which the reorder engine releases it
+(``tlast`` + 26 for a packet that is not held). A slice is backlogged in the reference while the
+bytes that arrived exceed its fluid service. A slice that becomes backlogged joins with its
+fluid service as it was, so it gets no credit for the time it was idle and shares only in work
+done after it joined. A first beat and an arrival in the same cycle are applied first beat first.
+
+The service of a slice is the length of each of its packets sent on an excess decision, counted
+in full at the packet's first beat. At every such first beat, after the work is shared, each
+slice that had a released packet waiting or starting in that cycle is compared, and its service
+must lie within 2 × 9,216 = 18,432 bytes of its fluid service, in either direction.
+
+A packet sent on a committed decision leaves its slice's backlog in the reference at its first
+beat and is neither service nor work. Its slice stays backlogged there while it has other
+packets. Time in the committed tier therefore takes no work in the reference, so a slice neither
+earns nor loses excess share by holding committed credit. The tier of a decision is not seen
+at the ports. To check the excess share with a committed rate set, you replay the committed
+bucket over the first beats by the Tiers and Shaper rules and count a first beat as committed
+when that bucket held tokens.
+
+The reference is restarted with every service equal to its fluid service at reset. The check is
+left out, and the test prints the count of each kind, for these first beats:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Rule
+   * - Shaped
+     - Any slice has COMMIT_RATE other than zero, or PEAK_RATE, CAP0_RATE or CAP1_RATE without
+       UNLIMITED, because the tier of a decision and a slice held back by its peak or cap bucket
+       are not seen at the ports. The reference pauses and restarts at the commit that ends
+       this.
+   * - Open
+     - The packet's outcome is left open by the reorder rules (sent or dropped), so it never
+       arrived at the reference. Its bytes are neither service nor work.
+
+The committed guarantee is measured over the first beats of a slice's packets. A window of
+65,536 cycles is checked when it lies inside one backlogged period of the slice, which runs from
+the release of a packet to a slice with nothing waiting until the first beat of the last packet
+released before the slice runs empty. The slice must start at least R × 65,536 − 9,216 bytes in
+the window, where R is COMMIT_RATE / 2^15 in bytes per cycle, or the same for PEAK_RATE when the
+peak rate is limited and lower. A window that holds a commit changing R is not checked, and the test prints how many
+there were.
+
 Egress
 ------
 

@@ -1,11 +1,24 @@
 // Use-case checkers
 
-// Service or arrival seen by the GPS checker
+// Service, arrival or settings change seen by the GPS checker
 class gk_gps_event;
   longint cycle;
   bit dequeue;
+  bit open;
+  bit committed;
   int unsigned slice;
   int unsigned bytes;
+  longint decision;
+endclass
+
+// Settings that the GPS checker applies from one decision on. A commit names its decision as
+// the first one after the first beats up to a cycle, plus a number of decisions still waiting.
+class gk_gps_settings;
+  longint decision;
+  longint after_cycle;
+  longint waiting;
+  real weight[];
+  bit shaped;
 endclass
 
 // Fluid GPS reference for the weighted share of excess
@@ -15,15 +28,20 @@ class gk_gps_checker;
   real arrived[];
   real served[];
   real fluid[];
-  real deferred[];
-  longint join_cycle[];
-  longint join_delay = 1024;
   gk_gps_event pending[$];
+  gk_gps_settings changes[$];
+  bit shaped;
   real bound;
   real worst;
   int unsigned worst_slice;
+  longint worst_cycle;
   longint checks;
   longint dequeues;
+  longint decisions;
+  longint skipped_shaped;
+  longint skipped_open;
+  longint committed;
+  longint settings_applied;
   int unsigned errors;
   bit verbose;
 
@@ -33,48 +51,109 @@ class gk_gps_checker;
     arrived = new[num];
     served = new[num];
     fluid = new[num];
-    deferred = new[num];
-    join_cycle = new[num];
     bound = 2.0 * MAX_PKT_BYTES;
+    foreach (weight[s]) weight[s] = 1.0;
     reset();
   endfunction
 
+  // Restart the reference with nothing arrived, as after a reset of the block
   function void reset();
     foreach (weight[s]) begin
-      if (weight[s] == 0.0) weight[s] = 1.0;
       arrived[s] = 0.0;
       served[s] = 0.0;
       fluid[s] = 0.0;
-      deferred[s] = 0.0;
     end
     pending.delete();
+    changes.delete();
+    shaped = 1'b0;
+    decisions = 0;
     worst = 0.0;
   endfunction
 
-  // Weight from the inverse weight register
+  // Weight from the inverse weight register, in force at once
   function void set_inv_weight(int unsigned s, int unsigned inv_weight);
     weight[s] = 1.0 / real'(inv_weight);
   endfunction
 
-  function void add(longint cycle, bit dequeue, int unsigned s, int unsigned bytes);
-    gk_gps_event ev;
+  // Settings of a commit, applied from the given decision on (decisions count from 0 at reset)
+  function void settle(longint decision, int unsigned inv_weight[], bit shaped);
+    gk_gps_settings c;
+    c = new();
+    c.decision = decision;
+    c.after_cycle = -1;
+    c.weight = new[num];
+    foreach (c.weight[s]) c.weight[s] = 1.0 / real'(inv_weight[s]);
+    c.shaped = shaped;
+    // a later commit that takes effect no later replaces the ones queued behind it
+    while (changes.size() > 0 && changes[$].decision >= decision) void'(changes.pop_back());
+    changes.push_back(c);
+  endfunction
+
+  // Settings of a commit, applied from the decision that follows every first beat up to
+  // after_cycle and then the given number of decisions that were waiting
+  function void settle_after(longint after_cycle, longint waiting, int unsigned inv_weight[],
+                             bit shaped);
+    gk_gps_settings c;
+    c = new();
+    c.decision = -1;
+    c.after_cycle = after_cycle;
+    c.waiting = waiting;
+    c.weight = new[num];
+    foreach (c.weight[s]) c.weight[s] = 1.0 / real'(inv_weight[s]);
+    c.shaped = shaped;
+    changes.push_back(c);
+  endfunction
+
+  function void apply_settings(longint decision, longint cycle);
+    // name the decision of each commit once a first beat comes after its cycle
+    foreach (changes[i]) begin
+      if (changes[i].decision < 0 && cycle > changes[i].after_cycle)
+        changes[i].decision = decision + changes[i].waiting;
+    end
+    while (changes.size() > 0 && changes[0].decision >= 0 && changes[0].decision <= decision) begin
+      gk_gps_settings c;
+      c = changes.pop_front();
+      foreach (weight[s]) weight[s] = c.weight[s];
+      // the reference restarts when shaping ends, every slice joining afresh
+      if (shaped && !c.shaped) foreach (fluid[s]) fluid[s] = served[s];
+      shaped = c.shaped;
+      settings_applied++;
+    end
+  endfunction
+
+  // Keep events in cycle order, a first beat ahead of an arrival in its cycle
+  function void add(gk_gps_event ev);
     int i;
-    ev = new();
-    ev.cycle = cycle;
-    ev.dequeue = dequeue;
-    ev.slice = s;
-    ev.bytes = bytes;
     i = pending.size();
-    while (i > 0 && pending[i-1].cycle > cycle) i--;
+    while (i > 0 && (pending[i-1].cycle > ev.cycle ||
+                     (ev.dequeue && !pending[i-1].dequeue && pending[i-1].cycle == ev.cycle)))
+      i--;
     pending.insert(i, ev);
   endfunction
 
   function void arrive(longint cycle, int unsigned s, int unsigned bytes);
-    add(cycle, 1'b0, s, bytes);
+    gk_gps_event ev;
+    ev = new();
+    ev.cycle = cycle;
+    ev.slice = s;
+    ev.bytes = bytes;
+    add(ev);
   endfunction
 
-  function void dequeue(longint cycle, int unsigned s, int unsigned bytes);
-    add(cycle, 1'b1, s, bytes);
+  // First beat of a packet, open when its outcome was left open by the reorder rules, and
+  // committed when it was sent on a committed decision
+  function void dequeue(longint cycle, int unsigned s, int unsigned bytes, bit open = 1'b0,
+                        bit committed = 1'b0);
+    gk_gps_event ev;
+    ev = new();
+    ev.cycle = cycle;
+    ev.dequeue = 1'b1;
+    ev.open = open;
+    ev.committed = committed;
+    ev.slice = s;
+    ev.bytes = bytes;
+    ev.decision = decisions++;
+    add(ev);
   endfunction
 
   // Run every event before cycle
@@ -82,18 +161,18 @@ class gk_gps_checker;
     while (pending.size() > 0 && pending[0].cycle < cycle) begin
       gk_gps_event ev;
       ev = pending.pop_front();
-      // an idle slice joins at its first dequeue, or at the latest after join_delay
-      for (int s = 0; s < num; s++) begin
-        if (deferred[s] > 0.0 && join_cycle[s] <= ev.cycle) begin
-          arrived[s] += deferred[s];
-          deferred[s] = 0.0;
-        end
-      end
-      if (ev.dequeue) serve(ev);
-      else if (arrived[ev.slice] - served[ev.slice] > 0.5) arrived[ev.slice] += ev.bytes;
+      if (!ev.dequeue) arrived[ev.slice] += ev.bytes;
       else begin
-        if (deferred[ev.slice] == 0.0) join_cycle[ev.slice] = ev.cycle + join_delay;
-        deferred[ev.slice] += ev.bytes;
+        apply_settings(ev.decision, ev.cycle);
+        if (ev.open) skipped_open++;
+        else if (ev.committed) begin
+          // a committed packet leaves the backlog without being service or work
+          arrived[ev.slice] -= ev.bytes;
+          committed++;
+        end else if (shaped) begin
+          served[ev.slice] += ev.bytes;
+          skipped_shaped++;
+        end else serve(ev);
       end
     end
   endfunction
@@ -126,9 +205,8 @@ class gk_gps_checker;
   function void serve(gk_gps_event ev);
     bit backlogged[];
     backlogged = new[num];
-    arrived[ev.slice] += deferred[ev.slice];
-    deferred[ev.slice] = 0.0;
     for (int s = 0; s < num; s++) backlogged[s] = arrived[s] - served[s] > 0.5;
+    backlogged[ev.slice] = 1'b1;
     served[ev.slice] += ev.bytes;
     share(ev.bytes);
     dequeues++;
@@ -143,6 +221,7 @@ class gk_gps_checker;
       if (lag > worst) begin
         worst = lag;
         worst_slice = s;
+        worst_cycle = ev.cycle;
       end
       if (lag > bound) begin
         errors++;
@@ -150,7 +229,17 @@ class gk_gps_checker;
           $display("GPS ERROR at %0d: slice %0d served %0.0f bytes, fluid GPS %0.0f", ev.cycle, s,
                    served[s], fluid[s]);
       end
+      if (verbose)
+        $display("GPS %0d slice %0d served %0.0f fluid %0.0f arrived %0.0f", ev.cycle, s,
+                 served[s], fluid[s], arrived[s]);
     end
+  endfunction
+
+  // Figures of the check, with the skipped first beats by kind
+  function string summary();
+    return $sformatf("%0d checks at %0d excess first beats, worst lag %0.0f bytes (slice %0d at %0d), %0d errors, %0d committed first beats, skipped: %0d shaped, %0d open",
+                     checks, dequeues, worst, worst_slice, worst_cycle, errors, committed,
+                     skipped_shaped, skipped_open);
   endfunction
 endclass
 
@@ -165,7 +254,6 @@ endclass
 class gk_guarantee_checker;
   int unsigned num;
   longint window = 65536;
-  longint step = 256;
   gk_tx_record records[int unsigned][$];
   real rate[];
   longint rate_cycles[int unsigned][$];
@@ -173,6 +261,10 @@ class gk_guarantee_checker;
   longint windows;
   longint skipped;
   int unsigned errors;
+  real least_margin[int unsigned];
+  longint unsigned least_bytes[int unsigned];
+  real least_need[int unsigned];
+  longint least_cycle[int unsigned];
 
   function new(int unsigned num);
     this.num = num;
@@ -217,15 +309,13 @@ class gk_guarantee_checker;
     records[s].push_back(r);
   endfunction
 
-  // Check every window that lies inside one backlogged period
+  // Check every window that lies inside one backlogged period. The fewest bytes fall in a
+  // window that opens with the period or one cycle after a first beat, so only those are taken.
   function void check_slice(int unsigned s);
     gk_tx_record list[$];
     longint busy_start;
     longint busy_end;
-    longint unsigned bytes;
     int first;
-    int lo;
-    int hi;
 
     if (rate[s] == 0.0 || !records.exists(s)) return;
     list = records[s];
@@ -233,6 +323,9 @@ class gk_guarantee_checker;
     first = 0;
     while (first < list.size()) begin
       int last;
+      int lo;
+      int hi;
+      longint unsigned bytes;
       // a period ends at the start of the last packet queued in it
       busy_start = list[first].release_cycle;
       busy_end = list[first].start_cycle;
@@ -241,20 +334,25 @@ class gk_guarantee_checker;
         last++;
         if (list[last].start_cycle > busy_end) busy_end = list[last].start_cycle;
       end
-      // slide the window with a running sum over the packets of this period
+
+      // slide the window over the opening points with a running sum
       lo = first;
       hi = first;
       bytes = 0;
-      for (longint w = busy_start; w + window <= busy_end; w += step) begin
+      for (int i = first - 1; i <= last; i++) begin
+        longint w;
         real need;
         real window_rate;
+        w = i < first ? busy_start : list[i].start_cycle + 1;
+        if (w + window > busy_end) break;
+        while (lo <= last && list[lo].start_cycle < w) begin
+          if (lo < hi) bytes -= list[lo].bytes;
+          lo++;
+        end
+        if (hi < lo) hi = lo;
         while (hi <= last && list[hi].start_cycle < w + window) begin
           bytes += list[hi].bytes;
           hi++;
-        end
-        while (lo < hi && list[lo].start_cycle < w) begin
-          bytes -= list[lo].bytes;
-          lo++;
         end
         window_rate = rate_in(s, w, w + window);
         if (window_rate < 0.0) begin
@@ -264,6 +362,12 @@ class gk_guarantee_checker;
         if (window_rate == 0.0) continue;
         need = window_rate * real'(window) - real'(MAX_PKT_BYTES);
         windows++;
+        if (!least_margin.exists(s) || real'(bytes) - need < least_margin[s]) begin
+          least_margin[s] = real'(bytes) - need;
+          least_bytes[s] = bytes;
+          least_need[s] = need;
+          least_cycle[s] = w;
+        end
         if (real'(bytes) < need) begin
           errors++;
           if (errors <= 10)
@@ -276,6 +380,9 @@ class gk_guarantee_checker;
   endfunction
 
   function void final_check();
+    windows = 0;
+    skipped = 0;
+    least_margin.delete();
     for (int unsigned s = 0; s < num; s++) check_slice(s);
   endfunction
 endclass

@@ -21,8 +21,6 @@ class gk_scoreboard;
   int unsigned egress_count;
   int unsigned drop_count[NUM_DROP_REASONS];
   int unsigned released_count;
-  bit gps_applicable;
-  longint gps_skipped;
   int unsigned open_skipped;
   int unsigned open_taken;
 
@@ -57,18 +55,22 @@ class gk_scoreboard;
   // Checker settings follow the latest commit
   function void configure_checkers();
     gk_cfg_snapshot cfg;
+    int unsigned inv[];
+    bit shaped;
     cfg = model.history[$];
-    gps_applicable = 1'b1;
+    inv = new[NUM_SLICES];
+    shaped = 1'b0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      gps.set_inv_weight(s, cfg.slice[s].inv_weight);
+      inv[s] = cfg.slice[s].inv_weight;
       // a limited peak rate caps what the committed tier can deliver
       if (!cfg.slice[s].peak_unlimited && cfg.slice[s].peak.rate < cfg.slice[s].commit.rate)
         guarantee.set_rate(s, cfg.slice[s].peak.rate, cfg.effective);
       else guarantee.set_rate(s, cfg.slice[s].commit.rate, cfg.effective);
       if (cfg.slice[s].commit.rate != 0 || !cfg.slice[s].peak_unlimited ||
           !cfg.slice[s].cap0_unlimited || !cfg.slice[s].cap1_unlimited)
-        gps_applicable = 1'b0;
+        shaped = 1'b1;
     end
+    gps.settle(gps.decisions, inv, shaped);
   endfunction
 
   // Run the model up to a cycle and collect its results. Classification trails the bench by the
@@ -77,7 +79,6 @@ class gk_scoreboard;
     if (cycle > last_seen) last_seen = cycle;
     model.advance(all ? cycle : cycle - model.issue_slack - 1);
     drain();
-    gps.advance(cycle);
   endfunction
 
   function void drain();
@@ -191,8 +192,9 @@ class gk_scoreboard;
     if (taken_open) model.count_tx(mp, p);
     else model.egress(mp, p);
     sent.push_back(mp);
-    if (gps_applicable) gps.dequeue(p.first_cycle, mp.slice, p.length);
-    else gps_skipped++;
+    // every arrival before the first beat is known, later ones queue behind it
+    gps.dequeue(p.first_cycle, mp.slice, p.length, taken_open);
+    gps.advance(p.first_cycle);
     guarantee.add(mp.slice, mp.release_cycle, p.first_cycle, p.length);
     // latency samples only from a quiet system with credits in hand
     if (mp.in_order && last_egress_end < mp.pkt.first_cycle &&
@@ -249,6 +251,7 @@ class gk_scoreboard;
   function void final_check();
     int unsigned missing;
     advance(last_seen + 1, 1'b1);
+    gps.advance(last_seen + 2);
 
     // packets released to the queues that never left
     missing = 0;
@@ -274,8 +277,7 @@ class gk_scoreboard;
     for (int r = 1; r < NUM_DROP_REASONS; r++) begin
       if (drop_count[r] > 0) $display("SCOREBOARD:   %s %0d", gk_drop_e'(r), drop_count[r]);
     end
-    $display("SCOREBOARD: GPS %0d checks, worst lag %0.0f bytes (slice %0d), %0d dequeues skipped",
-             gps.checks, gps.worst, gps.worst_slice, gps_skipped);
+    $display("SCOREBOARD: GPS %s", gps.summary());
     $display("SCOREBOARD: guarantee %0d windows, latency %0d of %0d samples compared",
              guarantee.windows, latency.compared, latency.samples);
     $display("SCOREBOARD: %0d commits checked for loss, duplication and flow order",

@@ -669,10 +669,72 @@ module tb_model;
     end
     gps.advance(t + 1);
     $display("  unfair schedule: %0d errors, worst %0.0f", gps.errors, gps.worst);
-    // slice 0 joins at dequeue 64 (cycle 1,025) and is owed 250 bytes of every later one,
-    // so both slices are past 2 x 9,216 bytes from dequeue 137 on
-    check(gps.errors == 2 * (200 - 137), $sformatf("unfair schedule found %0d times", gps.errors));
-    check(gps.worst >= 34000.0 - 1.0, $sformatf("lag after 200 packets %0.0f", gps.worst));
+    // slice 0 is backlogged from cycle 0 and is owed 250 bytes of every dequeue, so both slices
+    // are past 2 x 9,216 bytes from dequeue 74 on
+    check(gps.errors == 2 * (200 - 73), $sformatf("unfair schedule found %0d times", gps.errors));
+    check(gps.worst >= 50000.0 - 1.0, $sformatf("lag after 200 packets %0.0f", gps.worst));
+  endtask
+
+  // Joining without credit, first beat ahead of an arrival, settings at a decision, skips
+  task automatic test_gps_rules();
+    gk_gps_checker gps;
+    int unsigned inv[];
+    $display("test_gps_rules");
+    // slice 1 idle while slice 0 takes 30 packets, then joins and shares equally
+    gps = new(2);
+    gps.arrive(0, 0, 1000000);
+    for (int i = 0; i < 30; i++) gps.dequeue(10 + i, 0, 1000);
+    gps.arrive(100, 1, 1000000);
+    for (int i = 0; i < 40; i++) gps.dequeue(200 + i, i % 2, 1000);
+    gps.advance(1000);
+    check(gps.errors == 0 && gps.worst <= 1000.0,
+          $sformatf("late joiner gets no credit for idle time, worst %0.0f", gps.worst));
+    check(gps.fluid[1] == 20000.0, $sformatf("joiner fluid %0.0f of 20,000", gps.fluid[1]));
+
+    // an arrival in the cycle of a first beat does not share its work
+    gps = new(2);
+    gps.arrive(0, 0, 100000);
+    gps.arrive(5, 1, 100000);
+    gps.dequeue(5, 0, 9000);
+    gps.advance(6);
+    check(gps.fluid[1] == 0.0, $sformatf("same-cycle arrival got %0.0f bytes", gps.fluid[1]));
+
+    // weights 1:1 until decision 10, then 3:1, and a shaped stretch that restarts the reference
+    gps = new(2);
+    inv = new[2];
+    inv = '{256, 256};
+    gps.settle(0, inv, 1'b0);
+    inv = '{256, 768};
+    gps.settle(10, inv, 1'b0);
+    inv = '{256, 768};
+    gps.settle(30, inv, 1'b1);
+    gps.settle(40, inv, 1'b0);
+    gps.arrive(0, 0, 1000000);
+    gps.arrive(0, 1, 1000000);
+    for (int i = 0; i < 10; i++) gps.dequeue(1 + i, i % 2, 1000);
+    for (int i = 0; i < 20; i++) gps.dequeue(20 + i, i % 4 == 3, 1000);
+    for (int i = 0; i < 10; i++) gps.dequeue(50 + i, 1, 1000);
+    for (int i = 0; i < 20; i++) gps.dequeue(70 + i, i % 4 == 3, 1000);
+    gps.dequeue(95, 1, 500, 1'b1);
+    gps.advance(100);
+    check(gps.errors == 0 && gps.worst <= 1000.0,
+          $sformatf("weights follow the settings decision, worst %0.0f", gps.worst));
+    check(gps.skipped_shaped == 10 && gps.skipped_open == 1 && gps.dequeues == 50,
+          $sformatf("skips: %0d shaped, %0d open, %0d checked dequeues", gps.skipped_shaped,
+                    gps.skipped_open, gps.dequeues));
+
+    // the same weights applied one decision early are caught
+    gps = new(2);
+    inv = '{256, 256};
+    gps.settle(0, inv, 1'b0);
+    inv = '{256, 65535};
+    gps.settle(2, inv, 1'b0);
+    gps.arrive(0, 0, 1000000);
+    gps.arrive(0, 1, 1000000);
+    for (int i = 0; i < 40; i++) gps.dequeue(1 + i, i % 2, 9216);
+    gps.advance(100);
+    check(gps.errors > 0, $sformatf("equal service against weights 1 and 256 is caught, worst %0.0f",
+                                    gps.worst));
   endtask
 
   // Committed bytes per 65,536-cycle window
@@ -955,6 +1017,7 @@ module tb_model;
     test_scoreboard_order();
     test_credits();
     test_gps();
+    test_gps_rules();
     test_guarantee();
     test_wf2q_gps();
     test_reservation();

@@ -962,6 +962,7 @@ package gk_tests_pkg;
   endclass
 
   `include "gk_usecase_tests.svh"
+  `include "gk_sched_tests.svh"
 
   // Test selection and result
   class gk_test_runner;
@@ -1064,7 +1065,12 @@ package gk_tests_pkg;
           line.target = "tb-uc1_dup";
           return line;
         end
-        default: return usecase_test(name);
+        default: begin
+          gk_test t;
+          t = usecase_test(name);
+          if (t == null) t = sched_test(name);
+          return t;
+        end
       endcase
     endfunction
 

@@ -402,9 +402,9 @@
       sb.gps.worst = 0.0;
       feed_until(env.vif.cycle + 150000);
       quiet_drain();
-      figure($sformatf("weights 1 to 4,095: worst lag from fluid GPS = %0.0f bytes on slice %0d, bound %0d, %0d checks, %0d errors",
-                       sb.gps.worst, sb.gps.worst_slice, 2 * MAX_PKT_BYTES, sb.gps.checks,
-                       sb.gps.errors));
+      figure($sformatf("weights 1 to 4,095: worst lag from fluid GPS = %0.0f bytes on slice %0d at cycle %0d, bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open",
+                       sb.gps.worst, sb.gps.worst_slice, sb.gps.worst_cycle, 2 * MAX_PKT_BYTES,
+                       sb.gps.checks, sb.gps.errors, sb.gps.skipped_shaped, sb.gps.skipped_open));
 
       // Set one weight-63 slice of 78-byte packets against weight-1 slices of 9,216 bytes
       for (int unsigned s = 0; s < NUM_SLICES; s++) regs.slice_write(s, S_INV_WEIGHT, 256);
@@ -426,9 +426,10 @@
         sb.gps.worst = 0.0;
         feed_until(env.vif.cycle + 120000);
         quiet_drain();
-        figure($sformatf("weight 63 at 78 bytes against weight 1 at 9,216 bytes: worst lag = %0.0f bytes on slice %0d, bound %0d, %0d checks, %0d errors",
+        figure($sformatf("weight 63 at 78 bytes against weight 1 at 9,216 bytes: worst lag = %0.0f bytes on slice %0d, bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open in all",
                          sb.gps.worst, sb.gps.worst_slice, 2 * MAX_PKT_BYTES,
-                         sb.gps.checks - checks_before, sb.gps.errors - errors_before));
+                         sb.gps.checks - checks_before, sb.gps.errors - errors_before,
+                         sb.gps.skipped_shaped, sb.gps.skipped_open));
       end
       tier_handover();
     endtask
@@ -472,16 +473,15 @@
       feed_until(measure_end + 2000);
       quiet_drain();
 
-      // Replay the egress order through the bucket mirror into a fluid GPS reference. Slices 1
-      // to 3 arrive when the model released their packets, and slice 0 stays backlogged.
+      // Replay the egress order through the bucket mirror into a fluid GPS reference. Packets
+      // arrive when the model released them, and those released earlier at the start.
       gps = new(NUM_SLICES);
       foreach (inv[s]) gps.set_inv_weight(s, inv[s]);
       foreach (sb.sent[i]) release_at[sb.sent[i].id] = sb.sent[i].release_cycle;
-      gps.arrive(measure_start - 1, 0, 32'h7000_0000);
       foreach (probe.sent[i]) begin
         gk_uc_beat b;
         b = probe.sent[i];
-        if (b.slice < 1 || b.slice > 3 || b.first_cycle < measure_start) continue;
+        if (b.slice > 3 || b.first_cycle < measure_start) continue;
         if (!release_at.exists(b.id)) continue;
         gps.arrive(release_at[b.id] < measure_start ? measure_start - 1 : release_at[b.id], b.slice,
                    b.length);
@@ -513,8 +513,10 @@
         prev_length = b.length;
         if (b.first_cycle < measure_start || b.first_cycle > measure_end) continue;
         if (b.slice > 3) continue;
-        if (is_committed) committed++;
-        else begin
+        if (is_committed) begin
+          gps.dequeue(b.first_cycle, b.slice, b.length, 1'b0, 1'b1);
+          committed++;
+        end else begin
           gps.dequeue(b.first_cycle, b.slice, b.length);
           excess++;
         end
@@ -890,9 +892,9 @@
       regs.commit();
       feed_until(env.vif.cycle + 60000);
       quiet_drain();
-      figure($sformatf("weight drop on the minimum-finish slice: worst lag from fluid GPS = %0.0f bytes on slice %0d, bound %0d, %0d checks, %0d errors",
+      figure($sformatf("weight drop on the minimum-finish slice: worst lag from fluid GPS = %0.0f bytes on slice %0d, bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open",
                        sb.gps.worst, sb.gps.worst_slice, 2 * MAX_PKT_BYTES, sb.gps.checks,
-                       sb.gps.errors));
+                       sb.gps.errors, sb.gps.skipped_shaped, sb.gps.skipped_open));
       if (sb.gps.checks == 0) gk_log::error("no GPS check was made");
     endtask
   endclass

@@ -1,0 +1,76 @@
+// Scheduler tests
+
+  // Committed slices whose rates sum to the link, at the smallest legal depth, against a flood
+  class gk_test_guarantee_full extends gk_uc_test;
+    int unsigned committed = 2;
+
+    virtual task body();
+      real gbps;
+      longint unsigned least_all;
+      max_cycles = 700000;
+      expect_all_delivered = 0;
+      env.source.rate = 1.2;
+      start_test();
+
+      // Split the link among the committed slices, each with depth 0 and its own reservation
+      gbps = 100.0 / real'(committed);
+      for (int unsigned k = 0; k < committed; k++) begin
+        set_commit(1 + k, gbps, 0);
+        regs.slice_write(1 + k, S_RESERVED_CELLS, NUM_CELLS / (2 * committed));
+      end
+      for (int unsigned s = 16; s < 32; s++) regs.slice_write(s, S_ALPHA_SHIFT, 3);
+      regs.commit();
+      progress($sformatf("%0d slices committed %0.2f Gb/s each with depth 0, slices 16 to 31 flood",
+                         committed, gbps));
+
+      // Offer each committed slice about 1.3 times its rate and flood the rest at 180%
+      env.source.rate = 1.8;
+      mix.clear();
+      for (int unsigned k = 0; k < committed; k++)
+        mix.add(1 + k, 0.72 / real'(committed), 1518, MAX_PKT_BYTES, 4);
+      for (int unsigned s = 16; s < 32; s++) mix.add(s, 0.28 / 16.0, 78, MAX_PKT_BYTES, 2);
+      feed_until(env.vif.cycle + 240000);
+      quiet_drain();
+
+      // Take the scoreboard's windows, which lie inside each slice's backlog
+      sb.guarantee.final_check();
+      least_all = '1;
+      for (int unsigned k = 0; k < committed; k++) begin
+        int unsigned s;
+        s = 1 + k;
+        if (!sb.guarantee.least_margin.exists(s)) begin
+          gk_log::error($sformatf("slice %0d: no 65,536-cycle window inside its backlog", s));
+          continue;
+        end
+        if (sb.guarantee.least_bytes[s] < least_all) least_all = sb.guarantee.least_bytes[s];
+        figure($sformatf("slice %0d at %0.2f Gb/s, depth 0: least bytes in a 65,536-cycle window = %0d at cycle %0d, committed less one packet = %0.0f",
+                         s, gbps, sb.guarantee.least_bytes[s], sb.guarantee.least_cycle[s],
+                         sb.guarantee.least_need[s]));
+      end
+      figure($sformatf("%0d committed slices summing to the link, depth 0: least bytes of any slice in a window = %0d, target %0.0f, %0d windows, %0d short (target 0), %0d skipped across a change",
+                       committed, least_all, gbps * 2.5 / 8.0 * 65536.0 - real'(MAX_PKT_BYTES),
+                       sb.guarantee.windows, sb.guarantee.errors, sb.guarantee.skipped));
+      figure($sformatf("GPS check: %s", sb.gps.summary()));
+      if (sb.guarantee.windows == 0) gk_log::error("no guarantee window was checked");
+
+      // The scoreboard counts the short windows again at the end
+      sb.guarantee.errors = 0;
+    endtask
+  endclass
+
+  // Scheduler tests by name
+  function automatic gk_test sched_test(string name);
+    case (name)
+      "guarantee_full_2": begin
+        gk_test_guarantee_full t = new();
+        t.committed = 2;
+        return t;
+      end
+      "guarantee_full_8": begin
+        gk_test_guarantee_full t = new();
+        t.committed = 8;
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction

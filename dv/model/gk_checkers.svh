@@ -17,6 +17,7 @@ class gk_gps_settings;
   longint decision;
   longint after_cycle;
   longint waiting;
+  longint named;
   real weight[];
   bit shaped;
 endclass
@@ -42,6 +43,11 @@ class gk_gps_checker;
   longint skipped_open;
   longint committed;
   longint settings_applied;
+  longint commits_named;
+  // Every commit must be named by the boundary register, and at most this many decisions wait
+  // behind m_axis: 2 in the scheduler's output FIFO and 5 in the egress
+  bit require_named;
+  int unsigned waiting_max = 7;
   int unsigned errors;
   bit verbose;
 
@@ -98,17 +104,46 @@ class gk_gps_checker;
     c.decision = -1;
     c.after_cycle = after_cycle;
     c.waiting = waiting;
+    c.named = -1;
     c.weight = new[num];
     foreach (c.weight[s]) c.weight[s] = 1.0 / real'(inv_weight[s]);
     c.shaped = shaped;
     changes.push_back(c);
   endfunction
 
+  // Name the first decision of the latest commit's settings from the boundary register, which
+  // counts the decisions that started in the commit's access cycle or earlier
+  function void name_commit(longint decisions_before);
+    if (changes.size() == 0 || changes[$].after_cycle < 0) begin
+      errors++;
+      $display("GPS ERROR: a commit boundary of %0d decisions names no pending commit",
+               decisions_before);
+      return;
+    end
+    changes[$].named = decisions_before;
+    commits_named++;
+  endfunction
+
   function void apply_settings(longint decision, longint cycle);
     // name the decision of each commit once a first beat comes after its cycle
     foreach (changes[i]) begin
-      if (changes[i].decision < 0 && cycle > changes[i].after_cycle)
+      if (changes[i].decision >= 0 || cycle <= changes[i].after_cycle) continue;
+      if (changes[i].named >= 0) begin
+        // the decisions started by the commit cover the first beats up to it and a few waiting
+        if (changes[i].named < decision || changes[i].named > decision + waiting_max) begin
+          errors++;
+          $display("GPS ERROR: commit at %0d names decision %0d, %0d first beats were made by then and at most %0d decisions wait",
+                   changes[i].after_cycle, changes[i].named, decision, waiting_max);
+        end
+        changes[i].decision = changes[i].named;
+      end else begin
+        if (require_named) begin
+          errors++;
+          $display("GPS ERROR: commit at %0d has no named boundary decision",
+                   changes[i].after_cycle);
+        end
         changes[i].decision = decision + changes[i].waiting;
+      end
     end
     while (changes.size() > 0 && changes[0].decision >= 0 && changes[0].decision <= decision) begin
       gk_gps_settings c;

@@ -70,7 +70,7 @@ class gk_scoreboard;
           !cfg.slice[s].cap0_unlimited || !cfg.slice[s].cap1_unlimited)
         shaped = 1'b1;
     end
-    gps.settle(gps.decisions, inv, shaped);
+    gps.settle_after(cfg.effective - 1, 0, inv, shaped);
   endfunction
 
   // Run the model up to a cycle and collect its results. Classification trails the bench by the

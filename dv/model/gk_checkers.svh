@@ -36,6 +36,7 @@ class gk_gps_checker;
   real worst;
   int unsigned worst_slice;
   longint worst_cycle;
+  real worst_ahead;
   longint checks;
   longint dequeues;
   longint decisions;
@@ -137,7 +138,7 @@ class gk_gps_checker;
         end
         changes[i].decision = changes[i].named;
       end else begin
-        if (require_named) begin
+        if (require_named && changes[i].after_cycle >= 0) begin
           errors++;
           $display("GPS ERROR: commit at %0d has no named boundary decision",
                    changes[i].after_cycle);
@@ -257,6 +258,7 @@ class gk_gps_checker;
         worst = lag;
         worst_slice = s;
         worst_cycle = ev.cycle;
+        worst_ahead = served[s] - fluid[s];
       end
       if (lag > bound) begin
         errors++;
@@ -272,9 +274,10 @@ class gk_gps_checker;
 
   // Figures of the check, with the skipped first beats by kind
   function string summary();
-    return $sformatf("%0d checks at %0d excess first beats, worst lag %0.0f bytes (slice %0d at %0d), %0d errors, %0d committed first beats, skipped: %0d shaped, %0d open",
-                     checks, dequeues, worst, worst_slice, worst_cycle, errors, committed,
-                     skipped_shaped, skipped_open);
+    return $sformatf("%0d checks at %0d excess first beats, worst lag %0.0f bytes (slice %0d at %0d, %s fluid), %0d errors, %0d committed first beats, skipped: %0d shaped, %0d open",
+                     checks, dequeues, worst, worst_slice, worst_cycle,
+                     worst_ahead > 0.0 ? "ahead of" : "behind", errors, committed, skipped_shaped,
+                     skipped_open);
   endfunction
 endclass
 

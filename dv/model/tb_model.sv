@@ -735,6 +735,34 @@ module tb_model;
     gps.advance(100);
     check(gps.errors > 0, $sformatf("equal service against weights 1 and 256 is caught, worst %0.0f",
                                     gps.worst));
+
+    // a commit in cycle 100 named as decision 3, two first beats before it and one waiting
+    gps = new(2);
+    gps.require_named = 1'b1;
+    inv = '{256, 256};
+    gps.settle_after(-1, 0, inv, 1'b0);
+    inv = '{256, 768};
+    gps.settle_after(100, 0, inv, 1'b0);
+    gps.name_commit(3);
+    gps.arrive(0, 0, 1000000);
+    gps.arrive(0, 1, 1000000);
+    for (int i = 0; i < 3; i++) gps.dequeue(50 + 40 * i, i % 2, 1000);
+    for (int i = 0; i < 40; i++) gps.dequeue(200 + i, i % 4 == 3, 1000);
+    gps.advance(300);
+    check(gps.errors == 0 && gps.settings_applied == 2 && gps.weight[1] == 1.0 / 768.0,
+          $sformatf("named boundary applied, %0d errors, worst %0.0f", gps.errors, gps.worst));
+
+    // a named decision beyond the decisions that can wait, and a commit left unnamed
+    gps = new(2);
+    gps.require_named = 1'b1;
+    gps.settle_after(100, 0, inv, 1'b0);
+    gps.name_commit(20);
+    gps.settle_after(400, 0, inv, 1'b0);
+    gps.arrive(0, 0, 1000000);
+    for (int i = 0; i < 30; i++) gps.dequeue(50 + 20 * i, 0, 1000);
+    gps.advance(1000);
+    check(gps.errors == 2, $sformatf("out-of-bound and unnamed boundaries caught, %0d errors",
+                                     gps.errors));
   endtask
 
   // Committed bytes per 65,536-cycle window

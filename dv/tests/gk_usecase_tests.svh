@@ -402,9 +402,10 @@
       sb.gps.worst = 0.0;
       feed_until(env.vif.cycle + 150000);
       quiet_drain();
-      figure($sformatf("weights 1 to 4,095: worst lag from fluid GPS = %0.0f bytes on slice %0d at cycle %0d, bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open",
-                       sb.gps.worst, sb.gps.worst_slice, sb.gps.worst_cycle, 2 * MAX_PKT_BYTES,
-                       sb.gps.checks, sb.gps.errors, sb.gps.skipped_shaped, sb.gps.skipped_open));
+      figure($sformatf("weights 1 to 4,095: worst lag from fluid GPS = %0.0f bytes on slice %0d at cycle %0d (%0.0f ahead), bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open",
+                       sb.gps.worst, sb.gps.worst_slice, sb.gps.worst_cycle, sb.gps.worst_ahead,
+                       2 * MAX_PKT_BYTES, sb.gps.checks, sb.gps.errors, sb.gps.skipped_shaped,
+                       sb.gps.skipped_open));
 
       // Set one weight-63 slice of 78-byte packets against weight-1 slices of 9,216 bytes
       for (int unsigned s = 0; s < NUM_SLICES; s++) regs.slice_write(s, S_INV_WEIGHT, 256);
@@ -499,8 +500,9 @@
         bit is_committed;
         b = probe.sent[i];
         if (b.first_cycle < commit_cycle) continue;
-        tokens += rate * real'((b.first_cycle - last_cycle) / 8);
-        last_cycle += ((b.first_cycle - last_cycle) / 8) * 8;
+        // refills fall in every cycle that is a multiple of 8
+        tokens += rate * real'(b.first_cycle / 8 - last_cycle / 8);
+        last_cycle = b.first_cycle;
         if (tokens > depth) tokens = depth;
         is_committed = 0;
         if (b.slice == 0) begin
@@ -530,6 +532,9 @@
         gk_log::error($sformatf("excess share left fluid GPS by more than two packets %0d times",
                                 gps.errors));
       if (committed == 0 || excess == 0) gk_log::error("slice 0 never changed tier");
+      for (int unsigned s = 0; s < 4; s++)
+        figure($sformatf("tier hand-over: slice %0d weight %0d: excess service %0.0f bytes, fluid GPS %0.0f bytes",
+                         s, weight[s], gps.served[s], gps.fluid[s]));
     endtask
   endclass
 

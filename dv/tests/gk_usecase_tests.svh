@@ -314,7 +314,6 @@
       if (burst_drops != 0)
         gk_log::error($sformatf("idle slice lost %0d burst packets on its reservation", burst_drops));
       if (flood_drops == 0) gk_log::error("the shared pool never refused a flood packet during the burst");
-      report_slice(1, 40.0);
 
       // Let slice 2 burst alone with a deep bucket, then slice 3 arrives with a full one
       env.source.rate = 1.2;
@@ -332,11 +331,12 @@
       for (int unsigned s = 8; s < 24; s++) mix.add(s, 0.30 / 16.0, 256, MAX_PKT_BYTES);
       feed_until(env.vif.cycle + 160000);
       quiet_drain();
-      report_slice(2, 30.0);
-      report_slice(3, 30.0);
 
       // The guarantee checker runs at the end, take its figures here
       sb.guarantee.final_check();
+      report_slice(1, 40.0);
+      report_slice(2, 30.0);
+      report_slice(3, 30.0);
       figure($sformatf("guarantee windows checked = %0d, short windows = %0d (target 0), skipped across a change = %0d",
                        sb.guarantee.windows, sb.guarantee.errors, sb.guarantee.skipped));
       if (sb.guarantee.windows == 0) gk_log::error("no guarantee window was checked");
@@ -344,34 +344,15 @@
       sb.guarantee.windows = 0;
     endtask
 
-    // Smallest byte count of the slice in any window inside its backlog
+    // Smallest byte count of the slice in any window inside its backlog, from the checker
     function void report_slice(int unsigned s, real gbps);
-      longint first;
-      longint last;
-      longint unsigned least;
-      real need;
-      int unsigned lo;
-      longint unsigned bytes;
-      first = -1;
-      last = -1;
-      foreach (probe.sent[i]) if (probe.sent[i].slice == s) begin
-        if (first < 0) first = probe.sent[i].first_cycle;
-        last = probe.sent[i].first_cycle;
+      if (!sb.guarantee.least_margin.exists(s)) begin
+        gk_log::error($sformatf("slice %0d: no 65,536-cycle window inside its backlog", s));
+        return;
       end
-      need = gbps * 2.5 / 8.0 * 65536.0 - real'(MAX_PKT_BYTES);
-      least = '1;
-      for (longint w = first; w + 65536 <= last; w += 1024) begin
-        bytes = 0;
-        foreach (probe.sent[i])
-          if (probe.sent[i].slice == s && probe.sent[i].first_cycle >= w &&
-              probe.sent[i].first_cycle < w + 65536)
-            bytes += probe.sent[i].length;
-        if (bytes < least) least = bytes;
-      end
-      if (least == '1) figure($sformatf("slice %0d: backlog shorter than one window", s));
-      else
-        figure($sformatf("slice %0d at %0.0f Gb/s: least bytes in a 65,536-cycle window = %0d, committed less one packet = %0.0f",
-                         s, gbps, least, need));
+      figure($sformatf("slice %0d at %0.0f Gb/s: least bytes in a 65,536-cycle window = %0d at cycle %0d, committed less one packet = %0.0f",
+                       s, gbps, sb.guarantee.least_bytes[s], sb.guarantee.least_cycle[s],
+                       sb.guarantee.least_need[s]));
     endfunction
   endclass
 

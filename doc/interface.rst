@@ -772,7 +772,8 @@ starts on ``m_axis``, the fluid server does work equal to the packet's length in
 reference needs no link rate and is not disturbed by credit stalls. The work is divided among
 the slices backlogged in the reference in proportion to their weights, 2^16 / INV_WEIGHT. A
 slice whose backlog runs out takes only what it holds, and the rest of that work is divided
-among the others in the same way.
+among the others in the same way. The weights of a commit apply in the reference from the same
+decision as in the scheduler, where decision k is the k-th packet on ``m_axis`` since reset.
 
 A packet arrives at the reference in the cycle in which the reorder engine releases it
 (``tlast`` + 26 for a packet that is not held). A slice is backlogged in the reference while the

@@ -792,7 +792,9 @@ packets. Time in the committed tier therefore takes no work in the reference, so
 earns nor loses excess share by holding committed credit. The tier of a decision is not seen
 at the ports. To check the excess share with a committed rate set, you replay the committed
 bucket over the first beats by the Tiers and Shaper rules and count a first beat as committed
-when that bucket held tokens.
+when that bucket held tokens. The decision comes before the first beat, so near a hand-over the
+replay can put a packet in the wrong tier. The error stays within a few packets, because the
+replayed bucket gains and loses tokens at the same rate as the real one.
 
 The reference is restarted with every service equal to its fluid service at reset. The check is
 left out, and the test prints the count of each kind, for these first beats:

@@ -297,7 +297,10 @@ is below the FIFO depth. Among those, the slices with the fewest packets held or
 served first, round robin among equals, and a slice is never granted in two consecutive cycles
 (``gk_sched_req``). Up to 16 requests are in flight, and the bound slice and class of each
 response come from a 16-entry tag FIFO. The three costs of a returned packet are multiplied in two
-stages on its way into the head FIFO, each a half 16 × 16 multiply per stage.
+stages on its way into the head FIFO, each a half 16 × 16 multiply per stage. The class picker
+counts a pick one cycle after its grant, from registered slice and class, which keeps the grant
+out of the class counters. That is safe because a slice is never granted in two consecutive
+cycles.
 
 The head FIFOs only fill while decisions are slower than requests. gk_qmgr serves one request
 every two cycles, the same as the decision rate, so while the egress keeps up each FIFO holds
@@ -323,7 +326,11 @@ or by F.
 Because V moves in the cycle after the decision, the next decision compares S with V from one
 decision earlier, and the minimum-S fallback keeps the loop busy in that case. Each stage holds
 one 32-bit comparison level. A decision is started only when the 2-entry output FIFO will have
-room for it. Assertions check that every live S stays within [V − C, V + C] and every live F within
+room for it and fewer than 72 cells are decided ahead of the link. ``ahead_q`` adds the cells of
+each decision and subtracts those of each release that the egress reports at a packet's last
+beat (``sent_valid_i``, the same pulse that releases the admission charge). Without this limit
+the egress could hold up to 8 maximum packets of decisions made while a committed slice was
+briefly out of tokens, and the slice would fall that far behind its rate. Assertions check that every live S stays within [V − C, V + C] and every live F within
 [V − C, V + 2C], one cycle after the update because S moves a cycle before V, and that D never
 leads now by more than one committed cost.
 
@@ -333,9 +340,19 @@ Shaper
 gk_shaper keeps, per slice, a committed bucket, a peak bucket and the cap buckets of classes 0
 and 1 (``gk_shaper_bucket``), as signed byte counts with 12 fraction bits in flops. Every bucket
 is refilled by its rate every 8 cycles. A committed decision debits the committed and peak
-buckets, and an excess decision the peak bucket. The debit reaches the buckets one decision late,
-so ``tier_o`` also reports whether each bucket holds more than one maximum packet, and gk_sched
-uses that for the slice that won the previous decision.
+buckets, and an excess decision the peak bucket. The debit reaches the buckets in the second
+cycle after the decision, after the next decision has started. ``tier_o`` therefore carries a
+level per bucket (whole bytes saturated at 16 bits, and a flag for a nonzero fraction), and each
+leaf registers its tier flags in the second cycle of every decision. The winner compares its
+levels with the length of the packet it has just won, and every other slice compares them with
+zero, so the next decision sees the buckets exactly as they are after the debit.
+
+The committed bucket has a depth floor of rate + 4 × 9,216 bytes (``COMMIT_FLOOR_PACKETS``),
+the peak and cap buckets rate + 9,216 bytes. The interface specification derives the committed
+floor from the 72-cell limit on decisions ahead of the link.
+
+A commit holds the refill for three cycles, until the depth and threshold registers that follow
+the rate hold the new set, so that no refill mixes an old depth with a new rate.
 
 .. list-table::
    :header-rows: 1
@@ -346,8 +363,7 @@ uses that for the slice that won the previous decision.
      - Meaning
    * - ``tier_i``
      - ``tier_o``
-     - Per slice: committed tokens above zero (and rate set), above one maximum packet, peak
-       tokens above zero, above one maximum packet
+     - Per slice: committed level (zero when COMMIT_RATE is zero) and peak level
    * - ``cap_ok_i``
      - ``cap_ok_o``
      - Per slice and class 0 and 1: cap tokens above zero
@@ -360,6 +376,19 @@ uses that for the slice that won the previous decision.
    * - ``shp_cap_fix_*``
      - ``cap_fix_*``
      - A class 0 or 1 response, 9,216 minus the length given back
+
+Commit sweep
+~~~~~~~~~~~~
+
+The costs of a fetched packet are kept in its head FIFO entry, so a commit that changes an
+inverse must rewrite them. ``gk_sched_sweep`` starts on the commit pulse and walks every slot,
+slices inside levels counted from the head, one slot per cycle. It reads the length, multiplies
+it in the same two half-multiply stages as a response, and writes the costs back if the slot held
+a packet when it was read. Nothing leaves a head FIFO during the walk, and a push always goes to
+an empty slot, so a rewrite never lands on another packet. After the last write every leaf
+reloads F and its key from the new costs in one second cycle. Decisions are held from the commit
+cycle to that reload, which takes 10 × NUM_SLICES + 4 cycles. Responses keep arriving and are
+costed with the new set.
 
 Measured decision rate in ``make unit-sched``, with responses after 6 or 8 cycles at every build:
 

@@ -643,6 +643,10 @@ Scheduler
 
 The scheduler makes at most one decision every two cycles. Each decision first picks a slice and
 then sends the head packet of that slice, which was fetched ahead of time by the class picker.
+No decision starts while the packets already decided hold 72 cells (two maximum packets) or
+more, where a packet counts ceil(length / 256) cells from its decision until the cycle after its
+last beat is accepted on ``m_axis``. This keeps the link time queued ahead of a new decision
+short.
 
 Formats
 ~~~~~~~
@@ -680,9 +684,8 @@ A cost is a 14-bit length in bytes times a 16-bit inverse, so it is below C = 9,
      - Real time in units of 1/256 cycle. now advances by 256 every cycle from 0 at reset
 
 The weight cost of a packet is length × INV_WEIGHT, its link cost length × LINK_INV and its
-committed cost length × COMMIT_INV_RATE. The costs of a head packet are taken with the
-registers in force when it is fetched, so a weight change applies to the next packet fetched,
-never to packets already fetched.
+committed cost length × COMMIT_INV_RATE. A decision uses the registers in force when it starts,
+for head packets fetched before a commit as well (see Changes at a commit).
 
 Class picker
 ~~~~~~~~~~~~
@@ -712,9 +715,13 @@ Tiers
 A slice with a fetched head packet is in the committed tier while its committed bucket and its
 peak bucket both hold tokens (above zero) and COMMIT_RATE is not zero. It is in the excess set
 while its peak bucket holds tokens and its committed bucket does not, or COMMIT_RATE is zero.
-Otherwise it is not served. The shaper sees the debit of a decision one decision late, so for the
-slice that won the previous decision, tokens count only when they exceed one maximum packet
-(9,216 bytes).
+Otherwise it is not served.
+
+A decision sees every bucket with the debits of all earlier decisions taken. For a decision whose
+second cycle is b, the bucket contents are those at the start of cycle b − 2, so they include
+every refill made in cycle b − 3 or earlier, and the packet of the decision whose second cycle
+was b − 2 is taken from them. Only the bucket that decision debited loses that packet (see
+Shaper).
 
 Selection
 ~~~~~~~~~
@@ -743,11 +750,15 @@ when the decision started::
    t = V + link cost of the packet served
    V = min(max(t, min S), min S + C), and never below the old V
 
-A slice leaves the excess set when it has no head packet or its tier changes. While it is
-outside, its S is set to V whenever V has reached it, so on entry S = max(S, V). In the same way
-D is set to now whenever now has reached it while the slice is outside the committed tier. The D
+A slice leaves the excess set when it has no head packet or its tier changes. While it has no
+head packet, and in the second cycle of the decision in which a newly fetched head first
+appears, its S is set to V whenever V has reached it, so a slice that becomes backlogged joins
+at S = max(S, V). A slice that holds a head packet outside the excess set (in the committed tier
+or without peak tokens) keeps its S, so a committed visit neither earns nor loses excess share,
+except that S is raised to V − C whenever it falls further behind V. D is set to now whenever now
+has reached it while the slice is outside the committed tier. The D
 of a slice that stays in the committed tier is not limited from below, so the committed rates
-you set must add up to less than the link rate. A newly fetched head at an empty slice competes
+you set must add up to no more than the link rate. A newly fetched head at an empty slice competes
 from the decision after the next one.
 
 Every live S stays within [V − C, V + C] and every live F within [V − C, V + 2C].
@@ -756,12 +767,43 @@ Shaper
 ~~~~~~
 
 Each slice has a committed bucket, a peak bucket and a cap bucket for each of classes 0 and 1.
-Every bucket is refilled by its rate once every 8 cycles, up to its depth. A depth below
-rate + 9,216 bytes is treated as that minimum, so a refill never clips tokens that a packet was
-owed. A committed decision takes the packet length from the committed and the peak bucket, and an
-excess decision from the peak bucket. The UNLIMITED bit of PEAK_RATE, CAP0_RATE or CAP1_RATE holds
-that bucket full. A change of depth does not refill a bucket, and tokens above a lowered depth
-are clipped at the next refill.
+Every bucket is refilled by its rate, up to its depth, in every cycle that is a multiple of 8,
+except after a commit (see Changes at a commit). A committed decision takes the packet length
+from the committed and the peak bucket, and an excess decision from the peak bucket. The
+UNLIMITED bit of PEAK_RATE, CAP0_RATE or CAP1_RATE holds that bucket full. A change of depth does
+not refill a bucket, and tokens above a lowered depth are clipped at the next refill.
+
+A peak or cap depth below rate + 9,216 bytes is treated as that minimum. A committed depth below
+rate + 36,864 bytes (four maximum packets) is treated as that minimum, so that a refill never
+clips tokens that a backlogged committed slice is owed. The floor follows from the longest wait
+of a slice that holds committed tokens. Because of the 72-cell limit on decided packets, at most three
+maximum packets of link time are queued ahead of the slice when it enters the committed tier,
+the limit and the one decision made while the count catches up. From then on it
+wins every decision slot, or shares the slots by key with other committed slices. Because the
+committed rates add up to no more than the link rate, its tokens grow by at most the link time
+queued ahead of it, and they are never more than one maximum packet below zero.
+
+Changes at a commit
+~~~~~~~~~~~~~~~~~~~
+
+A decision starts in its first cycle. Let a be the access cycle of a COMMIT write. Every
+decision that starts in cycle a or earlier uses the old set, and every decision that starts in
+cycle a + 1 or later uses the new set for every packet it compares or serves. This covers
+INV_WEIGHT, LINK_INV and COMMIT_INV_RATE, including the costs of head packets fetched before the
+commit, and the COMMIT_RATE and UNLIMITED bits that decide the tiers.
+
+To do this, the scheduler recomputes the costs of every head packet slot after the commit and
+then reloads F = S + weight cost and the committed key of every slice from the new costs. No
+decision starts in cycles a + 1 to a + 10 × NUM_SLICES + 4 (a + 644 in the default build), and a
+commit in that time starts the pause again. The egress goes on sending the decisions made before
+the commit, so the link can go idle for part of the pause.
+
+The buckets use the new rates and depths from the first refill in cycle a + 1 or later. A
+refill due in cycle a + 1, a + 2 or a + 3 is made in cycle a + 4 instead, with the new set.
+
+CLASS_QUANTUM is read when the DRR pointer moves to a class in cycle a + 1 or later, and
+FLOW_QUANTUM at every queue operation in cycle a + 1 or later. Both act when packets are fetched,
+which the ports do not show, and change only the order of classes and of flows inside one slice.
 
 Egress
 ------
@@ -1176,9 +1218,9 @@ settings it sampled, and a change takes effect at one packet boundary in that un
    * - FLOW_QUANTUM
      - At each queue operation
    * - INV_WEIGHT, LINK_INV, COMMIT_INV_RATE
-     - When the head packet is fetched by the scheduler
+     - At the start of each decision, for fetched packets too (see Changes at a commit)
    * - Rates, depths and UNLIMITED bits
-     - At every refill, once every 8 cycles
+     - At every refill, and UNLIMITED at the start of each decision (see Changes at a commit)
    * - CLASS_QUANTUM
      - When the DRR pointer moves to the class and credits it
    * - TIMEOUT_TICKS

@@ -6,6 +6,7 @@ module gk_sched_block
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            init_done_i,
+    input  logic                            commit_i,
     input  gk_slice_cfg_t  [NUM_SLICES-1:0] slice_cfg_i,
     input  gk_global_cfg_t                  global_cfg_i,
     input  logic                            enq_note_valid_i,
@@ -17,7 +18,9 @@ module gk_sched_block
     input  gk_pkt_t                         deq_rsp_i,
     output logic                            dec_valid_o,
     input  logic                            dec_ready_i,
-    output gk_pkt_t                         dec_o
+    output gk_pkt_t                         dec_o,
+    input  logic                            sent_valid_i,
+    input  logic           [PKT_CELLS_W-1:0] sent_cells_i
 );
 
   `include "gk_assert.svh"
@@ -37,6 +40,7 @@ module gk_sched_block
   gk_sched u_sched (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .commit_i            (commit_i),
       .init_done_i         (init_done_i),
       .slice_cfg_i         (slice_cfg_i),
       .global_cfg_i        (global_cfg_i),
@@ -50,6 +54,8 @@ module gk_sched_block
       .dec_valid_o         (dec_valid_o),
       .dec_ready_i         (dec_ready_i),
       .dec_o               (dec_o),
+      .sent_valid_i        (sent_valid_i),
+      .sent_cells_i        (sent_cells_i),
       .tier_i              (tier),
       .cap_ok_i            (cap_ok),
       .shp_deq_valid_o     (shp_deq_valid),
@@ -66,6 +72,7 @@ module gk_sched_block
   gk_shaper u_shaper (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .commit_i        (commit_i),
       .slice_cfg_i     (slice_cfg_i),
       .deq_valid_i     (shp_deq_valid),
       .deq_commit_i    (shp_deq_commit),

@@ -6,6 +6,7 @@ module gk_sched
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          init_done_i,
+    input  logic                                          commit_i,
     input  gk_slice_cfg_t  [NUM_SLICES-1:0]               slice_cfg_i,
     input  gk_global_cfg_t                                global_cfg_i,
     input  logic                                          enq_note_valid_i,
@@ -18,6 +19,8 @@ module gk_sched
     output logic                                          dec_valid_o,
     input  logic                                          dec_ready_i,
     output gk_pkt_t                                       dec_o,
+    input  logic                                          sent_valid_i,
+    input  logic           [ PKT_CELLS_W-1:0]               sent_cells_i,
     input  gk_tier_t       [NUM_SLICES-1:0]               tier_i,
     input  logic           [NUM_SLICES-1:0][NUM_CAPS-1:0] cap_ok_i,
     output logic                                          shp_deq_valid_o,
@@ -43,6 +46,7 @@ module gk_sched
   // Class pickers and requests
   logic [NUM_SLICES-1:0] want, pick;
   logic [NUM_SLICES-1:0][CLASS_W-1:0] pick_cls;
+  logic [CLASS_W-1:0] picked_cls;
   logic push_valid, debit_valid;
   logic [SLICE_W-1:0] push_slice;
   gk_head_t push_data;
@@ -58,6 +62,14 @@ module gk_sched
   gk_cand_t [NUM_SLICES-1:0] cand;
   logic [NUM_SLICES-1:0][VT_W-1:0] leaf_s, leaf_f, leaf_d;
 
+  // Cost recompute after a commit
+  logic [HEAD_LEVEL_W-1:0] peek_level, fix_level;
+  logic [NUM_SLICES-1:0] peek_busy;
+  logic [NUM_SLICES-1:0][LEN_W-1:0] peek_len;
+  logic fix_valid, reload, sweep_busy;
+  logic [SLICE_W-1:0] fix_slice;
+  gk_cost_t fix_cost;
+
   // Tree
   gk_best_t [NUM_GROUPS-1:0] group_key_q, group_fb_q;
   logic [NUM_GROUPS-1:0][GROUP_SIZE-1:0] local_key_q, local_fb_q;
@@ -66,15 +78,19 @@ module gk_sched
   /* verilator lint_off UNUSEDSIGNAL */
   gk_best_t final_key, final_fb, winner;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic use_key, decide, win_commit, go, go_q, work, work_q;
+  logic use_key, use_fb, decide, win_commit, go, go_q, work, work_q;
   logic [SLICE_W-1:0] win_slice;
   logic [VT_W-1:0] win_t1, win_min_sc;
+  logic [NUM_GROUPS-1:0][VT_W-1:0] key_t1, fb_t1;
 
   // Results of a decision, applied in the following cycle
   logic made_q, made_commit_q;
   logic [SLICE_W-1:0] made_slice_q;
   logic [  LEN_W-1:0] made_len_q;
   logic [VT_W-1:0] made_t1_q, made_min_s_q, made_min_sc_q;
+
+  // Cells decided and not yet sent
+  logic [AHEAD_W-1:0] ahead_q, ahead_made;
 
   // Output FIFO
   gk_pkt_t out_q[OUT_DEPTH];
@@ -102,6 +118,7 @@ module gk_sched
         .note_valid_i (enq_note_valid_i && (enq_note_i.slice == SLICE_W'(s))),
         .note_cls_i   (enq_note_i.cls),
         .pick_i       (pick[s]),
+        .pick_cls_i   (picked_cls),
         .debit_valid_i(debit_valid && (debit_tag.slice == SLICE_W'(s))),
         .debit_cls_i  (debit_tag.cls),
         .debit_len_i  (debit_len),
@@ -119,6 +136,7 @@ module gk_sched
       .cls_i           (pick_cls),
       .head_count_i    (head_count),
       .pick_o          (pick),
+      .pick_cls_o      (picked_cls),
       .deq_req_valid_o,
       .deq_req_ready_i,
       .deq_req_o,
@@ -138,6 +156,25 @@ module gk_sched
   assign shp_cap_fix_o = debit_tag;
   assign shp_cap_fix_len_o = debit_len;
 
+  // Recompute the costs of held packets after a commit
+  gk_sched_sweep u_sweep (
+      .clk_i,
+      .rst_ni,
+      .commit_i,
+      .phase_b_i   (phase_b_q),
+      .slice_cfg_i,
+      .global_cfg_i,
+      .peek_level_o(peek_level),
+      .peek_busy_i (peek_busy),
+      .peek_len_i  (peek_len),
+      .fix_valid_o (fix_valid),
+      .fix_slice_o (fix_slice),
+      .fix_level_o (fix_level),
+      .fix_cost_o  (fix_cost),
+      .reload_o    (reload),
+      .busy_o      (sweep_busy)
+  );
+
   // Hold picked packets and keep the leaf state per slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     gk_sched_head u_head (
@@ -151,7 +188,13 @@ module gk_sched
         .head_o      (head[s]),
         .next_cost_o (next_cost[s]),
         .popped_o    (popped[s]),
-        .count_o     (head_count[s])
+        .count_o     (head_count[s]),
+        .peek_level_i(peek_level),
+        .peek_busy_o (peek_busy[s]),
+        .peek_len_o  (peek_len[s]),
+        .fix_i       (fix_valid && (fix_slice == SLICE_W'(s))),
+        .fix_level_i (fix_level),
+        .fix_cost_i  (fix_cost)
     );
 
     gk_sched_leaf u_leaf (
@@ -167,6 +210,7 @@ module gk_sched
         .now_i       (now_q),
         .win_i       (leaf_win[s]),
         .win_commit_i(win_commit),
+        .reload_i    (reload),
         .cand_o      (cand[s]),
         .live_o      (live[s]),
         .s_o         (leaf_s[s]),
@@ -239,8 +283,10 @@ module gk_sched
     end
   end
 
-  // Leave room in the output FIFO for the decision in flight
-  assign go = init_done_i && ((32'(out_count_q) + 32'(made_q) + 1) <= OUT_DEPTH);
+  // Leave room in the output FIFO for the decision in flight, and hold decisions while costs are
+  // recomputed
+  assign go = init_done_i && !sweep_busy && ((32'(out_count_q) + 32'(made_q) + 1) <= OUT_DEPTH)
+      && ((ahead_q + ahead_made) < AHEAD_W'(AHEAD_LIMIT_CELLS));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,13 +315,17 @@ module gk_sched
       .best_o   (final_fb)
   );
 
-  // Add the winner's link cost to V and C to the minimum start per group
+  // Add every group's link cost to V alongside the compare, then select the winner's sum
   always_comb begin
     win_t1 = '0;
     win_min_sc = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
+      key_t1[g] = vtime_q + cost_ext(group_key_q[g].lcost);
+      fb_t1[g]  = vtime_q + cost_ext(group_fb_q[g].lcost);
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
       if (use_key ? final_key_onehot[g] : final_fb_onehot[g]) begin
-        win_t1 |= vtime_q + cost_ext(use_key ? group_key_q[g].lcost : group_fb_q[g].lcost);
+        win_t1 |= use_key ? key_t1[g] : fb_t1[g];
       end
       if (final_fb_onehot[g]) begin
         win_min_sc |= group_fb_q[g].s + MAX_COST;
@@ -283,11 +333,20 @@ module gk_sched
     end
   end
 
+  // Take the tier of the decision from the group flags, not from the compare
+  always_comb begin
+    use_key = 1'b0;
+    use_fb = 1'b0;
+    win_commit = 1'b0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      use_key |= group_key_q[g].valid;
+      use_fb |= group_fb_q[g].valid;
+      win_commit |= group_key_q[g].valid && !group_key_q[g].tier;
+    end
+  end
 
-  assign use_key = final_key.valid;
   assign winner = use_key ? final_key : final_fb;
-  assign decide = phase_b_q && go_q && winner.valid;
-  assign win_commit = use_key && !final_key.tier;
+  assign decide = phase_b_q && go_q && (use_key || use_fb);
 
   always_comb begin
     leaf_win  = '0;
@@ -346,6 +405,18 @@ module gk_sched
   assign shp_deq_commit_o = made_commit_q;
   assign shp_deq_slice_o = made_slice_q;
   assign shp_deq_len_o = made_len_q;
+
+  // Count the cells decided ahead of the link, so that a committed slice never waits behind more
+  // than a few packets decided while it had no tokens
+  assign ahead_made = made_q ? AHEAD_W'(popped[made_slice_q].info.ncells) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+    end else begin
+      ahead_q <= ahead_q + ahead_made - (sent_valid_i ? AHEAD_W'(sent_cells_i) : '0);
+    end
+  end
 
   // Queue decided packets for the egress
   always_ff @(posedge clk_i) begin
@@ -408,6 +479,9 @@ module gk_sched
 
   `GK_ASSERT(decision_rate_a, phase_b_q && go_q && work_q |-> decide)
   `GK_ASSERT(one_winner_a, $onehot0(leaf_win))
+  `GK_ASSERT_NEVER(ahead_underflow_a,
+                   sent_valid_i && ((32'(ahead_q) + 32'(ahead_made)) < 32'(sent_cells_i)))
+  `GK_ASSERT_NEVER(ahead_overflow_a, (32'(ahead_q) + 32'(ahead_made)) >= (1 << AHEAD_W))
   `GK_ASSERT_NEVER(
       out_overflow_a,
       made_q && (out_count_q == OUT_CNT_W'(OUT_DEPTH)) && !(dec_valid_o && dec_ready_i))

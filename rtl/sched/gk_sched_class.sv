@@ -10,6 +10,7 @@ module gk_sched_class
     input  logic                                      note_valid_i,
     input  logic [        CLASS_W-1:0]                note_cls_i,
     input  logic                                      pick_i,
+    input  logic [        CLASS_W-1:0]                pick_cls_i,
     input  logic                                      debit_valid_i,
     input  logic [        CLASS_W-1:0]                debit_cls_i,
     input  logic [          LEN_W-1:0]                debit_len_i,
@@ -78,7 +79,7 @@ module gk_sched_class
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         count_q[c] <= count_q[c] + CELL_CNT_W'(note_valid_i && (note_cls_i == CLASS_W'(c)))
-                                 - CELL_CNT_W'(pick_i && want_o && (cls_o == CLASS_W'(c)));
+                                 - CELL_CNT_W'(pick_i && (pick_cls_i == CLASS_W'(c)));
       end
     end
   end
@@ -109,7 +110,7 @@ module gk_sched_class
   end
 
   // A pick always names a class with packets
-  `GK_ASSERT(pick_busy_a, pick_i |-> want_o && busy[cls_o])
+  `GK_ASSERT(pick_busy_a, pick_i |-> busy[pick_cls_i])
   `GK_ASSERT_NEVER(count_overflow_a, note_valid_i && (count_q[note_cls_i] == '1))
 
 endmodule

@@ -26,6 +26,16 @@ package gk_sched_pkg;
   localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
   localparam int unsigned DRR_PTR_W = $clog2(NUM_DRR_CLASSES);
 
+  // Link time decided ahead of the egress, in cells. New decisions wait while the packets decided
+  // and not yet sent hold this many cells, which is two maximum packets.
+  localparam int unsigned AHEAD_LIMIT_CELLS = 2 * MAX_PKT_CELLS;
+  localparam int unsigned AHEAD_W = $clog2(AHEAD_LIMIT_CELLS + MAX_PKT_CELLS + 1);
+
+  // Depth floor of a committed bucket in maximum packets. A committed slice that holds tokens can
+  // wait behind three maximum packets of link time (the limit above and the decision made while
+  // it is reached), and one more packet is the debt of its own last decision.
+  localparam int unsigned COMMIT_FLOOR_PACKETS = 4;
+
   // Largest committed cost and the capped classes
   localparam logic [VT_W-1:0] MAX_COMMIT_COST = VT_W'(MAX_PKT_BYTES) * VT_W'((1 << INV_W) - 1);
   localparam int unsigned NUM_CAPS = 2;
@@ -40,6 +50,19 @@ package gk_sched_pkg;
     gk_pkt_t  pkt;
     gk_cost_t cost;
   } gk_head_t;
+
+  // Cost multiply in two halves of the inverse
+  localparam int unsigned HALF_W = INV_W / 2;
+  localparam int unsigned PART_W = LEN_W + HALF_W;
+
+  typedef struct packed {
+    logic [PART_W-1:0] lo;
+    logic [PART_W-1:0] hi;
+  } gk_part_t;
+
+  // Cost recompute after a commit
+  localparam int unsigned SWEEP_SLOTS = HEAD_DEPTH * NUM_SLICES;
+  localparam int unsigned HEAD_LEVEL_W = $clog2(HEAD_DEPTH);
 
   // Request in flight to the queue manager
   typedef struct packed {
@@ -72,13 +95,31 @@ package gk_sched_pkg;
     logic [LEN_W-1:0]  len;
   } gk_best_t;
 
+  // Bucket level in whole bytes, saturated, with a flag for a nonzero fraction in the lowest bit
+  localparam int unsigned LEVEL_W = LEN_W + 3;
+
   // Shaper state seen by the scheduler
   typedef struct packed {
-    logic commit_pos;
-    logic commit_sure;
-    logic peak_pos;
-    logic peak_sure;
+    logic signed [LEVEL_W-1:0] commit;
+    logic signed [LEVEL_W-1:0] peak;
   } gk_tier_t;
+
+  // Tokens above a length, compared on the level
+  function automatic logic level_above(logic signed [LEVEL_W-1:0] level, logic [LEN_W-1:0] len);
+    return level > $signed({2'b00, len, 1'b0});
+  endfunction
+
+  // Multiply the low and high halves of an inverse, then add the halves
+  function automatic gk_part_t part_mul(logic [LEN_W-1:0] len, logic [INV_W-1:0] inv);
+    gk_part_t part;
+    part.lo = PART_W'(len) * PART_W'(inv[HALF_W-1:0]);
+    part.hi = PART_W'(len) * PART_W'(inv[INV_W-1:HALF_W]);
+    return part;
+  endfunction
+
+  function automatic logic [COST_W-1:0] part_sum(gk_part_t part);
+    return COST_W'(part.lo) + (COST_W'(part.hi) << HALF_W);
+  endfunction
 
   function automatic logic [VT_W-1:0] cost_ext(logic [COST_W-1:0] cost);
     return VT_W'(cost);

@@ -14,6 +14,7 @@ module gk_sched_req
     input  logic           [NUM_SLICES-1:0][   CLASS_W-1:0] cls_i,
     input  logic           [NUM_SLICES-1:0][HEAD_CNT_W-1:0] head_count_i,
     output logic           [NUM_SLICES-1:0]                 pick_o,
+    output logic           [   CLASS_W-1:0]                 pick_cls_o,
     output logic                                            deq_req_valid_o,
     input  logic                                            deq_req_ready_i,
     output gk_queue_t                                       deq_req_o,
@@ -31,14 +32,7 @@ module gk_sched_req
 
   `include "gk_assert.svh"
 
-  localparam int unsigned HALF_W = INV_W / 2;
-  localparam int unsigned PART_W = LEN_W + HALF_W;
   localparam int unsigned TAG_PTR_W = $clog2(TAG_DEPTH);
-
-  typedef struct packed {
-    logic [PART_W-1:0] lo;
-    logic [PART_W-1:0] hi;
-  } gk_part_t;
 
   logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] inflight_q;
   logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] fill;
@@ -105,7 +99,15 @@ module gk_sched_req
     grant[grant_idx] = take;
   end
 
-  assign pick_o = grant;
+  // Count the pick in the class picker one cycle after the grant, to keep the grant off the
+  // count path. The slice is not granted in that cycle, so no pick sees a stale count.
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      pick_o[s] = picked_q && (last_q == SLICE_W'(s));
+    end
+  end
+
+  assign pick_cls_o = cap_take_o.cls;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,14 +167,6 @@ module gk_sched_req
     end
   end
 
-  // Multiply the low and high halves of each inverse
-  function automatic gk_part_t part_mul(logic [LEN_W-1:0] len, logic [INV_W-1:0] inv);
-    gk_part_t part;
-    part.lo = PART_W'(len) * PART_W'(inv[HALF_W-1:0]);
-    part.hi = PART_W'(len) * PART_W'(inv[INV_W-1:HALF_W]);
-    return part;
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
@@ -194,10 +188,6 @@ module gk_sched_req
   end
 
   // Add the halves on the way into the head FIFO
-  function automatic logic [COST_W-1:0] part_sum(gk_part_t part);
-    return COST_W'(part.lo) + (COST_W'(part.hi) << HALF_W);
-  endfunction
-
   assign push_valid_o = rsp_valid_q;
   assign push_slice_o = rsp_tag_q.slice;
   assign push_data_o = '{

@@ -5,6 +5,7 @@ module gk_shaper
 (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
+    input  logic                                         commit_i,
     input  gk_slice_cfg_t [NUM_SLICES-1:0]               slice_cfg_i,
     input  logic                                         deq_valid_i,
     input  logic                                         deq_commit_i,
@@ -23,12 +24,13 @@ module gk_shaper
 
   localparam int unsigned PERIOD_W = $clog2(SHAPER_PERIOD);
   localparam int unsigned FILL_CYCLES = 3;
+  localparam int unsigned SETTLE_CYCLES = 2;
 
   typedef logic signed [LEN_W+1:0] take_t;
 
   logic [PERIOD_W-1:0] period_q;
-  logic [1:0] fill_q;
-  logic refill, fill;
+  logic [1:0] fill_q, settle_q;
+  logic refill, fill, due, settling, pending_q;
 
   // Refill every bucket once per period, fill them after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -43,12 +45,32 @@ module gk_shaper
     end
   end
 
-  assign refill = period_q == '0;
-  assign fill   = fill_q != 2'(FILL_CYCLES);
+  assign fill = fill_q != 2'(FILL_CYCLES);
+
+  // Hold a refill for three cycles after a commit, until the depth and threshold registers hold
+  // the new set, so that every refill sees one consistent set
+  assign due = period_q == '0;
+  assign settling = commit_i || (settle_q != '0);
+  assign refill = (due || pending_q) && !settling;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q  <= '0;
+      pending_q <= 1'b0;
+    end else begin
+      if (commit_i) begin
+        settle_q <= 2'(SETTLE_CYCLES);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+      pending_q <= (due || pending_q) && settling;
+    end
+  end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     take_t deq_take, cap_take[NUM_CAPS];
-    logic commit_pos, commit_sure, peak_pos, peak_sure, rate_set;
+    logic signed [LEVEL_W-1:0] commit_level, peak_level;
+    logic rate_set;
 
     assign deq_take = (deq_valid_i && (deq_slice_i == SLICE_W'(s))) ? take_t'(deq_len_i) : '0;
 
@@ -61,7 +83,11 @@ module gk_shaper
           ? take_t'(MAX_PKT_BYTES) - take_t'(cap_fix_len_i) : take_t'(0));
     end
 
-    gk_shaper_bucket u_commit (
+    // The tiers read levels and the caps read the sign only
+    /* verilator lint_off PINCONNECTEMPTY */
+    gk_shaper_bucket #(
+        .FLOOR_PACKETS(COMMIT_FLOOR_PACKETS)
+    ) u_commit (
         .clk_i,
         .rst_ni,
         .cfg_i      (slice_cfg_i[s].commit),
@@ -69,8 +95,8 @@ module gk_shaper
         .fill_i     (fill),
         .refill_i   (refill),
         .take_i     (deq_commit_i ? deq_take : '0),
-        .pos_o      (commit_pos),
-        .sure_o     (commit_sure)
+        .pos_o      (),
+        .level_o    (commit_level)
     );
 
     gk_shaper_bucket u_peak (
@@ -81,12 +107,11 @@ module gk_shaper
         .fill_i     (fill),
         .refill_i   (refill),
         .take_i     (deq_take),
-        .pos_o      (peak_pos),
-        .sure_o     (peak_sure)
+        .pos_o      (),
+        .level_o    (peak_level)
     );
 
     // Caps are only tested for tokens above zero
-    /* verilator lint_off PINCONNECTEMPTY */
     gk_shaper_bucket u_cap0 (
         .clk_i,
         .rst_ni,
@@ -96,7 +121,7 @@ module gk_shaper
         .refill_i   (refill),
         .take_i     (cap_take[0]),
         .pos_o      (cap_ok_o[s][0]),
-        .sure_o     ()
+        .level_o    ()
     );
 
     gk_shaper_bucket u_cap1 (
@@ -108,20 +133,16 @@ module gk_shaper
         .refill_i   (refill),
         .take_i     (cap_take[1]),
         .pos_o      (cap_ok_o[s][1]),
-        .sure_o     ()
+        .level_o    ()
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
     // A zero committed rate keeps the slice out of the committed tier
     assign rate_set = slice_cfg_i[s].commit.rate != '0;
-    assign tier_o[s] = '{
-            commit_pos: rate_set && commit_pos,
-            commit_sure: rate_set && commit_sure,
-            peak_pos: peak_pos,
-            peak_sure: peak_sure
-        };
+    assign tier_o[s] = '{commit: rate_set ? commit_level : '0, peak: peak_level};
   end
 
   `GK_ASSERT_STATIC(period_pow2_a, (1 << PERIOD_W) == SHAPER_PERIOD)
+  `GK_ASSERT_NEVER(refill_lost_a, pending_q && due)
 
 endmodule

@@ -2,7 +2,9 @@
 module gk_shaper_bucket
   import gk_pkg::*;
   import gk_sched_pkg::*;
-(
+#(
+    parameter int unsigned FLOOR_PACKETS = 1
+) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  gk_bucket_cfg_t             cfg_i,
@@ -11,7 +13,7 @@ module gk_shaper_bucket
     input  logic                       refill_i,
     input  logic signed    [LEN_W+1:0] take_i,
     output logic                       pos_o,
-    output logic                       sure_o
+    output logic signed [ LEVEL_W-1:0] level_o
 );
 
   `include "gk_assert.svh"
@@ -29,14 +31,16 @@ module gk_shaper_bucket
   assign depth = token_t'(cfg_i.depth) <<< RATE_FRAC_W;
   assign take  = token_t'(take_i) <<< RATE_FRAC_W;
 
-  // Raise the depth to one refill plus a maximum packet
+  localparam token_t FLOOR_TOKENS = MAX_TOKENS * token_t'(FLOOR_PACKETS);
+
+  // Raise the depth to one refill plus the floor
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       min_depth_q <= '0;
       depth_q     <= '0;
       thresh_q    <= '0;
     end else begin
-      min_depth_q <= rate + MAX_TOKENS;
+      min_depth_q <= rate + FLOOR_TOKENS;
       depth_q     <= (depth > min_depth_q) ? depth : min_depth_q;
       thresh_q    <= depth_q - rate;
     end
@@ -63,8 +67,25 @@ module gk_shaper_bucket
     end
   end
 
-  assign pos_o  = unlimited_i || (tokens_q > 0);
-  assign sure_o = unlimited_i || (tokens_q > MAX_TOKENS);
+  assign pos_o = unlimited_i || (tokens_q > 0);
+
+  // Saturate the whole bytes and flag a nonzero fraction, so that a level compares with a length
+  // exactly as the tokens do
+  localparam token_t WHOLE_MAX = token_t'((1 << (LEVEL_W - 2)) - 1);
+
+  token_t whole;
+
+  assign whole = tokens_q >>> RATE_FRAC_W;
+
+  always_comb begin
+    if (unlimited_i || (whole > WHOLE_MAX)) begin
+      level_o = {WHOLE_MAX[LEVEL_W-2:0], 1'b1};
+    end else if (whole < -WHOLE_MAX) begin
+      level_o = {1'b1, {(LEVEL_W - 1) {1'b0}}};
+    end else begin
+      level_o = {whole[LEVEL_W-2:0], tokens_q[RATE_FRAC_W-1:0] != '0};
+    end
+  end
 
   // Tokens stay above one packet of debt
   `GK_ASSERT(bucket_floor_a, unlimited_i || fill_i || (tokens_q >= -MAX_TOKENS))

@@ -336,6 +336,7 @@ module gk_tm
   gk_sched u_sched (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .commit_i            (commit),
       .init_done_i         (init_done),
       .slice_cfg_i         (slice_cfg),
       .global_cfg_i        (global_cfg),
@@ -349,6 +350,8 @@ module gk_tm
       .dec_valid_o         (dec_valid),
       .dec_ready_i         (dec_ready),
       .dec_o               (dec),
+      .sent_valid_i        (eg_rel_valid),
+      .sent_cells_i        (eg_rel.ncells),
       .tier_i              (tier),
       .cap_ok_i            (cap_ok),
       .shp_deq_valid_o     (shp_deq_valid),
@@ -365,6 +368,7 @@ module gk_tm
   gk_shaper u_shaper (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .commit_i        (commit),
       .slice_cfg_i     (slice_cfg),
       .deq_valid_i     (shp_deq_valid),
       .deq_commit_i    (shp_deq_commit),

@@ -65,6 +65,7 @@ module tb_sched;
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .init_done_i         (1'b1),
+      .commit_i            (commit),
       .slice_cfg_i         (slice_cfg),
       .global_cfg_i        (global_cfg),
       .enq_note_valid_i    (enq_note_valid),
@@ -77,6 +78,8 @@ module tb_sched;
       .dec_valid_o         (dec_valid),
       .dec_ready_i         (dec_ready),
       .dec_o               (dec),
+      .sent_valid_i        (sent_valid),
+      .sent_cells_i        (sent_cells),
       .tier_i              (tier),
       .cap_ok_i            (cap_ok),
       .shp_deq_valid_o     (shp_deq_valid),
@@ -90,9 +93,16 @@ module tb_sched;
       .shp_cap_fix_len_o   (shp_cap_fix_len)
   );
 
+  logic commit;
+  logic sent_valid;
+  logic [PKT_CELLS_W-1:0] sent_cells;
+  longint sent_due[$];
+  int unsigned sent_pending[$];
+
   gk_shaper u_shaper (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .commit_i        (commit),
       .slice_cfg_i     (slice_cfg),
       .deq_valid_i     (shp_deq_valid),
       .deq_commit_i    (shp_deq_commit),
@@ -142,6 +152,9 @@ module tb_sched;
   leaf_view_t view[N];
   bit view_valid, expect_win, expect_commit, last_winner_valid;
   int unsigned expect_slice, last_winner;
+  bit last_winner_commit;
+  int unsigned last_winner_len;
+  gk_tier_t [N-1:0] tier_before;
   longint unsigned view_v, expect_s, expect_f, expect_d, check_v, expect_min_s, expect_lcost;
   bit check_leaf_pending, check_v_pending, expect_f_valid;
   int unsigned check_slice;
@@ -230,6 +243,8 @@ module tb_sched;
     end
     rsp_pipe.delete();
     rsp_due.delete();
+    sent_due.delete();
+    sent_pending.delete();
     note_fifo.delete();
     decisions = 0;
     excess_decisions = 0;
@@ -238,6 +253,7 @@ module tb_sched;
     view_valid = 1'b0;
     expect_win = 1'b0;
     last_winner_valid = 1'b0;
+    commit_cycle = -1;
     check_leaf_pending = 1'b0;
     check_v_pending = 1'b0;
     link_backlog = 0.0;
@@ -263,6 +279,30 @@ module tb_sched;
     p.ccost = longint'(p.len) * longint'(slice_cfg[p.slice].commit_inv_rate);
   endfunction
 
+  // Commit the settings written since the last commit. Every fetched packet takes the new costs
+  // for every decision that starts after the commit cycle.
+  longint commit_cycle;
+  longint first_after_commit;
+
+  task automatic do_commit();
+    @(negedge clk);
+    commit = 1'b1;
+    commit_cycle = cycle;
+    first_after_commit = -1;
+    for (int s = 0; s < N; s++) begin
+      foreach (responded[s][i]) begin
+        packet_t p;
+        p = responded[s][i];
+        p.wcost = longint'(p.len) * longint'(slice_cfg[s].inv_weight);
+        p.lcost = longint'(p.len) * longint'(global_cfg.link_inv);
+        p.ccost = longint'(p.len) * longint'(slice_cfg[s].commit_inv_rate);
+        responded[s][i] = p;
+      end
+    end
+    @(negedge clk);
+    commit = 1'b0;
+  endtask
+
   // Top up the queues to their backlog targets
   task automatic refill_queues();
     for (int s = 0; s < N; s++) begin
@@ -280,12 +320,22 @@ module tb_sched;
   always @(posedge clk) begin
     if (!rst_n) begin
       enq_note_valid <= 1'b0;
+      sent_valid <= 1'b0;
       deq_rsp_valid <= 1'b0;
       deq_req_ready <= 1'b0;
       dec_ready <= 1'b0;
       cycle <= 0;
     end else begin
       cycle <= cycle + 1;
+
+      // Report each packet once the link has sent it
+      if ((sent_due.size() != 0) && (sent_due[0] <= cycle)) begin
+        void'(sent_due.pop_front());
+        sent_valid <= 1'b1;
+        sent_cells <= PKT_CELLS_W'(sent_pending.pop_front());
+      end else begin
+        sent_valid <= 1'b0;
+      end
 
       // Send one enqueue note per cycle
       if (note_fifo.size() != 0) begin
@@ -321,6 +371,7 @@ module tb_sched;
         pkt.head = CELL_W'(p.id);
         pkt.info.flow = FLOW_W'(p.id >> CELL_W);
         pkt.info.len = LEN_W'(p.len);
+        pkt.info.ncells = PKT_CELLS_W'((p.len + 255) / 256);
         pkt.info.slice = SLICE_W'(p.slice);
         pkt.info.cls = CLASS_W'(p.cls);
         deq_rsp_valid <= 1'b1;
@@ -362,7 +413,11 @@ module tb_sched;
         pending[s]--;
         if (link_limited) begin
           link_backlog += real'(p.len);
+          sent_due.push_back(cycle + longint'(link_backlog / link_bytes_per_cycle));
+        end else begin
+          sent_due.push_back(cycle + 4);
         end
+        sent_pending.push_back((p.len + 255) / 256);
       end
     end
   end
@@ -390,18 +445,16 @@ module tb_sched;
   function automatic leaf_view_t read_leaf(int unsigned s);
     leaf_view_t v;
     gk_tier_t t;
-    bit last;
-    t = tier[s];
+    bit last, commit_ok, peak_ok;
+    t = tier_before[s];
     last = last_winner_valid && (last_winner == s);
     v.head = u_sched.head_valid[s];
     v.next = u_sched.next_valid[s];
-    if (last) begin
-      v.in_commit = t.commit_sure && t.peak_sure;
-      v.in_excess = t.peak_sure && !t.commit_pos;
-    end else begin
-      v.in_commit = t.commit_pos && t.peak_pos;
-      v.in_excess = t.peak_pos && !t.commit_pos;
-    end
+    // the buckets as seen in the previous second cycle, less the packet won there
+    commit_ok = t.commit > $signed(LEVEL_W'(last && last_winner_commit ? 2 * last_winner_len : 0));
+    peak_ok = t.peak > $signed(LEVEL_W'(last ? 2 * last_winner_len : 0));
+    v.in_commit = commit_ok && peak_ok;
+    v.in_excess = peak_ok && !commit_ok;
     v.s = u_sched.leaf_s[s];
     v.f = u_sched.leaf_f[s];
     v.d = u_sched.leaf_d[s];
@@ -417,7 +470,9 @@ module tb_sched;
       int best_commit, best_excess, best_fb, best_live;
       v_now = u_sched.vtime_q;
 
-      // Check the state left by the last decision
+      // Check the state left by the last decision, except across a commit, where the sweep
+      // rewrites F and the key before the next decision
+      if (u_sched.sweep_busy) check_leaf_pending = 1'b0;
       if (check_leaf_pending) begin
         leaf_view_t w;
         w = read_leaf(check_slice);
@@ -464,7 +519,7 @@ module tb_sched;
           fail($sformatf("slice %0d has a head the model does not", s));
           view[s].head = 1'b0;
         end
-        if (view[s].head && view[s].ready_f && vt(
+        if (view[s].head && view[s].ready_f && !u_sched.sweep_busy && vt(
                 view[s].f
             ) != vt(
                 view[s].s + head_of(s).wcost
@@ -473,7 +528,7 @@ module tb_sched;
                "slice %0d F %0h is not S %0h + cost %0h", s, view[s].f, view[s].s, head_of(s).wcost
                ));
         end
-        if (view[s].head && view[s].ready_k && vt(
+        if (view[s].head && view[s].ready_k && !u_sched.sweep_busy && vt(
                 view[s].key
             ) != vt(
                 view[s].d + head_of(s).ccost
@@ -572,6 +627,18 @@ module tb_sched;
                  trace_line());
       end
 
+      // No decision starts from the commit cycle to the end of the sweep
+      if (made && (commit_cycle >= 0) && (cycle - 1 >= commit_cycle)) begin
+        if (cycle - 1 < commit_cycle + SWEEP_SLOTS + 4) begin
+          fail($sformatf("decision started %0d cycles after a commit in cycle %0d, inside the sweep",
+                         cycle - 1 - commit_cycle, commit_cycle));
+        end else if (first_after_commit < 0) begin
+          first_after_commit = cycle - 1;
+          $display("[%0d] first decision after the commit starts %0d cycles after the COMMIT access",
+                   cycle, cycle - 1 - (commit_cycle - 1));
+        end
+      end
+
       // Compare the decision with the model
       if (made != (go && expect_win)) begin
         fail($sformatf("decision %0d with go %0d, model expects %0d", made, go, expect_win));
@@ -592,12 +659,15 @@ module tb_sched;
           check_v = expect_commit ? u_sched.vtime_q : next_vtime(u_sched.vtime_q);
           if (!made_commit) excess_decisions++;
           if (made_commit) commit_bytes[made_slice] += head_of(made_slice).len;
+          last_winner_len = head_of(made_slice).len;
           gps_update(made_slice, made_commit);
           decided[made_slice]++;
         end
       end
       last_winner_valid = made;
       last_winner = made_slice;
+      last_winner_commit = made_commit;
+      tier_before = tier;
     end
   end
 
@@ -842,6 +912,9 @@ module tb_sched;
     end
     set_link_inv();
     reset_all();
+    // Let the first heads arrive before counting
+    backlog_target[0][2] = 6;
+    run_cycles(100);
     start = decisions;
     work_cycles = 0;
     for (int round = 0; round < 40; round++) begin
@@ -854,7 +927,7 @@ module tb_sched;
     end
     rate = real'(decisions - start) / real'(work_cycles);
     $display("[%0d] slices entering and leaving: %0.3f decisions per cycle", cycle, rate);
-    ok = rate >= 0.49;
+    ok = (decisions - start) >= work_cycles / 2 - 1;
     if (!ok) fail("decision rate below one every two cycles");
     drain();
     finish_test(ok);
@@ -901,7 +974,8 @@ module tb_sched;
     int rounds;
     start_test("modular_wrap");
     set_defaults();
-    // Two maximum packets every five cycles, below the request rate so the head FIFOs fill
+    // Two maximum packets every five cycles, below the request rate so the head FIFOs fill. The
+    // limit on cells decided ahead of the link slows the decisions to about half of that.
     use_link();
     link_bytes_per_cycle = 0.4 * MAX_BYTES;
     for (int s = 0; s < 2; s++) begin
@@ -916,7 +990,7 @@ module tb_sched;
     travelled = 0;
     last_v = 0;
     rounds = 0;
-    while (travelled < 64'h1_0000_0000 && rounds < 2000) begin
+    while (travelled < 64'h1_0000_0000 && rounds < 8000) begin
       run_cycles(50);
       rounds++;
       travelled += vt(longint'(u_sched.vtime_q) - last_v);
@@ -964,6 +1038,7 @@ module tb_sched;
       end
       slice_cfg[victim].inv_weight = (slice_cfg[victim].inv_weight == inv_for_weight(1)) ?
           inv_for_weight(4095) : inv_for_weight(1);
+      do_commit();
       $display("[%0d] slice %0d holds minimum F %0h, inverse weight now %0d", cycle, victim, best,
                slice_cfg[victim].inv_weight);
     end
@@ -1062,6 +1137,65 @@ module tb_sched;
     finish_test(ok);
   endtask
 
+  // Committed slices at the smallest depth, against a flood or sharing the whole link
+  task automatic test_commit_floor(int unsigned committed);
+    bit ok;
+    real rate;
+    longint quarter[N][$];
+    longint last[N];
+    start_test($sformatf("commit_floor_%0d", committed));
+    set_defaults();
+    use_link();
+    rate = (committed == 1) ? 12.5 : 31.25 / real'(committed);
+    for (int s = 0; s < N; s++) begin
+      if (s < committed) begin
+        slice_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
+        slice_cfg[s].commit.depth = '0;
+        slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+        slice_cfg[s].inv_weight = inv_for_weight(1);
+        len_min[s] = 78;
+        len_max[s] = (committed == 1) ? 1518 : MAX_PKT_BYTES;
+        backlog_target[s][2 + s % 6] = 8;
+      end else begin
+        len_min[s] = 256;
+        len_max[s] = MAX_PKT_BYTES;
+        backlog_target[s][2] = 4;
+      end
+    end
+    set_link_inv();
+    reset_all();
+    run_cycles(16384);
+    for (int s = 0; s < N; s++) last[s] = served_bytes[s];
+    for (int k = 0; k < 12; k++) begin
+      run_cycles(65536 / 4);
+      for (int s = 0; s < committed; s++) begin
+        quarter[s].push_back(served_bytes[s] - last[s]);
+        last[s] = served_bytes[s];
+      end
+    end
+    ok = 1'b1;
+    for (int s = 0; s < committed; s++) begin
+      longint least;
+      least = -1;
+      for (int k = 0; k + 4 <= quarter[s].size(); k++) begin
+        longint sum;
+        sum = quarter[s][k] + quarter[s][k+1] + quarter[s][k+2] + quarter[s][k+3];
+        if (least < 0 || sum < least) least = sum;
+      end
+      $display("[%0d] slice %0d committed %0.2f bytes per cycle: least bytes in a 65,536-cycle window %0d, owed %0.0f",
+               cycle, s, rate, least, rate * 65536.0 - MAX_PKT_BYTES);
+      if (real'(least) < rate * 65536.0 - MAX_PKT_BYTES) begin
+        ok = 1'b0;
+        fail($sformatf("slice %0d short of its committed bytes", s));
+      end
+    end
+    drain();
+    // With committed rates that fill the link, the earliest-deadline order among committed slices
+    // can leave one of them short by up to about two maximum packets in a window, which is a known
+    // issue
+    finish_test(ok, committed > 1);
+  endtask
+
   // Class 0 under a rate cap while class 2 floods the same slice
   task automatic test_capped();
     bit ok;
@@ -1111,6 +1245,7 @@ module tb_sched;
     known_issues = 0;
     next_id = 0;
     rst_n = 1'b0;
+    commit = 1'b0;
     enq_note_valid = 1'b0;
     enq_note = '0;
     deq_rsp_valid = 1'b0;
@@ -1132,6 +1267,11 @@ module tb_sched;
     if (only == "" || only == "handover") test_handover();
     if (only == "" || only == "capped") test_capped();
     if (only == "" || only == "two_phase") test_two_phase();
+    if (only == "" || only == "commit_floor") begin
+      test_commit_floor(1);
+      test_commit_floor(2);
+      test_commit_floor(N);
+    end
     if (known_issues != 0) $display("%0d known issues", known_issues);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -324,7 +324,11 @@ or by F.
    [min S, min S + C], never below its old value.
 
 Because V moves in the cycle after the decision, the next decision compares S with V from one
-decision earlier, and the minimum-S fallback keeps the loop busy in that case. Each stage holds
+decision earlier, and the minimum-S fallback keeps the loop busy in that case. A leaf retires S to
+V only while it has no head or its head is loading. A slice that holds a head in the committed
+tier keeps its S, and the leaf raises S to V − C when V passes S + C, which it keeps in a register
+updated in the first cycle so that the test is one compare. F then reloads in the next second
+cycle, and the slice does not compete in the excess set until it has. Each stage holds
 one 32-bit comparison level. A decision is started only when the 2-entry output FIFO will have
 room for it and fewer than 72 cells are decided ahead of the link. ``ahead_q`` adds the cells of
 each decision and subtracts those of each release that the egress reports at a packet's last

@@ -116,10 +116,11 @@ First review
      - Buckets refilled once per 256 cycles clipped a 2,000-byte depth, so a 40 Gb/s slice got
        26 Gb/s.
      - Serious
-     - Every bucket is refilled every 8 cycles, and a depth below rate × 8 + 9,216 bytes is
-       treated as that minimum.
-     - ``make unit-sched``; ``make tb-uc2_guarantee``, which is a known issue for a 2,000-byte
-       depth at 40 Gb/s
+     - Every bucket is refilled every 8 cycles. A decision sees every earlier debit, decisions
+       wait while 72 cells are decided ahead of the link, and a committed depth below
+       rate + 4 × 9,216 bytes is treated as that minimum, which the interface specification
+       derives from that limit.
+     - ``make unit-sched`` (``commit_floor_1``); ``make tb-uc2_guarantee``
    * - R14
      - With a flow quantum of 1,500 bytes, a flow of 9,216-byte packets got six times the bytes
        of a 78-byte flow and its deficit fell without bound.

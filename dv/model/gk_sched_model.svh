@@ -83,6 +83,7 @@ class gk_sched_slice;
 endclass
 
 class gk_sched_model;
+  localparam int unsigned COMMIT_FLOOR_PACKETS = 4;
   gk_sched_slice slices[NUM_SLICES];
   gk_cfg_snapshot cfg;
   longint vtime;
@@ -103,25 +104,27 @@ class gk_sched_model;
     last_refill = 0;
     max_cost = longint'(MAX_PKT_BYTES) << 16;
     foreach (slices[s]) begin
-      slices[s].commit_tokens = bucket_depth(cfg.slice[s].commit);
+      slices[s].commit_tokens = bucket_depth(cfg.slice[s].commit, COMMIT_FLOOR_PACKETS);
       slices[s].peak_tokens = bucket_depth(cfg.slice[s].peak);
       slices[s].cap_tokens[0] = bucket_depth(cfg.slice[s].cap0);
       slices[s].cap_tokens[1] = bucket_depth(cfg.slice[s].cap1);
     end
   endfunction
 
-  // Depth in 1/4096 bytes, never below one period of rate plus a maximum packet
-  function longint bucket_depth(gk_bucket_cfg_t b);
+  // Depth in 1/4096 bytes, never below one period of rate plus the given number of maximum
+  // packets: four for the committed bucket, one for the others
+  function longint bucket_depth(gk_bucket_cfg_t b, int unsigned floor_packets = 1);
     longint depth;
     longint floor_depth;
     depth = longint'(b.depth) << RATE_FRAC_W;
-    floor_depth = longint'(b.rate) + (longint'(MAX_PKT_BYTES) << RATE_FRAC_W);
+    floor_depth = longint'(b.rate) + (longint'(floor_packets * MAX_PKT_BYTES) << RATE_FRAC_W);
     return depth > floor_depth ? depth : floor_depth;
   endfunction
 
-  function void refill_bucket(ref longint tokens, input gk_bucket_cfg_t b);
+  function void refill_bucket(ref longint tokens, input gk_bucket_cfg_t b,
+                              input int unsigned floor_packets = 1);
     longint depth;
-    depth = bucket_depth(b);
+    depth = bucket_depth(b, floor_packets);
     if (tokens < depth) begin
       tokens += b.rate;
       if (tokens > depth) tokens = depth;
@@ -133,7 +136,7 @@ class gk_sched_model;
     while (last_refill + SHAPER_PERIOD <= now) begin
       last_refill += SHAPER_PERIOD;
       foreach (slices[s]) begin
-        refill_bucket(slices[s].commit_tokens, cfg.slice[s].commit);
+        refill_bucket(slices[s].commit_tokens, cfg.slice[s].commit, COMMIT_FLOOR_PACKETS);
         refill_bucket(slices[s].peak_tokens, cfg.slice[s].peak);
         refill_bucket(slices[s].cap_tokens[0], cfg.slice[s].cap0);
         refill_bucket(slices[s].cap_tokens[1], cfg.slice[s].cap1);

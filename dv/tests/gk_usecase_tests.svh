@@ -432,8 +432,6 @@
       longint measure_end;
       int unsigned committed;
       int unsigned excess;
-      int prev_slice;
-      int unsigned prev_length;
       longint release_at[int unsigned];
       weight = '{500, 4095, 1, 300};
       foreach (weight[s]) begin
@@ -469,13 +467,11 @@
                    b.length);
       end
       rate = real'(rate_field(10.0)) / 4096.0;
-      depth = rate + real'(MAX_PKT_BYTES);
-      tokens = real'(MAX_PKT_BYTES);
+      depth = rate + 4.0 * real'(MAX_PKT_BYTES);
+      tokens = 4.0 * real'(MAX_PKT_BYTES);
       last_cycle = commit_cycle;
       committed = 0;
       excess = 0;
-      prev_slice = -1;
-      prev_length = 0;
       foreach (probe.sent[i]) begin
         gk_uc_beat b;
         bit is_committed;
@@ -487,13 +483,9 @@
         if (tokens > depth) tokens = depth;
         is_committed = 0;
         if (b.slice == 0) begin
-          // The shaper sees the previous debit late, so a repeat winner needs a packet of margin
-          if (prev_slice == 0) is_committed = tokens + real'(prev_length) > real'(MAX_PKT_BYTES);
-          else is_committed = tokens > 0.0;
+          is_committed = tokens > 0.0;
           if (is_committed) tokens -= real'(b.length);
         end
-        prev_slice = b.slice;
-        prev_length = b.length;
         if (b.first_cycle < measure_start || b.first_cycle > measure_end) continue;
         if (b.slice > 3) continue;
         if (is_committed) begin

@@ -850,8 +850,8 @@ left out, and the test prints the count of each kind, for these first beats:
    * - Shaped
      - Any slice has COMMIT_RATE other than zero, or PEAK_RATE, CAP0_RATE or CAP1_RATE without
        UNLIMITED, because the tier of a decision and a slice held back by its peak or cap bucket
-       are not seen at the ports. The reference pauses and restarts at the commit that ends
-       this.
+       are not seen at the ports. The reference pauses and restarts from the decision at which
+       the commit that ends this takes effect.
    * - Open
      - The packet's outcome is left open by the reorder rules (sent or dropped), so it never
        arrived at the reference. Its bytes are neither service nor work.
@@ -861,8 +861,8 @@ The committed guarantee is measured over the first beats of a slice's packets. A
 the release of a packet to a slice with nothing waiting until the first beat of the last packet
 released before the slice runs empty. The slice must start at least R × 65,536 − 9,216 bytes in
 the window, where R is COMMIT_RATE / 2^15 in bytes per cycle, or the same for PEAK_RATE when the
-peak rate is limited and lower. A window that holds a commit changing R is not checked, and the test prints how many
-there were.
+peak rate is limited and lower. A window that holds a commit changing R is not checked, and the
+test prints how many there were.
 
 Egress
 ------

@@ -616,9 +616,15 @@ Timing
    * - Released packet offered to the flow queues, with an empty release queue
      - ``tlast`` + 36 or + 37
 
-An in-order packet on a context with reordering on takes the same path as a packet with
-reordering off and gains no latency over it. The release queue holds one handle per cell of the
-build and never refuses a release.
+An in-order packet on a context with reordering on takes the same path as a packet with reordering
+off and gains no latency over it. The latency is counted from the ``tlast`` beat on ``s_axis`` to
+the first beat on ``m_axis``, and the limit of 4 cycles on the gain applies only to a packet that
+nothing else delays. Such a packet is released by its own classification, no other packet is in the
+block from its first beat on ``s_axis`` to its first beat on ``m_axis``, the credit counter covers
+its beats when its ``tlast`` is accepted, and ``m_axis_tready_i`` is high in every cycle from its
+``tlast`` to its first ``m_axis`` beat. Under ``m_axis`` backpressure the sink sets the latency, so
+no figure applies there. The release queue holds one handle per cell of the build and never refuses
+a release.
 
 Queues
 ------
@@ -1049,12 +1055,17 @@ A low-word read takes a slot in the counter pipeline. A drop counter read takes 
 of its access phase, and a transmit counter read takes the first cycle of its access phase in
 which no transmit update arrives. The read returns the count of every event that entered the
 counter pipeline before its slot. A transmit update for a packet whose last beat was accepted
-in cycle t arrives in cycle t + 1 and is counted by a read whose slot is later than t + 1. A drop
-event is counted by a read whose slot comes at least 24 cycles after the event was sent.
+in cycle t arrives in cycle t + 1 and is counted by a read whose slot is later than t + 1.
 
-The drop events of both sources enter a 64-entry event FIFO. STATUS.DROP_AFULL is high while
-the FIFO holds 24 or more events, and ``s_axis_tready_o`` falls with it. Transmit updates never
-wait.
+The drop events of both sources enter a 64-entry event FIFO, and an ingress event goes ahead of
+a reorder event sent in the same cycle. The FIFO passes one event to the counters in every cycle
+in which it holds one, except in the slot of a drop counter read. An event sent in cycle x leaves
+the FIFO in cycle p = x + 1 + k + r, where k is the number of events ahead of it and r the number
+of drop counter read slots from x + 1 to p, and it is counted by every read whose slot is later
+than p. With an empty FIFO the event is counted from slot x + 2. A full FIFO holds 63 events
+ahead, so every drop is counted by a read whose slot is 65 + r cycles or more after its event.
+STATUS.DROP_AFULL is high while the FIFO holds 24 or more events, and ``s_axis_tready_o`` falls
+with it. Transmit updates never wait.
 
 Interrupts
 ~~~~~~~~~~

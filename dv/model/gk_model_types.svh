@@ -21,6 +21,8 @@ typedef enum int {
   EV_TIMEOUT
 } gk_event_e;
 
+typedef class gk_cfg_snapshot;
+
 // Packet as the model tracks it
 class gk_model_pkt;
   gk_packet pkt;
@@ -37,10 +39,13 @@ class gk_model_pkt;
   bit reorder_on;
   bit in_order;
   bit open;
+  bit seen_out;
   longint adm_cycle;
   longint class_cycle;
   longint release_cycle;
   longint release_index;
+  // Arrival-side settings taken at the admission request
+  gk_cfg_snapshot cfg;
 
   function new(gk_packet p);
     pkt = p;
@@ -105,6 +110,33 @@ class gk_cfg_snapshot;
   gk_slice_cfg_t slice[NUM_SLICES];
   gk_global_cfg_t global_cfg;
   longint effective;
+  int unsigned generation;
+endclass
+
+// Packet whose outcome differs between the settings before and after a commit
+class gk_witness;
+  gk_model_pkt mp;
+  bit after;
+  bit reorder;
+  int expect_code;
+  int other_code;
+  bit contradicted;
+endclass
+
+// Packet and decision at which the settings of one commit apply
+class gk_boundary;
+  int unsigned generation;
+  longint access;
+  longint effective;
+  bit named;
+  int unsigned first_id;
+  longint first_request;
+  int unsigned admitted_before;
+  gk_witness witnesses[$];
+  bit need_admission;
+  bit need_reorder;
+  int unsigned in_flight;
+  longint decision;
 endclass
 
 // Flow cap written through the indirect window
@@ -123,6 +155,8 @@ class gk_ctx;
   int unsigned held_count;
   int unsigned hold_slice;
   bit armed;
+  longint arm_cycle;
+  int unsigned timeout_ticks;
   longint deadline;
   gk_ctx pending;
   int unsigned pending_held[NUM_SLICES];
@@ -143,6 +177,8 @@ class gk_ctx;
     c.held_count = held_count;
     c.hold_slice = hold_slice;
     c.armed = armed;
+    c.arm_cycle = arm_cycle;
+    c.timeout_ticks = timeout_ticks;
     c.deadline = deadline;
     return c;
   endfunction

@@ -12,6 +12,11 @@ class gk_ref_model;
   int cap_delay = 2;
   int credit_delay = 3;
   int counter_settle = 128;
+  int ingress_drop_delay = 11;
+  int adm_drop_delay = 5;
+  int ingress_drop_spread = 3;
+  int ro_drop_delay = 80;
+  int counter_read_slot = 4;
 
   // Shadow configuration, the active set is kept as a history of commits
   gk_slice_cfg_t shadow_slice[NUM_SLICES];
@@ -20,6 +25,10 @@ class gk_ref_model;
   int unsigned cap_default;
   gk_cfg_snapshot history[$];
   longint commits;
+
+  // Packets that show where each commit took effect
+  gk_boundary boundaries[$];
+  longint witness_window = 2000;
 
   // Admission state
   int unsigned slice_occ[NUM_SLICES];
@@ -63,8 +72,10 @@ class gk_ref_model;
     snap.slice = shadow_slice;
     snap.global_cfg = shadow_global;
     snap.effective = -1;
+    snap.generation = 0;
     history.delete();
     history.push_back(snap);
+    boundaries.delete();
     foreach (slice_occ[s]) slice_occ[s] = 0;
     cap_history.delete();
     cap_default = NUM_CELLS;
@@ -78,6 +89,7 @@ class gk_ref_model;
     release_count = 0;
     counters.delete();
     foreach (drop_times[r]) drop_times[r].delete();
+    drop_fifo_reset();
     stall_due.delete();
     stall_length.delete();
     credit_cycles.delete();
@@ -179,12 +191,63 @@ class gk_ref_model;
   // Copy every shadow to the active set from cycle + commit_delay
   function void commit(longint cycle);
     gk_cfg_snapshot snap;
+    gk_boundary b;
     snap = new();
     snap.slice = shadow_slice;
     snap.global_cfg = shadow_global;
     snap.effective = cycle + commit_delay;
+    snap.generation = history.size();
     history.push_back(snap);
     commits++;
+    ticks_commit(history[history.size()-2], snap);
+    b = new();
+    b.generation = snap.generation;
+    b.access = cycle;
+    b.effective = snap.effective;
+    boundaries.push_back(b);
+  endfunction
+
+  // Boundary of the latest commit, for tests that ask for witnesses on both sides
+  function gk_boundary last_boundary();
+    if (boundaries.size() == 0) return null;
+    return boundaries[$];
+  endfunction
+
+  // Name the first packet admitted under each commit, and keep the packets near it whose
+  // admission outcome the settings on the other side would have changed
+  function void note_admission(gk_model_pkt mp, longint t, bit admitted, gk_drop_e reason);
+    foreach (boundaries[i]) begin
+      gk_boundary b;
+      gk_cfg_snapshot other;
+      gk_drop_e other_reason;
+      bit other_admitted;
+      b = boundaries[i];
+      if (mp.cfg.generation >= b.generation && !b.named) begin
+        b.named = 1'b1;
+        b.first_id = mp.id;
+        b.first_request = t;
+      end
+      if (t < b.effective - witness_window || t > b.effective + witness_window) continue;
+      if (mp.cfg.generation == b.generation) other = history[b.generation-1];
+      else if (mp.cfg.generation + 1 == b.generation) other = history[b.generation];
+      else continue;
+      other_admitted = admit_check(mp.slice, mp.flow, mp.ncells, t, other_reason, other);
+      if (other_admitted != admitted || other_reason != reason)
+        add_witness(b, mp, 1'b0, admitted ? 0 : int'(reason),
+                    other_admitted ? 0 : int'(other_reason));
+    end
+  endfunction
+
+  function void add_witness(gk_boundary b, gk_model_pkt mp, bit reorder, int expect_code,
+                            int other_code);
+    gk_witness w;
+    w = new();
+    w.mp = mp;
+    w.after = mp.cfg.generation >= b.generation;
+    w.reorder = reorder;
+    w.expect_code = expect_code;
+    w.other_code = other_code;
+    b.witnesses.push_back(w);
   endfunction
 
   // Active configuration at a cycle
@@ -294,7 +357,13 @@ class gk_ref_model;
     return counters[key];
   endfunction
 
-  function void count_drop(gk_model_pkt mp, gk_drop_e reason, longint cycle);
+  // A drop, counted from its trigger cycle, and its event sent to the counters between the two
+  // given cycles
+  function void count_drop(gk_model_pkt mp, gk_drop_e reason, longint cycle, longint sent_first,
+                           longint sent_last);
+    drop_event(reason == DROP_TUSER ? counter_key(CNT_TUSER, 0, 0) :
+               counter_key(CNT_DROP, mp.slice, reason), sent_first, sent_last,
+               reason != DROP_DUPLICATE && reason != DROP_LATE);
     drop_times[reason].push_back(cycle);
     mp.drop = reason;
     mp.fate = FATE_DROPPED;
@@ -461,7 +530,10 @@ class gk_ref_model;
     mp.tail_length = beats_bad(p, 2, MAX_PKT_BEATS + 1024, count);
 
     if (reason != DROP_NONE) begin
-      count_drop(mp, reason, p.decision_cycle);
+      longint sent;
+      sent = ingress_time(p.decision_cycle, p.decision_cycle + ingress_drop_delay +
+                          (p.first_cycle == p.last_cycle ? 1 : 0));
+      count_drop(mp, reason, p.decision_cycle, sent, sent + ingress_drop_spread);
       return;
     end
 
@@ -479,7 +551,7 @@ class gk_ref_model;
   endfunction
 
   function bit admit_check(int unsigned s, int unsigned f, int unsigned n, longint cycle,
-                           output gk_drop_e reason);
+                           output gk_drop_e reason, input gk_cfg_snapshot use_cfg = null);
     gk_cfg_snapshot cfg;
     int unsigned total_occ;
     int unsigned used;
@@ -490,7 +562,7 @@ class gk_ref_model;
     int unsigned occ;
     int unsigned focc;
 
-    cfg = cfg_at(cycle);
+    cfg = use_cfg != null ? use_cfg : cfg_at(cycle);
     total_occ = 0;
     used = 0;
     foreach (slice_occ[i]) begin
@@ -556,6 +628,7 @@ class gk_ref_model;
     gk_model_pkt mp;
     gk_drop_e reason;
     longint t;
+    bit admitted;
 
     mp = ev.mp;
     t = ev.cycle;
@@ -568,10 +641,13 @@ class gk_ref_model;
       return;
     end
     mp.adm_cycle = t;
+    mp.cfg = cfg_at(t);
     apply_releases(t);
 
-    if (!admit_check(mp.slice, mp.flow, mp.ncells, t, reason)) begin
-      count_drop(mp, reason, t);
+    admitted = admit_check(mp.slice, mp.flow, mp.ncells, t, reason);
+    note_admission(mp, t, admitted, reason);
+    if (!admitted) begin
+      count_drop(mp, reason, t, t + adm_drop_delay, t + adm_drop_delay + ingress_drop_spread);
       return;
     end
     slice_occ[mp.slice] += mp.ncells;
@@ -580,7 +656,11 @@ class gk_ref_model;
 
     // frame length errors found at tlast release the whole charge
     if (mp.tail_length) begin
-      count_drop(mp, DROP_LENGTH, mp.pkt.last_cycle);
+      begin
+        longint sent;
+        sent = ingress_time(mp.pkt.last_cycle, mp.pkt.last_cycle + class_delay);
+        count_drop(mp, DROP_LENGTH, mp.pkt.last_cycle, sent, sent + ingress_drop_spread);
+      end
       add_release(mp, ingress_time(mp.pkt.last_cycle, mp.pkt.last_cycle + len_rel_visible));
       releases[$].from_ingress = 1'b1;
       return;

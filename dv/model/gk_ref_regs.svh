@@ -337,6 +337,91 @@
     end
   endfunction
 
+  // Drop event FIFO of the counters. An event sent in cycle x with k events ahead of it pops in
+  // cycle x + 1 + k + r, r being the drop counter read slots on the way, and is counted by reads
+  // whose slot is later. An ingress event goes ahead of a reorder event of the same cycle.
+  longint drop_sent_first[$];
+  longint drop_sent_last[$];
+  longint drop_key[$];
+  bit drop_from_ingress[$];
+  longint drop_read_slots[$];
+
+  function void drop_fifo_reset();
+    drop_sent_first.delete();
+    drop_sent_last.delete();
+    drop_key.delete();
+    drop_from_ingress.delete();
+    drop_read_slots.delete();
+  endfunction
+
+  function void drop_event(longint key, longint sent_first, longint sent_last, bit from_ingress);
+    drop_sent_first.push_back(sent_first);
+    drop_sent_last.push_back(sent_last);
+    drop_key.push_back(key);
+    drop_from_ingress.push_back(from_ingress);
+  endfunction
+
+  // Pop cycle of every event sent before upto, with every ingress event sent first or last
+  function void drop_pops(longint upto, bit ingress_last, ref longint pops[int]);
+    longint order_key[];
+    int index[$];
+    longint slots[$];
+    longint next;
+    int r;
+    order_key = new[drop_key.size()];
+    foreach (drop_key[i]) begin
+      longint sent;
+      sent = (ingress_last && drop_from_ingress[i]) ? drop_sent_last[i] : drop_sent_first[i];
+      if (sent >= upto) continue;
+      order_key[i] = (sent * 2 + (drop_from_ingress[i] ? 0 : 1)) * 64'd1_000_000 + i;
+      index.push_back(i);
+    end
+    index.sort(i) with (order_key[i]);
+    slots = drop_read_slots;
+    slots.sort();
+    next = -1;
+    r = 0;
+    foreach (index[n]) begin
+      longint sent;
+      int i;
+      i = index[n];
+      sent = (ingress_last && drop_from_ingress[i]) ? drop_sent_last[i] : drop_sent_first[i];
+      next = next > sent + 1 ? next : sent + 1;
+      while (r < slots.size() && slots[r] < next) r++;
+      while (r < slots.size() && slots[r] == next) begin
+        next++;
+        r++;
+      end
+      pops[i] = next;
+      next++;
+    end
+  endfunction
+
+  // Events of one counter surely counted and possibly counted by a read in slot
+  function void drop_counted(longint key, longint slot, output longint unsigned must,
+                             output longint unsigned may);
+    longint early[int];
+    longint late[int];
+    drop_pops(slot, 1'b0, early);
+    drop_pops(slot, 1'b1, late);
+    must = 0;
+    may = 0;
+    foreach (drop_key[i]) begin
+      longint first;
+      longint last;
+      if (drop_key[i] != key) continue;
+      if (!early.exists(i) && !late.exists(i)) continue;
+      first = early.exists(i) ? early[i] : late[i];
+      last = late.exists(i) ? late[i] : slot;
+      if (early.exists(i) && late.exists(i)) begin
+        if (late[i] < first) first = late[i];
+        if (early[i] > last) last = early[i];
+      end
+      if (last < slot) must++;
+      if (first < slot) may++;
+    end
+  endfunction
+
   // Compare a counter word with the model, exact once settled
   function void check_counter(int kind, int unsigned s, int unsigned r, bit high, gk_apb_txn t);
     gk_counter_track track;
@@ -353,8 +438,16 @@
       return;
     end
     settle_cycle = t.cycle - counter_settle;
-    lo_value = track.at(settle_cycle);
-    hi_value = track.at(t.cycle);
+    if (kind == CNT_DROP || kind == CNT_TUSER) begin
+      // a drop counter read takes the first cycle of its access phase
+      longint slot;
+      slot = t.cycle - counter_read_slot;
+      drop_counted(counter_key(kind, s, r), slot, lo_value, hi_value);
+      drop_read_slots.push_back(slot);
+    end else begin
+      lo_value = track.at(settle_cycle);
+      hi_value = track.at(t.cycle);
+    end
     // packets with an open outcome widen the range
     if (kind == CNT_TX_BYTES) tolerance = open_bytes[s];
     else if (kind == CNT_TX_PACKETS) tolerance = open_count[s];

@@ -19,6 +19,7 @@
     contexts.delete();
     foreach (held_cells[s]) held_cells[s] = 0;
     timeouts_fired = 0;
+    ticks_restart();
     open_outcomes = 0;
     foreach (open_count[s]) begin
       open_count[s] = 0;
@@ -53,7 +54,7 @@
   function void ro_drop(gk_model_pkt mp, gk_drop_e reason, longint cycle);
     note(mp, int'(reason));
     if (dry) return;
-    count_drop(mp, reason, cycle);
+    count_drop(mp, reason, cycle, cycle + ro_drop_delay, cycle + ro_drop_delay);
     add_release(mp, cycle + ro_rel_visible);
   endfunction
 
@@ -109,28 +110,101 @@
     while (x.held_count > 0) step(x, cycle);
   endfunction
 
-  // Arm the hole timer when packets wait for E
-  function void update_timer(int unsigned c, gk_ctx x, longint cycle, bit restart);
-    gk_event ev;
-    gk_cfg_snapshot cfg;
-    longint tick;
-    if (x.held_count == 0) begin
-      x.armed = 1'b0;
-      return;
+  // Tick edges, the cycles in which a tick ends and the next begins. Periods of 256 cycles run
+  // from the cycle before s_axis_tready_o first rises, and a tick ends with the period that
+  // brings it to TICK_FACTOR periods, with the factor in force in that period's last cycle.
+  longint tick_edges[$];
+  longint tick_period;
+  int unsigned tick_periods;
+
+  function longint tick_origin();
+    return NUM_FLOWS + (NUM_CELLS == NUM_FLOWS ? 5 : 1);
+  endfunction
+
+  function void ticks_restart();
+    tick_edges.delete();
+    tick_period = tick_origin();
+    tick_periods = 0;
+  endfunction
+
+  // The count-th tick edge after cycle
+  function longint tick_edge_after(longint cycle, int unsigned count);
+    int lo;
+    forever begin
+      if (tick_edges.size() > 0 && tick_edges[$] > cycle) begin
+        // first edge after cycle, by bisection
+        int hi;
+        lo = 0;
+        hi = tick_edges.size() - 1;
+        while (lo < hi) begin
+          int mid;
+          mid = (lo + hi) / 2;
+          if (tick_edges[mid] > cycle) hi = mid;
+          else lo = mid + 1;
+        end
+        if (lo + count - 1 < tick_edges.size()) return tick_edges[lo+count-1];
+      end
+      extend_ticks();
     end
-    if (x.armed && !restart) return;
-    cfg = cfg_at(cycle);
-    tick = 256 * longint'(cfg.global_cfg.tick_factor == 0 ? 1 : cfg.global_cfg.tick_factor);
-    x.armed = 1'b1;
-    // due at the edge of tick + T + 1, a later issue can still cross one more edge
-    x.deadline = (cycle / tick + longint'(cfg.global_cfg.timeout_ticks) + 1) * tick;
-    x.window_end = x.deadline + timeout_slack;
-    if ((cycle + issue_slack) / tick != cycle / tick) x.window_end += tick;
+  endfunction
+
+  function void extend_ticks();
+    repeat (64) begin
+      int unsigned factor;
+      factor = cfg_at(tick_period + 255).global_cfg.tick_factor;
+      tick_periods++;
+      tick_period += 256;
+      if (tick_periods >= (factor == 0 ? 1 : factor)) begin
+        tick_edges.push_back(tick_period);
+        tick_periods = 0;
+      end
+    end
+  endfunction
+
+  // A commit that changes the tick factor moves the edges after it and the armed deadlines
+  function void ticks_commit(gk_cfg_snapshot earlier, gk_cfg_snapshot later);
+    if (earlier.global_cfg.tick_factor == later.global_cfg.tick_factor) return;
+    ticks_restart();
+    foreach (contexts[c]) begin
+      gk_ctx x;
+      x = contexts[c];
+      if (x.armed && x.held_count > 0) begin
+        set_deadline(x);
+        schedule_timeout(c, x);
+      end
+    end
+  endfunction
+
+  // Due at the T + 1-th tick edge after arming, a later arming can still cross one more edge
+  function void set_deadline(gk_ctx x);
+    x.deadline = tick_edge_after(x.arm_cycle, x.timeout_ticks + 1);
+    x.window_end = tick_edge_after(x.arm_cycle + issue_slack, x.timeout_ticks + 1) +
+        timeout_slack;
+  endfunction
+
+  function void schedule_timeout(int unsigned c, gk_ctx x);
+    gk_event ev;
     if (dry) return;
     ev = new_event(x.deadline, EV_TIMEOUT);
     ev.index = c;
     ev.value = 0;
     add_event(ev);
+  endfunction
+
+  // Arm the hole timer when packets wait for E, with the timeout carried by the arming packet
+  // or, on a timeout, the one the context keeps
+  function void update_timer(int unsigned c, gk_ctx x, longint cycle, bit restart,
+                             int ticks = -1);
+    if (x.held_count == 0) begin
+      x.armed = 1'b0;
+      return;
+    end
+    if (x.armed && !restart) return;
+    if (ticks >= 0) x.timeout_ticks = ticks;
+    x.armed = 1'b1;
+    x.arm_cycle = cycle;
+    set_deadline(x);
+    schedule_timeout(c, x);
   endfunction
 
   // Skip the hole at E after its timeout
@@ -180,8 +254,13 @@
     int alt_codes[$];
     longint deadline;
 
+    // count the packets requested before a commit and classified after it
+    foreach (boundaries[i])
+      if (mp.cfg != null && mp.cfg.generation + 1 == boundaries[i].generation &&
+          cycle >= boundaries[i].effective)
+        boundaries[i].in_flight++;
     x = mp.pkt.reorder_en ? get_ctx(mp.ctx) : null;
-    if (x != null && late_sample(mp, cycle)) return;
+    if (x != null) note_classification(x, mp, cycle);
     if (x == null || x.pending == null || cycle > x.pending.window_end) begin
       if (x != null) x.pending = null;
       classify_on(x, mp, cycle);
@@ -227,43 +306,62 @@
     mark_open(alt_pkts, alt_codes);
   endfunction
 
-  // A commit that lands while the descriptor waits to issue may or may not apply to it
-  function bit late_sample(gk_model_pkt mp, longint cycle);
-    gk_cfg_snapshot now_cfg;
-    gk_cfg_snapshot late_cfg;
-    gk_ctx alt;
+  // Replay a classification near a commit with the settings of the other side. A packet whose
+  // own release, hold or drop would change is a witness of where the commit took effect.
+  function void note_classification(gk_ctx x, gk_model_pkt mp, longint cycle);
+    foreach (boundaries[i]) begin
+      gk_boundary b;
+      gk_cfg_snapshot other;
+      int expect_code;
+      int other_code;
+      string expect_log;
+      string other_log;
+      b = boundaries[i];
+      if (mp.cfg == null) continue;
+      if (mp.adm_cycle < b.effective - witness_window || mp.adm_cycle > b.effective + witness_window)
+        continue;
+      if (mp.cfg.generation == b.generation) other = history[b.generation-1];
+      else if (mp.cfg.generation + 1 == b.generation) other = history[b.generation];
+      else continue;
+      if (other.slice[mp.slice].reorder_enable == mp.cfg.slice[mp.slice].reorder_enable &&
+          other.slice[mp.slice].held_cap == mp.cfg.slice[mp.slice].held_cap)
+        continue;
+      expect_code = dry_outcome(x, mp, cycle, mp.cfg, expect_log);
+      other_code = dry_outcome(x, mp, cycle, other, other_log);
+      if (expect_log != other_log) add_witness(b, mp, 1'b1, expect_code, other_code);
+    end
+  endfunction
+
+  // Outcome of a packet on a copy of its context, code 0 released at once, 1 held, else a drop,
+  // with every packet that the classification releases, holds or drops, in order
+  function int dry_outcome(gk_ctx x, gk_model_pkt mp, longint cycle, gk_cfg_snapshot cfg,
+                           output string outcome);
+    gk_ctx copy;
     int unsigned saved[NUM_SLICES];
-    gk_model_pkt alt_pkts[$];
-    int alt_codes[$];
-
-    now_cfg = cfg_at(cycle);
-    late_cfg = cfg_at(cycle + issue_slack);
-    if (now_cfg == late_cfg) return 1'b0;
-    if (now_cfg.slice[mp.slice].reorder_enable == late_cfg.slice[mp.slice].reorder_enable &&
-        now_cfg.slice[mp.slice].held_cap == late_cfg.slice[mp.slice].held_cap)
-      return 1'b0;
-
-    // play the later setting on a copy, then the earlier one for real
+    int code;
     saved = held_cells;
-    alt = contexts[mp.ctx].clone();
+    copy = x.clone();
     dry = 1'b1;
     log_pkts.delete();
     log_codes.delete();
-    cfg_override = late_cfg;
-    classify_on(alt, mp, cycle);
+    cfg_override = cfg;
+    classify_on(copy, mp, cycle);
     cfg_override = null;
     dry = 1'b0;
     held_cells = saved;
-    alt_pkts = log_pkts;
-    alt_codes = log_codes;
+    // a hold followed by a release in the same classification counts as a release
+    code = -1;
+    outcome = "";
+    foreach (log_pkts[i]) begin
+      bit later;
+      if (log_pkts[i] == mp) code = log_codes[i];
+      later = 1'b0;
+      for (int j = i + 1; j < log_pkts.size(); j++) if (log_pkts[j] == log_pkts[i]) later = 1'b1;
+      if (!later) outcome = {outcome, $sformatf(" %0d:%0d", log_pkts[i].id, log_codes[i])};
+    end
     log_pkts.delete();
     log_codes.delete();
-    logging = 1'b1;
-    contexts[mp.ctx].pending = null;
-    classify_on(contexts[mp.ctx], mp, cycle);
-    logging = 1'b0;
-    mark_open(alt_pkts, alt_codes);
-    return 1'b1;
+    return code;
   endfunction
 
   // A packet whose outcome differs between the two branches may go either way
@@ -293,13 +391,20 @@
     end
   endfunction
 
+  // Settings a classification uses, those sampled at the packet's admission request
+  function gk_cfg_snapshot packet_cfg(gk_model_pkt mp, longint cycle);
+    if (cfg_override != null) return cfg_override;
+    if (mp.cfg != null) return mp.cfg;
+    return cfg_at(cycle);
+  endfunction
+
   function void classify_on(gk_ctx x, gk_model_pkt mp, longint cycle);
     gk_cfg_snapshot cfg;
     int unsigned d;
     bit [SEQ_W-1:0] before_e;
     int unsigned held_before;
 
-    cfg = cfg_override != null ? cfg_override : cfg_at(cycle);
+    cfg = packet_cfg(mp, cycle);
     if (!dry) mp.reorder_on = mp.pkt.reorder_en && mp.has_seq &&
         cfg.slice[mp.slice].reorder_enable;
 
@@ -366,7 +471,8 @@
       end else ro_drop(mp, DROP_LATE, cycle);
       return;
     end
-    update_timer(mp.ctx, x, cycle, x.expected != before_e);
+    update_timer(mp.ctx, x, cycle, x.expected != before_e,
+                 packet_cfg(mp, cycle).global_cfg.timeout_ticks);
   endfunction
 
   // Put a packet in its slot, counted against the held cap
@@ -383,7 +489,7 @@
   // context holds another slice, with the cell count from before this classification
   function void place(gk_ctx x, gk_model_pkt mp, longint cycle, int unsigned held_before);
     gk_cfg_snapshot cfg;
-    cfg = cfg_override != null ? cfg_override : cfg_at(cycle);
+    cfg = packet_cfg(mp, cycle);
     if (held_before + mp.ncells > cfg.slice[mp.slice].held_cap ||
         (x.held_count > 0 && x.hold_slice != mp.slice)) begin
       advance_to(x, mp.seq, cycle);

@@ -15,6 +15,7 @@ class gk_scoreboard;
   longint last_seen;
   longint last_egress_end;
   longint last_ingress_end;
+  bit order_failed[int unsigned];
 
   // Statistics
   int unsigned ingress_count;
@@ -43,6 +44,7 @@ class gk_scoreboard;
     last_seen = 0;
     last_egress_end = -1;
     last_ingress_end = -1;
+    order_failed.delete();
     gps.reset();
     guarantee.reset();
     reconfig.reset();
@@ -161,6 +163,7 @@ class gk_scoreboard;
         error($sformatf("flow %0d out of order: %s left ahead of %0d earlier packets", p.flow,
                         mp.sprint(), found));
         reconfig.flow_failed(p.flow);
+        order_failed[p.flow] = 1'b1;
       end else begin
         foreach (dropped[i]) begin
           if (found < 0 && dropped[i].flow == p.flow && same_packet(dropped[i], p)) found = i;
@@ -172,8 +175,11 @@ class gk_scoreboard;
           taken_open = 1'b1;
           open_taken++;
         end else begin
-          if (found >= 0) error($sformatf("packet the model dropped as %s was sent: %s",
-                                          dropped[found].drop.name(), dropped[found].sprint()));
+          if (found >= 0) begin
+            error($sformatf("packet the model dropped as %s was sent: %s",
+                            dropped[found].drop.name(), dropped[found].sprint()));
+            dropped[found].seen_out = 1'b1;
+          end
           else error($sformatf("unexpected packet at egress: %s", p.sprint()));
           reconfig.flow_failed(p.flow);
           return;
@@ -182,6 +188,7 @@ class gk_scoreboard;
     end
 
     // credits, occupancy, counters and checkers
+    mp.seen_out = 1'b1;
     ready_credits = model.credit_balance(mp.pkt.last_cycle);
     if (model.credit_balance(p.first_cycle) < beats_for_len(p.length))
       error($sformatf("packet started at %0d with %0d credits for %0d beats: %s", p.first_cycle,
@@ -194,12 +201,75 @@ class gk_scoreboard;
     if (gps_applicable) gps.dequeue(p.first_cycle, mp.slice, p.length);
     else gps_skipped++;
     guarantee.add(mp.slice, mp.release_cycle, p.first_cycle, p.length);
-    // latency samples only from a quiet system with credits in hand
+    // latency samples only where the interface specification gives the figure: a packet alone
+    // in the block, credits in hand and m_axis ready from its tlast to its first beat
     if (mp.in_order && last_egress_end < mp.pkt.first_cycle &&
         last_ingress_end <= mp.pkt.last_cycle && queued_total() == 0 &&
-        ready_credits >= beats_for_len(p.length))
+        ready_credits >= beats_for_len(p.length) && p.ready_since <= mp.pkt.last_cycle)
       latency.add(mp.reorder_on, p.length, p.first_cycle - mp.pkt.last_cycle);
     last_egress_end = p.last_cycle;
+  endfunction
+
+  // Ask for witnesses on both sides of the latest commit, so that its boundary is checked
+  function void require_witnesses(bit admission, bit reorder);
+    gk_boundary b;
+    b = model.last_boundary();
+    if (b == null) begin
+      error("witnesses asked for with no commit");
+      return;
+    end
+    b.need_admission = admission;
+    b.need_reorder = reorder;
+  endfunction
+
+  // The design followed the other side's settings for a witness
+  function bit contradicted(gk_witness w);
+    if (w.expect_code == 0 || w.expect_code == 1) begin
+      if (w.other_code > 1) return !w.mp.seen_out;
+      return order_failed.exists(w.mp.flow);
+    end
+    return w.mp.seen_out;
+  endfunction
+
+  // Every commit took effect at the packet the model names
+  function void check_boundaries();
+    foreach (model.boundaries[i]) begin
+      gk_boundary b;
+      int unsigned count[2][2];
+      int unsigned bad;
+      b = model.boundaries[i];
+      count = '{default: 0};
+      bad = 0;
+      foreach (b.witnesses[j]) begin
+        gk_witness w;
+        w = b.witnesses[j];
+        count[w.reorder][w.after]++;
+        if (contradicted(w)) begin
+          w.contradicted = 1'b1;
+          bad++;
+          error($sformatf("commit %0d in force from cycle %0d: packet id %0d requested %0d cycles %s the boundary packet id %0d took the %s settings (%s %0d, expected %0d)",
+                          b.generation, b.effective, w.mp.id,
+                          w.after ? w.mp.adm_cycle - b.first_request : b.first_request - w.mp.adm_cycle,
+                          w.after ? "after" : "before", b.first_id, w.after ? "old" : "new",
+                          w.reorder ? "reorder code" : "admission code", w.other_code,
+                          w.expect_code));
+        end
+      end
+      if (b.named)
+        $display("SCOREBOARD: commit %0d at %0d in force from %0d, first packet id %0d requested in cycle %0d, %0d in flight, witnesses admission %0d before %0d after, reorder %0d before %0d after, %0d contradicted",
+                 b.generation, b.access, b.effective, b.first_id, b.first_request, b.in_flight,
+                 count[0][0],
+                 count[0][1], count[1][0], count[1][1], bad);
+      else
+        $display("SCOREBOARD: commit %0d at %0d in force from %0d, no packet admitted after it",
+                 b.generation, b.access, b.effective);
+      if (b.need_admission && (count[0][0] == 0 || count[0][1] == 0))
+        error($sformatf("commit %0d has %0d admission witnesses before and %0d after its boundary, so the boundary is not checked",
+                        b.generation, count[0][0], count[0][1]));
+      if (b.need_reorder && (count[1][0] == 0 || count[1][1] == 0))
+        error($sformatf("commit %0d has %0d reorder witnesses before and %0d after its boundary, so the boundary is not checked",
+                        b.generation, count[1][0], count[1][1]));
+    end
   endfunction
 
   function int unsigned queued_total();
@@ -262,6 +332,8 @@ class gk_scoreboard;
     end
     if (missing > 20) error($sformatf("%0d more packets never left", missing - 20));
     if (model.errors > model.reg_errors) errors += model.errors - model.reg_errors;
+
+    check_boundaries();
 
     // use-case checkers
     guarantee.final_check();

@@ -533,9 +533,11 @@ module tb_model;
     check(same_list(order, want), $sformatf("order after the next timeout %p", order));
   endtask
 
-  // Disabling reordering while a descriptor waits to issue leaves its outcome open
+  // A packet admitted before a commit keeps its reorder enable, even when it is classified after
   task automatic test_enable_change();
     gk_packet p;
+    gk_packet q;
+    gk_boundary b;
     longint desc;
     int unsigned order[$];
     int unsigned want[$];
@@ -543,21 +545,67 @@ module tb_model;
     fresh();
     clock = 1000;
     send_in(make_pkt(18, 3, 120, 1, 40, 24, 1));
-    // 42 would be held with reordering on, flushed and released with it off
+    // 42 is held with reordering on, flushed and released with it off
     p = make_pkt(18, 3, 120, 1, 42, 24, 1);
     send_in(p);
     desc = p.last_cycle + 26;
     void'(apb_write(32'h1000 + 3 * 32'h80 + 32'h34, 0));
-    clock = desc + 5;
+    clock = desc - 10;
     void'(apb_write(32'h0014, 1));
     sb.advance(desc + 200, 1'b1);
-    check(model.open_outcomes == 1, "42 is open across the commit");
+    check(model.open_outcomes == 0, "no open outcome across the commit");
+    check(p.decision_cycle + 7 < model.history[1].effective, "42 requested before the commit");
     // a packet after the commit flushes the context and is released
-    send_in(make_pkt(18, 3, 120, 1, 41, 24, 1));
+    q = make_pkt(18, 3, 120, 1, 41, 24, 1);
+    send_in(q);
     sb.advance(clock + 200, 1'b1);
     foreach (sb.flow_queue[18][i]) order.push_back(sb.flow_queue[18][i].seq);
     want = '{40, 42, 41};
     check(same_list(order, want), $sformatf("order after disabling %p", order));
+    b = model.last_boundary();
+    check(b.named && b.first_id == q.id, $sformatf("boundary packet id %0d, 41 is %0d", b.first_id,
+                                                  q.id));
+    check(b.witnesses.size() == 2 && b.witnesses[0].reorder && !b.witnesses[0].after &&
+          b.witnesses[0].mp.pkt == p && b.witnesses[0].expect_code == 1 &&
+          b.witnesses[0].other_code == 0, "42 is the reorder witness before the boundary");
+    // 41 is released either way, but after 42 only when reordering is off
+    check(b.witnesses[1].reorder && b.witnesses[1].after && b.witnesses[1].mp.pkt == q,
+          "41 is the reorder witness after the boundary");
+  endtask
+
+  // The first packet requested after a commit takes the new alpha, the one before the old
+  task automatic test_boundary_admission();
+    gk_packet p;
+    gk_packet early;
+    gk_packet late;
+    gk_boundary b;
+    int unsigned full;
+    $display("test_boundary_admission");
+    fresh();
+    // slice 0 alpha 1, fill it to just under half of the buffer with one-cell packets
+    full = NUM_CELLS / 2 - 40;
+    for (int unsigned i = 0; i < full; i++) send_in(make_pkt(2 + i % 4, 0, 100));
+    void'(apb_write(32'h1000 + 32'h2c, 32'h5));
+    early = make_pkt(60, 0, 100);
+    send_in(early);
+    // commit lands after the request of early and ahead of the request of late
+    clock = early.decision_cycle + 8;
+    void'(apb_write(32'h0014, 1));
+    late = make_pkt(61, 0, 100);
+    send_in(late);
+    sb.advance(clock + 300, 1'b1);
+    b = model.last_boundary();
+    check(b.named && b.first_id == late.id, "boundary at the packet after the commit");
+    check(sb.flow_queue.exists(60) && sb.flow_queue[60].size() == 1, "early admitted with alpha 1");
+    check(count_drops(DROP_BUFFER) == 1, "late dropped with alpha 1/8");
+    check(b.witnesses.size() > 1 && b.witnesses[$].mp.pkt == late && b.witnesses[$].after &&
+          b.witnesses[$].expect_code == int'(DROP_BUFFER) && b.witnesses[$].other_code == 0,
+          "late is the admission witness after the boundary");
+    check(b.witnesses[$-1].mp.pkt == early && !b.witnesses[$-1].after &&
+          b.witnesses[$-1].expect_code == 0 && b.witnesses[$-1].other_code == int'(DROP_BUFFER),
+          "early is the last admission witness before the boundary");
+    sb.check_boundaries();
+    check(sb.errors > 0, "witnesses that never left are contradicted");
   endtask
 
   // Scoreboard catches reordering inside a flow
@@ -952,6 +1000,7 @@ module tb_model;
     test_timeout_open();
     test_timeout_jump();
     test_enable_change();
+    test_boundary_admission();
     test_scoreboard_order();
     test_credits();
     test_gps();
@@ -966,3 +1015,4 @@ module tb_model;
     $finish;
   end
 endmodule
+

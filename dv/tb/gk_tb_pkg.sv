@@ -742,6 +742,7 @@ package gk_tb_pkg;
     int unsigned packets;
     longint unsigned bytes;
     longint last_beat_cycle;
+    longint ready_since;
 
     function new(gk_vif vif);
       this.vif = vif;
@@ -753,8 +754,10 @@ package gk_tb_pkg;
         if (!vif.rst_n) begin
           current = null;
           last_beat_cycle = 0;
+          ready_since = 0;
           continue;
         end
+        if (!vif.m_tready) ready_since = vif.cycle + 1;
         if (vif.m_tvalid && vif.m_tready) sample();
       end
     endtask
@@ -766,6 +769,7 @@ package gk_tb_pkg;
         current = new();
         current.set_tuser_out(vif.m_tuser);
         current.first_cycle = vif.cycle;
+        current.ready_since = ready_since;
         beat_index = 0;
         if (vif.m_tuser[TUSER_OUT_W-1-:3] != 0)
           gk_log::error($sformatf("egress tuser bits 39:37 not zero at cycle %0d", vif.cycle));

@@ -18,6 +18,8 @@ package gk_txn_pkg;
     longint first_cycle;
     longint decision_cycle;
     longint last_cycle;
+    // First cycle of the unbroken run of tready high that ends with the first beat, egress only
+    longint ready_since;
     // Stimulus bookkeeping
     int unsigned id;
     bit has_seq;
@@ -82,6 +84,7 @@ package gk_txn_pkg;
       p.first_cycle = first_cycle;
       p.decision_cycle = decision_cycle;
       p.last_cycle = last_cycle;
+      p.ready_since = ready_since;
       p.id = id;
       p.has_seq = has_seq;
       p.seq = seq;

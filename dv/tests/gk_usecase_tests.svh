@@ -770,12 +770,187 @@
       end
     endtask
 
-    // Commit with s_axis idle for 120 cycles either side, so the boundary is exact
+    // Commit with s_axis idle for 120 cycles either side
     task quiet_commit();
       wait_source_idle();
       env.wait_cycles(120);
       regs.commit();
       env.wait_cycles(120);
+    endtask
+
+    // Commit once a packet has been requested at admission and before its descriptor reaches the
+    // reorder engine, so it keeps the old settings while it waits for classification
+    task commit_behind(gk_packet marker, int unsigned delay = 8);
+      wait (probe.received.exists(marker.id));
+      env.wait_cycles(delay);
+      regs.write(REG_COMMIT, 1);
+      progress($sformatf("commit %0d cycles after the tlast of packet %0d",
+                         env.vif.cycle - probe.received[marker.id].last_cycle, marker.id));
+      regs.poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
+    endtask
+
+    // Slice 4 changes alpha from 1/8 to 1 and turns reordering off in one commit, in the middle of
+    // a stream. Egress is stalled and 900 shared cells are free, so slice 4 sits where alpha alone
+    // decides its 9,216-byte packets, and its swapped sequence pairs show the reorder setting.
+    task threshold_and_enable();
+      int unsigned slice;
+      int unsigned filler;
+      int unsigned flow_big;
+      int unsigned flow_seq;
+      int unsigned ctx;
+      gk_packet marker;
+      slice = 4;
+      filler = 5;
+      flow_big = uc_flow(slice, 13);
+      flow_seq = uc_flow(slice, 14);
+      ctx = 180;
+      progress("alpha and reordering of slice 4 change together in mid-stream");
+
+      // Start from an empty buffer with no reservations
+      for (int unsigned s = 0; s < NUM_SLICES; s++) regs.slice_write(s, S_RESERVED_CELLS, 0);
+      regs.slice_write(slice, S_ALPHA_SHIFT, 3'b101);
+      regs.slice_write(slice, S_REORDER_EN, 1);
+      regs.slice_write(filler, S_ALPHA_SHIFT, 3);
+      quiet_commit();
+      env.source.rate = 0.0;
+      env.sink.ready_pct = 0;
+
+      // Fill the buffer from another slice until 900 shared cells are left
+      for (int unsigned i = 0; i < (NUM_CELLS - 900) / 4; i++)
+        env.source.push(plain(uc_flow(filler, i % 4), filler, 1024));
+
+      // Two large packets take slice 4 to 72 cells, the third is refused at alpha 1/8
+      for (int unsigned i = 0; i < 3; i++) env.source.push(plain(flow_big, slice, 9216));
+      env.source.push(sequenced(flow_seq, slice, ctx, 1000, 200));
+      wait_source_idle();
+      env.wait_cycles(200);
+
+      // New settings in the shadow set, committed behind the eighth pair
+      regs.slice_write(slice, S_ALPHA_SHIFT, 0);
+      regs.slice_write(slice, S_REORDER_EN, 0);
+      for (int unsigned k = 0; k < 16; k++) begin
+        gk_packet low;
+        env.source.push(plain(flow_big, slice, 9216));
+        env.source.push(sequenced(flow_seq, slice, ctx, 1002 + 2 * k, 200));
+        low = sequenced(flow_seq, slice, ctx, 1001 + 2 * k, 200);
+        env.source.push(low);
+        if (k == 7) marker = low;
+      end
+      commit_behind(marker);
+      sb.require_witnesses(1, 1);
+      wait_source_idle();
+      env.wait_cycles(500);
+      env.sink.ready_pct = 100;
+      env.source.rate = 1.2;
+      quiet_drain();
+      check_sequence_pairs(flow_seq, 1000, 33, 8);
+    endtask
+
+    // Sequence pairs leave in order up to the pair committed behind, and swapped after it
+    function void check_sequence_pairs(int unsigned flow, int unsigned first, int unsigned count,
+                                       int unsigned pairs_in_order);
+      gk_packet out[$];
+      int unsigned want[$];
+      want.push_back(first);
+      for (int unsigned k = 0; 2 * k + 2 < count; k++) begin
+        if (k < pairs_in_order) begin
+          want.push_back(first + 2 * k + 1);
+          want.push_back(first + 2 * k + 2);
+        end else begin
+          want.push_back(first + 2 * k + 2);
+          want.push_back(first + 2 * k + 1);
+        end
+      end
+      flow_order(flow, out);
+      if (out.size() != want.size()) begin
+        gk_log::error($sformatf("flow %0d delivered %0d of %0d packets", flow, out.size(),
+                                want.size()));
+        return;
+      end
+      foreach (out[i])
+        if (out[i].seq != want[i]) begin
+          gk_log::error($sformatf("flow %0d packet %0d left with sequence %0d, expected %0d", flow,
+                                  i, out[i].seq, want[i]));
+          return;
+        end
+    endfunction
+
+    // A commit lands while descriptors wait for the reorder engine behind a burst of timer events.
+    // Twenty-four contexts hold a packet behind a hole and time out on one tick edge, and a
+    // back-to-back stream of one-beat packets on slice 3 crosses that edge and the commit.
+    task commit_with_backlog();
+      int unsigned slice;
+      int unsigned flow;
+      int unsigned ctx;
+      longint armed;
+      longint edge;
+      gk_packet marker;
+      slice = 3;
+      flow = uc_flow(slice, 14);
+      ctx = 190;
+      progress("commit while descriptors wait behind timer events");
+      regs.write(REG_TICK_FACTOR, 1);
+      regs.write(REG_TIMEOUT_TICKS, 2);
+      regs.slice_write(slice, S_REORDER_EN, 1);
+      quiet_commit();
+      env.source.rate = 0.0;
+
+      // Arm the contexts, each holding 2 with 1 missing
+      for (int unsigned c = 0; c < 24; c++) begin
+        env.source.push(sequenced(uc_flow(7, c), 7, 400 + c, 0, 60));
+        env.source.push(sequenced(uc_flow(7, c), 7, 400 + c, 2, 60));
+      end
+      wait_source_idle();
+      armed = env.vif.cycle;
+
+      // Their timer events fall on the edge after two more whole ticks of 256 cycles
+      edge = ((armed + 27) / 256 + 3) * 256;
+      while (env.vif.cycle < edge - 40) env.wait_cycles(1);
+      regs.slice_write(slice, S_REORDER_EN, 0);
+      env.source.push(sequenced(flow, slice, ctx, 2000, 60));
+      for (int unsigned k = 0; k < 40; k++) begin
+        gk_packet low;
+        env.source.push(sequenced(flow, slice, ctx, 2002 + 2 * k, 60));
+        low = sequenced(flow, slice, ctx, 2001 + 2 * k, 60);
+        env.source.push(low);
+        if (k == 18) marker = low;
+      end
+      commit_behind(marker, 4);
+      sb.require_witnesses(0, 1);
+      env.source.rate = 1.2;
+      quiet_drain();
+      check_sequence_pairs(flow, 2000, 81, 19);
+      figure($sformatf("commit behind timer events: %0d packets requested before it were classified after it",
+                       sb.model.last_boundary().in_flight));
+    endtask
+
+    // Reordering turns on at the exact boundary between two packets of one context that swap
+    // across the change, with other traffic around them
+    task enable_across_boundary();
+      int unsigned flow;
+      gk_packet first;
+      gk_packet out[$];
+      flow = uc_flow(6, 13);
+      progress("a packet overtaken across the enable, commit in traffic");
+      regs.slice_write(6, S_REORDER_EN, 0);
+      quiet_commit();
+      regs.slice_write(6, S_REORDER_EN, 1);
+      for (int unsigned i = 0; i < 6; i++) env.source.push(reorder_or_mixed());
+      first = sequenced(flow, 6, 171, 600, 200);
+      env.source.push(first);
+      for (int unsigned i = 0; i < 3; i++) env.source.push(reorder_or_mixed());
+      commit_behind(first, 10);
+      env.source.push(sequenced(flow, 6, 171, 602, 200));
+      env.source.push(reorder_or_mixed());
+      env.source.push(sequenced(flow, 6, 171, 601, 200));
+      env.source.push(sequenced(flow, 6, 171, 603, 200));
+      feed(5000);
+      quiet_drain();
+      flow_order(flow, out);
+      if (out.size() != 4 || out[0].seq != 600 || out[1].seq != 602 || out[2].seq != 601 ||
+          out[3].seq != 603)
+        gk_log::error($sformatf("enable at the boundary: %0d of 4 packets left, in the wrong order",
+                                out.size()));
     endtask
 
     virtual task body();
@@ -852,6 +1027,11 @@
           gk_log::error($sformatf("enable under traffic: %0d of 4 packets left, overtaken packet %s",
                                   out.size(), delivered_ids(overtaken.id, overtaken.id) ? "sent" : "lost"));
       end
+
+      // Commits at an exact packet boundary in traffic
+      threshold_and_enable();
+      enable_across_boundary();
+      commit_with_backlog();
 
       // Report the commits the reconfiguration checker saw
       sb.reconfig.final_check();

@@ -32,7 +32,10 @@ class gk_model_pkt;
   int unsigned ctx;
   int unsigned ncells;
   gk_drop_e drop;
+  gk_drop_e parse_drop;
   gk_fate_e fate;
+  bit slotted;
+  longint slip;
   bit has_seq;
   bit [SEQ_W-1:0] seq;
   bit tail_length;
@@ -43,6 +46,7 @@ class gk_model_pkt;
   longint adm_cycle;
   longint class_cycle;
   longint release_cycle;
+  longint release_latest;
   longint release_index;
   // Arrival-side settings taken at the admission request
   gk_cfg_snapshot cfg;
@@ -55,6 +59,7 @@ class gk_model_pkt;
     ctx = p.ctx;
     ncells = cells_for_len(p.length);
     drop = DROP_NONE;
+    parse_drop = DROP_NONE;
     fate = FATE_PENDING;
   endfunction
 

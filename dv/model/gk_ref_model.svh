@@ -31,6 +31,7 @@ class gk_ref_model;
   longint witness_window = 2000;
 
   // Admission state
+  longint last_slot;
   int unsigned slice_occ[NUM_SLICES];
   int unsigned flow_occ[int unsigned];
   gk_release releases[$];
@@ -90,8 +91,7 @@ class gk_ref_model;
     counters.delete();
     foreach (drop_times[r]) drop_times[r].delete();
     drop_fifo_reset();
-    stall_due.delete();
-    stall_length.delete();
+    last_slot = -64'sd1_000_000;
     credit_cycles.delete();
     credit_units.delete();
     credit_counter = 0;
@@ -267,29 +267,21 @@ class gk_ref_model;
     return t;
   endfunction
 
-  // Ingress pipeline stalls while a request waits for the pause to end
-  longint stall_due[$];
-  longint stall_length[$];
+  // Decision slots. Every decided packet takes one, at most one every two cycles, and a request
+  // that falls due in a pause waits for its end, so the slots behind it catch up later.
 
-  // Cycle of an ingress event, after the stalls that hold the packet's pipeline
-  function longint ingress_time(longint trigger, longint nominal);
-    foreach (stall_due[i]) begin
-      if (trigger <= stall_due[i] && nominal >= stall_due[i]) nominal += stall_length[i];
-    end
-    return nominal;
+  function longint queue_slot(longint due, bit request);
+    longint t;
+    t = due > last_slot + 2 ? due : last_slot + 2;
+    if (request) t = admission_open(t);
+    last_slot = t;
+    return t;
   endfunction
 
-  // Hold every later ingress event of packets already accepted
-  function void stall_ingress(longint due, longint length);
-    foreach (events[i]) begin
-      if (events[i].kind inside {EV_ADMIT, EV_CLASSIFY} && events[i].cycle >= due)
-        events[i].cycle += length;
-    end
-    foreach (releases[i]) begin
-      if (releases[i].from_ingress && releases[i].visible > due) releases[i].visible += length;
-    end
-    stall_due.push_back(due);
-    stall_length.push_back(length);
+  // Cycle of an ingress outcome of a packet, late by the wait of its slot. The interface
+  // specification leaves the descriptor delay of a late slot inexact, and the model takes the wait.
+  function longint ingress_time(gk_model_pkt mp, longint nominal);
+    return nominal + mp.slip;
   endfunction
 
   // Event list
@@ -529,17 +521,10 @@ class gk_ref_model;
     void'(beats_bad(p, 0, 1, count));
     mp.tail_length = beats_bad(p, 2, MAX_PKT_BEATS + 1024, count);
 
-    if (reason != DROP_NONE) begin
-      longint sent;
-      sent = ingress_time(p.decision_cycle, p.decision_cycle + ingress_drop_delay +
-                          (p.first_cycle == p.last_cycle ? 1 : 0));
-      count_drop(mp, reason, p.decision_cycle, sent, sent + ingress_drop_spread);
-      return;
-    end
-
-    // one-beat packets request a cycle later
-    ev = new_event(ingress_time(p.decision_cycle, p.decision_cycle + adm_req_delay +
-                                (p.first_cycle == p.last_cycle ? 1 : 0)), EV_ADMIT);
+    // parser drops take their queue slot too, so their events keep packet order
+    mp.parse_drop = reason;
+    ev = new_event(p.decision_cycle + adm_req_delay + (p.first_cycle == p.last_cycle ? 1 : 0),
+                   EV_ADMIT);
     ev.mp = mp;
     add_event(ev);
   endfunction
@@ -632,12 +617,22 @@ class gk_ref_model;
 
     mp = ev.mp;
     t = ev.cycle;
-    // a request waits while admission is paused after a commit
-    t = admission_open(t);
-    if (t != ev.cycle) begin
-      stall_ingress(ev.cycle, t - ev.cycle);
-      ev.cycle = t;
-      add_event(ev);
+    // a slot that waits for the pause or for the slot ahead comes back later
+    if (!mp.slotted) begin
+      mp.slotted = 1'b1;
+      t = queue_slot(ev.cycle, mp.parse_drop == DROP_NONE);
+      mp.slip = t - ev.cycle;
+      if (t != ev.cycle) begin
+        ev.cycle = t;
+        add_event(ev);
+        return;
+      end
+    end
+    if (mp.parse_drop != DROP_NONE) begin
+      longint sent;
+      sent = mp.pkt.decision_cycle + ingress_drop_delay +
+          (mp.pkt.first_cycle == mp.pkt.last_cycle ? 1 : 0) + mp.slip;
+      count_drop(mp, mp.parse_drop, mp.pkt.decision_cycle, sent, sent + ingress_drop_spread);
       return;
     end
     mp.adm_cycle = t;
@@ -658,14 +653,14 @@ class gk_ref_model;
     if (mp.tail_length) begin
       begin
         longint sent;
-        sent = ingress_time(mp.pkt.last_cycle, mp.pkt.last_cycle + class_delay);
+        sent = ingress_time(mp, mp.pkt.last_cycle + class_delay);
         count_drop(mp, DROP_LENGTH, mp.pkt.last_cycle, sent, sent + ingress_drop_spread);
       end
-      add_release(mp, ingress_time(mp.pkt.last_cycle, mp.pkt.last_cycle + len_rel_visible));
+      add_release(mp, ingress_time(mp, mp.pkt.last_cycle + len_rel_visible));
       releases[$].from_ingress = 1'b1;
       return;
     end
-    mp.class_cycle = ingress_time(mp.pkt.last_cycle, mp.pkt.last_cycle + class_delay);
+    mp.class_cycle = ingress_time(mp, mp.pkt.last_cycle + class_delay);
     ev = new_event(mp.class_cycle, EV_CLASSIFY);
     ev.mp = mp;
     add_event(ev);
@@ -675,6 +670,7 @@ class gk_ref_model;
   function void release_pkt(gk_model_pkt mp, longint cycle);
     mp.fate = FATE_RELEASED;
     mp.release_cycle = cycle;
+    mp.release_latest = cycle;
     mp.release_index = release_count++;
     out.push_back(mp);
   endfunction

@@ -361,8 +361,24 @@
     drop_from_ingress.push_back(from_ingress);
   endfunction
 
+  // An ingress event is late only when another one is due within three cycles of it
+  function void drop_spread(ref bit spread[]);
+    int index[$];
+    spread = new[drop_key.size()];
+    foreach (drop_key[i]) if (drop_from_ingress[i]) index.push_back(i);
+    index.sort(i) with (drop_sent_first[i]);
+    foreach (index[n]) begin
+      spread[index[n]] = 1'b0;
+      if (n > 0 && drop_sent_first[index[n]] - drop_sent_first[index[n-1]] <= ingress_drop_spread)
+        spread[index[n]] = 1'b1;
+      if (n + 1 < index.size() &&
+          drop_sent_first[index[n+1]] - drop_sent_first[index[n]] <= ingress_drop_spread)
+        spread[index[n]] = 1'b1;
+    end
+  endfunction
+
   // Pop cycle of every event sent before upto, with every ingress event sent first or last
-  function void drop_pops(longint upto, bit ingress_last, ref longint pops[int]);
+  function void drop_pops(longint upto, bit ingress_last, bit spread[], ref longint pops[int]);
     longint order_key[];
     int index[$];
     longint slots[$];
@@ -371,7 +387,7 @@
     order_key = new[drop_key.size()];
     foreach (drop_key[i]) begin
       longint sent;
-      sent = (ingress_last && drop_from_ingress[i]) ? drop_sent_last[i] : drop_sent_first[i];
+      sent = (ingress_last && spread[i]) ? drop_sent_last[i] : drop_sent_first[i];
       if (sent >= upto) continue;
       order_key[i] = (sent * 2 + (drop_from_ingress[i] ? 0 : 1)) * 64'd1_000_000 + i;
       index.push_back(i);
@@ -385,7 +401,7 @@
       longint sent;
       int i;
       i = index[n];
-      sent = (ingress_last && drop_from_ingress[i]) ? drop_sent_last[i] : drop_sent_first[i];
+      sent = (ingress_last && spread[i]) ? drop_sent_last[i] : drop_sent_first[i];
       next = next > sent + 1 ? next : sent + 1;
       while (r < slots.size() && slots[r] < next) r++;
       while (r < slots.size() && slots[r] == next) begin
@@ -402,8 +418,10 @@
                              output longint unsigned may);
     longint early[int];
     longint late[int];
-    drop_pops(slot, 1'b0, early);
-    drop_pops(slot, 1'b1, late);
+    bit spread[];
+    drop_spread(spread);
+    drop_pops(slot, 1'b0, spread, early);
+    drop_pops(slot, 1'b1, spread, late);
     must = 0;
     may = 0;
     foreach (drop_key[i]) begin

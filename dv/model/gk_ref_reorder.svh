@@ -229,6 +229,9 @@
       logging = 1'b0;
       x.act_pkts = log_pkts;
       x.act_codes = log_codes;
+      // the timer event can issue anywhere in the window, so these may leave after packets of
+      // their flows that are released in the meantime
+      foreach (log_pkts[i]) if (log_codes[i] == 0) log_pkts[i].release_latest = x.window_end;
     end else begin
       x.pending = null;
       fire(ev.index, x, ev.cycle);

@@ -26,6 +26,7 @@ class gk_scoreboard;
   longint gps_skipped;
   int unsigned open_skipped;
   int unsigned open_taken;
+  int unsigned timer_overtaken;
 
   function new(gk_ref_model model);
     this.model = model;
@@ -158,12 +159,20 @@ class gk_scoreboard;
         end
       end
       if (found >= 0) begin
+        bit timer_window;
         mp = flow_queue[p.flow][found];
         flow_queue[p.flow].delete(found);
-        error($sformatf("flow %0d out of order: %s left ahead of %0d earlier packets", p.flow,
-                        mp.sprint(), found));
-        reconfig.flow_failed(p.flow);
-        order_failed[p.flow] = 1'b1;
+        // packets released by a hole timeout may still be waiting for their timer event
+        timer_window = 1'b1;
+        for (int i = 0; i < found; i++)
+          if (flow_queue[p.flow][i].release_latest < mp.release_cycle) timer_window = 1'b0;
+        if (timer_window) timer_overtaken++;
+        else begin
+          error($sformatf("flow %0d out of order: %s left ahead of %0d earlier packets", p.flow,
+                          mp.sprint(), found));
+          reconfig.flow_failed(p.flow);
+          order_failed[p.flow] = 1'b1;
+        end
       end else begin
         foreach (dropped[i]) begin
           if (found < 0 && dropped[i].flow == p.flow && same_packet(dropped[i], p)) found = i;
@@ -354,8 +363,9 @@ class gk_scoreboard;
              reconfig.commit_cycles.size());
     $display("SCOREBOARD: counters %0d reads, %0d exact", model.counter_checks,
              model.counter_exact);
-    $display("SCOREBOARD: %0d timeouts, %0d open outcomes, %0d sent, %0d not sent",
-             model.timeouts_fired, model.open_outcomes, open_taken, open_skipped);
+    $display("SCOREBOARD: %0d timeouts, %0d open outcomes, %0d sent, %0d not sent, %0d packets ahead of a timer release in its window",
+             model.timeouts_fired, model.open_outcomes, open_taken, open_skipped,
+             timer_overtaken);
   endfunction
 
 endclass

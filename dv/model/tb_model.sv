@@ -608,6 +608,88 @@ module tb_model;
     check(sb.errors > 0, "witnesses that never left are contradicted");
   endtask
 
+  // Slots that fall due in the pause wait for its end, and the queue behind catches up
+  task automatic test_pause_catch_up();
+    gk_packet p[4];
+    longint a;
+    longint c;
+    longint due[4];
+    longint want[4];
+    $display("test_pause_catch_up");
+    fresh();
+    clock = 2000;
+    a = 2000 + 20;
+    c = a + 1;
+    due = '{c + 1, c + 3, c + 7, c + 11};
+    want = '{c + 4, c + 6, c + 8, c + 11};
+    for (int i = 0; i < 2; i++) begin
+      p[i] = make_pkt(80 + i, 1, 60);
+      clock = due[i] - 7;
+      send_in(p[i]);
+    end
+    clock = a;
+    void'(apb_write(32'h0014, 1));
+    for (int i = 2; i < 4; i++) begin
+      p[i] = make_pkt(80 + i, 1, 60);
+      clock = due[i] - 7;
+      send_in(p[i]);
+    end
+    sb.advance(clock + 300, 1'b1);
+    for (int i = 0; i < 4; i++)
+      check(sb.flow_queue.exists(80 + i) && sb.flow_queue[80+i][0].adm_cycle == want[i],
+            $sformatf("packet due in c + %0d requested in c + %0d", due[i] - c, want[i] - c));
+  endtask
+
+  // Drop events leave the FIFO one per cycle, ingress first, and wait for drop counter reads
+  task automatic test_drop_fifo();
+    longint key_in;
+    longint key_ro;
+    longint unsigned must;
+    longint unsigned may;
+    $display("test_drop_fifo");
+    fresh();
+    key_in = model.counter_key(CNT_DROP, 1, 3);
+    key_ro = model.counter_key(CNT_DROP, 1, 9);
+    for (int i = 0; i < 10; i++) begin
+      model.drop_event(key_in, 100 + i, 100 + i, 1'b1);
+      model.drop_event(key_ro, 100 + i, 100 + i, 1'b0);
+    end
+    model.drop_read_slots.push_back(105);
+    // pops: ingress 101, 103, 106, 108, reorder 102, 104, 107
+    model.drop_counted(key_in, 101, must, may);
+    check(must == 0 && may == 0, "nothing counted in the slot of the first pop");
+    model.drop_counted(key_in, 104, must, may);
+    check(must == 2 && may == 2, "two ingress events counted by slot 104");
+    model.drop_counted(key_ro, 106, must, may);
+    check(must == 2 && may == 2, "two reorder events counted by slot 106");
+    model.drop_counted(key_in, 107, must, may);
+    check(must == 3 && may == 3, "third ingress event waits for the read slot");
+    // an ingress event alone is on time, one next to another may be three cycles late
+    model.drop_event(key_in, 200, 203, 1'b1);
+    model.drop_counted(key_in, 202, must, may);
+    check(must == 11 && may == 11, "lone ingress event counted two cycles after it is sent");
+    model.drop_event(key_in, 300, 303, 1'b1);
+    model.drop_event(key_in, 301, 304, 1'b1);
+    model.drop_counted(key_in, 303, must, may);
+    check(must == 11 && may == 13, "ingress events close together may be late");
+  endtask
+
+  // A commit that halves the tick factor ends the tick in progress at the end of its period
+  task automatic test_tick_factor();
+    longint origin;
+    $display("test_tick_factor");
+    fresh();
+    origin = model.tick_origin();
+    check(model.tick_edge_after(origin, 1) == origin + 1024 &&
+          model.tick_edge_after(origin, 3) == origin + 3072, "ticks of 4 periods");
+    clock = origin + 1024 + 2 * 256 + 9;
+    void'(apb_write(32'h0048, 2));
+    void'(apb_write(32'h0014, 1));
+    check(model.tick_edge_after(origin + 1024, 1) == origin + 1024 + 768 &&
+          model.tick_edge_after(origin + 1024, 2) == origin + 1024 + 1280,
+          "tick in progress ends with its third period, the next is two periods long");
+  endtask
+
   // Scoreboard catches reordering inside a flow
   task automatic test_scoreboard_order();
     gk_packet a;
@@ -1001,6 +1083,9 @@ module tb_model;
     test_timeout_jump();
     test_enable_change();
     test_boundary_admission();
+    test_pause_catch_up();
+    test_drop_fifo();
+    test_tick_factor();
     test_scoreboard_order();
     test_credits();
     test_gps();

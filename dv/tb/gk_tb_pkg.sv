@@ -506,8 +506,12 @@ package gk_tb_pkg;
       gtpu.has_seq = reorder;
       gtpu.teid = 32'h1000_0000 + flow;
       if (reorder) begin
-        if (!ctx_seq.exists(flow)) ctx_seq[flow] = SEQ_W'(seq_start + flow);
-        if (dup_pct != 0 && $urandom_range(99) < dup_pct) begin
+        // the first packet of a context syncs it, so it is never a duplicate or late
+        if (!ctx_seq.exists(flow)) begin
+          ctx_seq[flow] = SEQ_W'(seq_start + flow);
+          gtpu.seq = ctx_seq[flow];
+          ctx_seq[flow] = ctx_seq[flow] + 1;
+        end else if (dup_pct != 0 && $urandom_range(99) < dup_pct) begin
           gtpu.seq = ctx_seq[flow] - SEQ_W'($urandom_range(1, 8));
         end else if (late_pct != 0 && $urandom_range(99) < late_pct) begin
           gtpu.seq = ctx_seq[flow] - SEQ_W'($urandom_range(200, 30000));

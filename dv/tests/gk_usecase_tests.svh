@@ -883,7 +883,7 @@
       int unsigned flow;
       int unsigned ctx;
       longint armed;
-      longint edge;
+      longint timer_edge;
       gk_packet marker;
       slice = 3;
       flow = uc_flow(slice, 14);
@@ -904,8 +904,8 @@
       armed = env.vif.cycle;
 
       // Their timer events fall on the edge after two more whole ticks of 256 cycles
-      edge = ((armed + 27) / 256 + 3) * 256;
-      while (env.vif.cycle < edge - 40) env.wait_cycles(1);
+      timer_edge = sb.model.tick_origin() + ((armed + 27 - sb.model.tick_origin()) / 256 + 3) * 256;
+      while (env.vif.cycle < timer_edge - 40) env.wait_cycles(1);
       regs.slice_write(slice, S_REORDER_EN, 0);
       env.source.push(sequenced(flow, slice, ctx, 2000, 60));
       for (int unsigned k = 0; k < 40; k++) begin

@@ -14,18 +14,21 @@ package gk_pkg;
 `ifndef GK_NUM_CELLS
 `define GK_NUM_CELLS 8192
 `endif
+`ifndef GK_WINDOW
+`define GK_WINDOW 64
+`endif
 
   // Build parameters
   localparam int unsigned NUM_SLICES = `GK_NUM_SLICES;
   localparam int unsigned NUM_FLOWS = `GK_NUM_FLOWS;
   localparam int unsigned NUM_CONTEXTS = `GK_NUM_CONTEXTS;
   localparam int unsigned NUM_CELLS = `GK_NUM_CELLS;
+  localparam int unsigned WINDOW = `GK_WINDOW;
 
   // Fixed sizes
   localparam int unsigned NUM_CLASSES = 8;
   localparam int unsigned NUM_DRR_CLASSES = 6;
   localparam int unsigned FIRST_DRR_CLASS = 2;
-  localparam int unsigned WINDOW = 64;
   localparam int unsigned CELL_BYTES = 256;
   localparam int unsigned BEAT_BYTES = 64;
   localparam int unsigned BEATS_PER_ROW = 2;
@@ -121,8 +124,16 @@ package gk_pkg;
 
   localparam int unsigned NUM_DROP_REASONS = 16;
 
+  // Reordering settings read at the admission request
+  typedef struct packed {
+    logic                  reorder_enable;
+    logic [CELL_CNT_W-1:0] held_cap;
+    logic [TIMEOUT_W-1:0]  timeout_ticks;
+  } gk_ro_cfg_t;
+
   // Packet descriptor from ingress to reorder
   typedef struct packed {
+    gk_ro_cfg_t             ro_cfg;
     logic [CELL_W-1:0]      head;
     logic [CELL_W-1:0]      tail;
     logic [PKT_CELLS_W-1:0] ncells;
@@ -168,8 +179,9 @@ package gk_pkg;
 
   // Admission result
   typedef struct packed {
-    logic     admit;
-    gk_drop_e reason;
+    logic       admit;
+    gk_drop_e   reason;
+    gk_ro_cfg_t ro_cfg;
   } gk_adm_rsp_t;
 
   // Slice and class of an active list

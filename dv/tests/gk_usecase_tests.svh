@@ -963,11 +963,6 @@
       env.source.rate = 1.2;
       start_test();
 
-      // Put a committed rate on an idle slice, which turns the scoreboard's fluid GPS check off.
-      // A weight change leaves up to ten fetched heads per slice at the old cost, and the GPS
-      // reference switches at the commit, so the share is checked in uc3_share instead.
-      set_commit(NUM_SLICES - 1, 1.0, 0);
-      regs.commit();
       mix.clear();
       for (int unsigned s = 0; s < 8; s++) mix.add(s, 1.0, 78, 1518, 4);
       feed(40000);
@@ -1036,6 +1031,7 @@
       commit_with_backlog();
 
       // Report the commits the reconfiguration checker saw
+      figure($sformatf("GPS: %s", sb.gps.summary()));
       sb.reconfig.final_check();
       begin
         int unsigned flows;

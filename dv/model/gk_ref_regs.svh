@@ -345,6 +345,7 @@
   longint drop_key[$];
   bit drop_from_ingress[$];
   longint drop_read_slots[$];
+  longint drop_fifo_peak;
 
   function void drop_fifo_reset();
     drop_sent_first.delete();
@@ -352,6 +353,7 @@
     drop_key.delete();
     drop_from_ingress.delete();
     drop_read_slots.delete();
+    drop_fifo_peak = 0;
   endfunction
 
   function void drop_event(longint key, longint sent_first, longint sent_last, bit from_ingress);
@@ -361,24 +363,47 @@
     drop_from_ingress.push_back(from_ingress);
   endfunction
 
-  // An ingress event is late only when another one is due within three cycles of it
-  function void drop_spread(ref bit spread[]);
+  // Ingress events leave one per cycle, so an event waits behind one due in the same or an
+  // earlier cycle. The order among events due in one cycle is open, which gives a range.
+  function void drop_ranges(ref longint first[], ref longint last[]);
     int index[$];
-    spread = new[drop_key.size()];
-    foreach (drop_key[i]) if (drop_from_ingress[i]) index.push_back(i);
+    longint early;
+    longint late;
+    first = new[drop_key.size()];
+    last = new[drop_key.size()];
+    foreach (drop_key[i]) begin
+      first[i] = drop_sent_first[i];
+      last[i] = drop_sent_first[i];
+      if (drop_from_ingress[i]) index.push_back(i);
+    end
     index.sort(i) with (drop_sent_first[i]);
-    foreach (index[n]) begin
-      spread[index[n]] = 1'b0;
-      if (n > 0 && drop_sent_first[index[n]] - drop_sent_first[index[n-1]] <= ingress_drop_spread)
-        spread[index[n]] = 1'b1;
-      if (n + 1 < index.size() &&
-          drop_sent_first[index[n+1]] - drop_sent_first[index[n]] <= ingress_drop_spread)
-        spread[index[n]] = 1'b1;
+    early = -64'sd1_000_000;
+    late = -64'sd1_000_000;
+    for (int n = 0; n < index.size(); ) begin
+      int group;
+      longint due;
+      longint base_early;
+      longint base_late;
+      due = drop_sent_first[index[n]];
+      group = 1;
+      while (n + group < index.size() && drop_sent_first[index[n+group]] == due) group++;
+      base_early = due > early + 1 ? due : early + 1;
+      base_late = due > late + 1 ? due : late + 1;
+      for (int g = 0; g < group; g++) begin
+        int i;
+        i = index[n+g];
+        first[i] = base_early;
+        last[i] = base_late + group - 1;
+        if (last[i] > drop_sent_last[i]) last[i] = drop_sent_last[i];
+      end
+      early = base_early + group - 1;
+      late = base_late + group - 1;
+      n += group;
     end
   endfunction
 
-  // Pop cycle of every event sent before upto, with every ingress event sent first or last
-  function void drop_pops(longint upto, bit ingress_last, bit spread[], ref longint pops[int]);
+  // Pop cycle of every event sent before upto, with every event sent at the given cycle
+  function void drop_pops(longint upto, longint sent_at[], ref longint pops[int]);
     longint order_key[];
     int index[$];
     longint slots[$];
@@ -387,7 +412,7 @@
     order_key = new[drop_key.size()];
     foreach (drop_key[i]) begin
       longint sent;
-      sent = (ingress_last && spread[i]) ? drop_sent_last[i] : drop_sent_first[i];
+      sent = sent_at[i];
       if (sent >= upto) continue;
       order_key[i] = (sent * 2 + (drop_from_ingress[i] ? 0 : 1)) * 64'd1_000_000 + i;
       index.push_back(i);
@@ -401,7 +426,7 @@
       longint sent;
       int i;
       i = index[n];
-      sent = (ingress_last && spread[i]) ? drop_sent_last[i] : drop_sent_first[i];
+      sent = sent_at[i];
       next = next > sent + 1 ? next : sent + 1;
       while (r < slots.size() && slots[r] < next) r++;
       while (r < slots.size() && slots[r] == next) begin
@@ -409,6 +434,7 @@
         r++;
       end
       pops[i] = next;
+      if (next - sent - 1 > drop_fifo_peak) drop_fifo_peak = next - sent - 1;
       next++;
     end
   endfunction
@@ -418,10 +444,11 @@
                              output longint unsigned may);
     longint early[int];
     longint late[int];
-    bit spread[];
-    drop_spread(spread);
-    drop_pops(slot, 1'b0, spread, early);
-    drop_pops(slot, 1'b1, spread, late);
+    longint first_sent[];
+    longint last_sent[];
+    drop_ranges(first_sent, last_sent);
+    drop_pops(slot, first_sent, early);
+    drop_pops(slot, last_sent, late);
     must = 0;
     may = 0;
     foreach (drop_key[i]) begin

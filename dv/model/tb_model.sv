@@ -664,14 +664,14 @@ module tb_model;
     check(must == 2 && may == 2, "two reorder events counted by slot 106");
     model.drop_counted(key_in, 107, must, may);
     check(must == 3 && may == 3, "third ingress event waits for the read slot");
-    // an ingress event alone is on time, one next to another may be three cycles late
+    // an ingress event alone is on time, two due in one cycle are sent one after the other
     model.drop_event(key_in, 200, 203, 1'b1);
     model.drop_counted(key_in, 202, must, may);
     check(must == 11 && may == 11, "lone ingress event counted two cycles after it is sent");
     model.drop_event(key_in, 300, 303, 1'b1);
-    model.drop_event(key_in, 301, 304, 1'b1);
-    model.drop_counted(key_in, 303, must, may);
-    check(must == 11 && may == 13, "ingress events close together may be late");
+    model.drop_event(key_in, 300, 303, 1'b1);
+    model.drop_counted(key_in, 302, must, may);
+    check(must == 11 && may == 12, "ingress events due in one cycle leave in either order");
   endtask
 
   // A commit that halves the tick factor ends the tick in progress at the end of its period

@@ -585,6 +585,113 @@ package gk_tests_pkg;
       regs.commit();
     endtask
 
+    // One-beat packet of 60 bytes, sequenced on a context or with a broken UDP port
+    function gk_packet short_packet(int unsigned flow, int unsigned slice, int unsigned id,
+                                    int ctx = -1, int unsigned seq = 0);
+      gk_packet p;
+      gk_gtpu gtpu;
+      p = new();
+      gtpu = new();
+      gtpu.has_seq = ctx >= 0;
+      gtpu.seq = SEQ_W'(seq);
+      gtpu.build(p, 60, id);
+      p.flow = TU_FLOW_W'(flow);
+      p.slice = TU_SLICE_W'(slice);
+      p.cls = 2;
+      p.ctx = ctx >= 0 ? TU_CTX_W'(ctx) : '0;
+      p.reorder_en = ctx >= 0;
+      if (ctx < 0) begin
+        gtpu.corrupt(p, FAULT_UDP_PORT);
+        p.expected_drop = DROP_UDP;
+      end
+      return p;
+    endfunction
+
+    // Back the drop event FIFO up with DUPLICATE drops from the reorder engine and UDP drops
+    // from the ingress in the same cycles, and read both counters while the events wait
+    task drop_fifo_backlog(ref int unsigned expected[int unsigned][int unsigned]);
+      int unsigned reads;
+      int unsigned exact_before;
+      int unsigned checks_before;
+      longint start;
+      gk_packet p;
+      progress("drop counters read while the drop event FIFO is backed up");
+      env.source.rate = 0.0;
+      env.source.gap_pct = 0;
+      env.source.push(short_packet(1016, 7, 1400, 41, 500));
+      for (int unsigned i = 0; i < 48; i++) begin
+        p = short_packet(1016, 7, 1401 + i, 41, 500);
+        p.expected_drop = DROP_DUPLICATE;
+        env.source.push(p);
+      end
+      for (int unsigned i = 0; i < 48; i++) env.source.push(short_packet(1017, 6, 1450 + i));
+      expected[7][DROP_DUPLICATE] += 48;
+      expected[6][DROP_UDP] += 48;
+
+      // Read low words back to back from the first DUPLICATE drops on
+      start = env.vif.cycle;
+      while (env.vif.cycle < start + 100) env.wait_cycles(1);
+      exact_before = sb.model.counter_exact;
+      checks_before = sb.model.counter_checks;
+      reads = 0;
+      while (env.vif.cycle < start + 360) begin
+        bit [31:0] value;
+        regs.read(DROP_BASE + 16'(reads % 2 == 0 ? 7 * 'h80 + DROP_DUPLICATE * 8 :
+                                  6 * 'h80 + DROP_UDP * 8), value);
+        reads++;
+      end
+      env.source.rate = 0.5;
+      env.source.gap_pct = 3;
+      drain();
+      $display("FIGURE tb-drops: %0d drop counter reads during the backlog, %0d exact, longest wait of an event in the drop FIFO %0d cycles",
+               sb.model.counter_checks - checks_before, sb.model.counter_exact - exact_before,
+               sb.model.drop_fifo_peak);
+      if (sb.model.drop_fifo_peak < 4)
+        gk_log::error($sformatf("no drop event waited more than %0d cycles, no backlog to check",
+                                sb.model.drop_fifo_peak));
+      if (sb.model.counter_exact - exact_before < reads / 2)
+        gk_log::error($sformatf("only %0d of %0d counter reads had an exact expected value",
+                                sb.model.counter_exact - exact_before, reads));
+    endtask
+
+    // Commits land in a stream of one-beat packets, so requests fall due in the admission pause
+    // and the slots behind them catch up. The UDP counter is read while their drop events leave.
+    task pause_outcomes(ref int unsigned expected[int unsigned][int unsigned]);
+      int unsigned exact_before;
+      int unsigned checks_before;
+      progress("drop events of decision slots delayed by a commit pause");
+      env.source.rate = 0.0;
+      env.source.gap_pct = 0;
+      exact_before = sb.model.counter_exact;
+      checks_before = sb.model.counter_checks;
+      for (int unsigned trial = 0; trial < 6; trial++) begin
+        int unsigned seen;
+        seen = env.in_monitor.packets;
+        for (int unsigned i = 0; i < 12; i++) begin
+          if (i % 2 == 0) env.source.push(make_packet(1018, 4, 2, 60, 1600 + 20 * trial + i));
+          else env.source.push(short_packet(1019, 6, 1600 + 20 * trial + i));
+        end
+        expected[6][DROP_UDP] += 6;
+        while (env.in_monitor.packets < seen + 3) env.wait_cycles(1);
+        regs.write(REG_COMMIT, 1);
+        env.wait_cycles(trial);
+        for (int unsigned k = 0; k < 5; k++) begin
+          bit [31:0] value;
+          regs.read(DROP_BASE + 16'(6 * 'h80 + DROP_UDP * 8), value);
+        end
+        regs.poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
+        while (!env.source.idle()) env.wait_cycles(10);
+        env.wait_cycles(200);
+      end
+      env.source.rate = 0.5;
+      env.source.gap_pct = 3;
+      $display("FIGURE tb-drops: %0d drop counter reads behind commit pauses, %0d exact",
+               sb.model.counter_checks - checks_before, sb.model.counter_exact - exact_before);
+      if (sb.model.counter_exact - exact_before < 15)
+        gk_log::error($sformatf("only %0d of 30 counter reads behind a pause had an exact expected value",
+                                sb.model.counter_exact - exact_before));
+    endtask
+
     virtual task body();
       gk_packet good[$];
       gk_packet bad[$];
@@ -601,6 +708,8 @@ package gk_tests_pkg;
       send_all(bad);
       drain();
       admission_and_order_drops(expected);
+      drop_fifo_backlog(expected);
+      pause_outcomes(expected);
 
       // Count the expected drops per slice and reason
       tuser_expected = 0;

@@ -467,6 +467,29 @@
     end
   endfunction
 
+  // Print the drop events and read slots of the 64 cycles before a read slot
+  function void drop_trace(longint slot);
+    longint first_sent[];
+    longint last_sent[];
+    longint pops[int];
+    string line;
+    drop_ranges(first_sent, last_sent);
+    drop_pops(slot + 64, first_sent, pops);
+    line = "";
+    foreach (drop_key[i]) begin
+      if (first_sent[i] < slot - 64 || first_sent[i] >= slot) continue;
+      line = {line, $sformatf(" %0d:%s%0d>%0d", drop_key[i] % 1_000_000,
+                              drop_from_ingress[i] ? "i" : "r", first_sent[i],
+                              pops.exists(i) ? pops[i] : -1)};
+    end
+    $display("MODEL TRACE drop events before slot %0d (key:source sent>pop):%s", slot, line);
+    line = "";
+    foreach (drop_read_slots[i])
+      if (drop_read_slots[i] >= slot - 64 && drop_read_slots[i] <= slot)
+        line = {line, $sformatf(" %0d", drop_read_slots[i])};
+    $display("MODEL TRACE drop read slots:%s", line);
+  endfunction
+
   // Compare a counter word with the model, exact once settled
   function void check_counter(int kind, int unsigned s, int unsigned r, bit high, gk_apb_txn t);
     gk_counter_track track;
@@ -503,9 +526,11 @@
     counter_checks++;
     if (lo_value == hi_value) begin
       counter_exact++;
-      if (t.rdata != lo_value[31:0])
+      if (t.rdata != lo_value[31:0]) begin
         reg_error($sformatf("counter %0d slice %0d reason %0d: 0x%08h, expected 0x%08h", kind, s,
                             r, t.rdata, lo_value[31:0]));
+        if (kind == CNT_DROP || kind == CNT_TUSER) drop_trace(t.cycle - counter_read_slot);
+      end
       capture_high = lo_value[63:32];
       capture_known = 1'b1;
     end else begin

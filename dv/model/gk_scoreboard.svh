@@ -310,7 +310,8 @@ class gk_scoreboard;
 
   function void on_apb(gk_apb_txn t);
     int unsigned prior_errors;
-    advance(t.cycle);
+    // a read sees every event before it, a commit must still reach the packets near it
+    advance(t.cycle, !t.write);
     prior_errors = model.reg_errors;
     model.apb(t);
     errors += model.reg_errors - prior_errors;

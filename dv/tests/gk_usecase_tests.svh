@@ -314,7 +314,6 @@
       if (burst_drops != 0)
         gk_log::error($sformatf("idle slice lost %0d burst packets on its reservation", burst_drops));
       if (flood_drops == 0) gk_log::error("the shared pool never refused a flood packet during the burst");
-      report_slice(1, 40.0);
 
       // Let slice 2 burst alone with a deep bucket, then slice 3 arrives with a full one
       env.source.rate = 1.2;
@@ -332,11 +331,12 @@
       for (int unsigned s = 8; s < 24; s++) mix.add(s, 0.30 / 16.0, 256, MAX_PKT_BYTES);
       feed_until(env.vif.cycle + 160000);
       quiet_drain();
-      report_slice(2, 30.0);
-      report_slice(3, 30.0);
 
       // The guarantee checker runs at the end, take its figures here
       sb.guarantee.final_check();
+      report_slice(1, 40.0);
+      report_slice(2, 30.0);
+      report_slice(3, 30.0);
       figure($sformatf("guarantee windows checked = %0d, short windows = %0d (target 0), skipped across a change = %0d",
                        sb.guarantee.windows, sb.guarantee.errors, sb.guarantee.skipped));
       if (sb.guarantee.windows == 0) gk_log::error("no guarantee window was checked");
@@ -344,34 +344,15 @@
       sb.guarantee.windows = 0;
     endtask
 
-    // Smallest byte count of the slice in any window inside its backlog
+    // Smallest byte count of the slice in any window inside its backlog, from the checker
     function void report_slice(int unsigned s, real gbps);
-      longint first;
-      longint last;
-      longint unsigned least;
-      real need;
-      int unsigned lo;
-      longint unsigned bytes;
-      first = -1;
-      last = -1;
-      foreach (probe.sent[i]) if (probe.sent[i].slice == s) begin
-        if (first < 0) first = probe.sent[i].first_cycle;
-        last = probe.sent[i].first_cycle;
+      if (!sb.guarantee.least_margin.exists(s)) begin
+        gk_log::error($sformatf("slice %0d: no 65,536-cycle window inside its backlog", s));
+        return;
       end
-      need = gbps * 2.5 / 8.0 * 65536.0 - real'(MAX_PKT_BYTES);
-      least = '1;
-      for (longint w = first; w + 65536 <= last; w += 1024) begin
-        bytes = 0;
-        foreach (probe.sent[i])
-          if (probe.sent[i].slice == s && probe.sent[i].first_cycle >= w &&
-              probe.sent[i].first_cycle < w + 65536)
-            bytes += probe.sent[i].length;
-        if (bytes < least) least = bytes;
-      end
-      if (least == '1) figure($sformatf("slice %0d: backlog shorter than one window", s));
-      else
-        figure($sformatf("slice %0d at %0.0f Gb/s: least bytes in a 65,536-cycle window = %0d, committed less one packet = %0.0f",
-                         s, gbps, least, need));
+      figure($sformatf("slice %0d at %0.0f Gb/s: least bytes in a 65,536-cycle window = %0d at cycle %0d, committed less one packet = %0.0f",
+                       s, gbps, sb.guarantee.least_bytes[s], sb.guarantee.least_cycle[s],
+                       sb.guarantee.least_need[s]));
     endfunction
   endclass
 
@@ -402,9 +383,10 @@
       sb.gps.worst = 0.0;
       feed_until(env.vif.cycle + 150000);
       quiet_drain();
-      figure($sformatf("weights 1 to 4,095: worst lag from fluid GPS = %0.0f bytes on slice %0d at cycle %0d, bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open",
-                       sb.gps.worst, sb.gps.worst_slice, sb.gps.worst_cycle, 2 * MAX_PKT_BYTES,
-                       sb.gps.checks, sb.gps.errors, sb.gps.skipped_shaped, sb.gps.skipped_open));
+      figure($sformatf("weights 1 to 4,095: worst lag from fluid GPS = %0.0f bytes on slice %0d at cycle %0d (%0.0f ahead), bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open",
+                       sb.gps.worst, sb.gps.worst_slice, sb.gps.worst_cycle, sb.gps.worst_ahead,
+                       2 * MAX_PKT_BYTES, sb.gps.checks, sb.gps.errors, sb.gps.skipped_shaped,
+                       sb.gps.skipped_open));
 
       // Set one weight-63 slice of 78-byte packets against weight-1 slices of 9,216 bytes
       for (int unsigned s = 0; s < NUM_SLICES; s++) regs.slice_write(s, S_INV_WEIGHT, 256);
@@ -450,8 +432,6 @@
       longint measure_end;
       int unsigned committed;
       int unsigned excess;
-      int prev_slice;
-      int unsigned prev_length;
       longint release_at[int unsigned];
       weight = '{500, 4095, 1, 300};
       foreach (weight[s]) begin
@@ -487,30 +467,25 @@
                    b.length);
       end
       rate = real'(rate_field(10.0)) / 4096.0;
-      depth = rate + real'(MAX_PKT_BYTES);
-      tokens = real'(MAX_PKT_BYTES);
+      depth = rate + 4.0 * real'(MAX_PKT_BYTES);
+      tokens = 4.0 * real'(MAX_PKT_BYTES);
       last_cycle = commit_cycle;
       committed = 0;
       excess = 0;
-      prev_slice = -1;
-      prev_length = 0;
       foreach (probe.sent[i]) begin
         gk_uc_beat b;
         bit is_committed;
         b = probe.sent[i];
         if (b.first_cycle < commit_cycle) continue;
-        tokens += rate * real'((b.first_cycle - last_cycle) / 8);
-        last_cycle += ((b.first_cycle - last_cycle) / 8) * 8;
+        // refills fall in every cycle that is a multiple of 8
+        tokens += rate * real'(b.first_cycle / 8 - last_cycle / 8);
+        last_cycle = b.first_cycle;
         if (tokens > depth) tokens = depth;
         is_committed = 0;
         if (b.slice == 0) begin
-          // The shaper sees the previous debit late, so a repeat winner needs a packet of margin
-          if (prev_slice == 0) is_committed = tokens + real'(prev_length) > real'(MAX_PKT_BYTES);
-          else is_committed = tokens > 0.0;
+          is_committed = tokens > 0.0;
           if (is_committed) tokens -= real'(b.length);
         end
-        prev_slice = b.slice;
-        prev_length = b.length;
         if (b.first_cycle < measure_start || b.first_cycle > measure_end) continue;
         if (b.slice > 3) continue;
         if (is_committed) begin
@@ -530,6 +505,9 @@
         gk_log::error($sformatf("excess share left fluid GPS by more than two packets %0d times",
                                 gps.errors));
       if (committed == 0 || excess == 0) gk_log::error("slice 0 never changed tier");
+      for (int unsigned s = 0; s < 4; s++)
+        figure($sformatf("tier hand-over: slice %0d weight %0d: excess service %0.0f bytes, fluid GPS %0.0f bytes",
+                         s, weight[s], gps.served[s], gps.fluid[s]));
     endtask
   endclass
 

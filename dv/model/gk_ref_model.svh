@@ -12,6 +12,11 @@ class gk_ref_model;
   int cap_delay = 2;
   int credit_delay = 3;
   int counter_settle = 128;
+  int ingress_drop_delay = 11;
+  int adm_drop_delay = 5;
+  int ingress_drop_spread = 3;
+  int ro_drop_delay = 80;
+  int counter_read_slot = 4;
 
   // Shadow configuration, the active set is kept as a history of commits
   gk_slice_cfg_t shadow_slice[NUM_SLICES];
@@ -21,7 +26,12 @@ class gk_ref_model;
   gk_cfg_snapshot history[$];
   longint commits;
 
+  // Packets that show where each commit took effect
+  gk_boundary boundaries[$];
+  longint witness_window = 2000;
+
   // Admission state
+  longint last_slot;
   int unsigned slice_occ[NUM_SLICES];
   int unsigned flow_occ[int unsigned];
   gk_release releases[$];
@@ -63,8 +73,10 @@ class gk_ref_model;
     snap.slice = shadow_slice;
     snap.global_cfg = shadow_global;
     snap.effective = -1;
+    snap.generation = 0;
     history.delete();
     history.push_back(snap);
+    boundaries.delete();
     foreach (slice_occ[s]) slice_occ[s] = 0;
     cap_history.delete();
     cap_default = NUM_CELLS;
@@ -78,8 +90,8 @@ class gk_ref_model;
     release_count = 0;
     counters.delete();
     foreach (drop_times[r]) drop_times[r].delete();
-    stall_due.delete();
-    stall_length.delete();
+    drop_fifo_reset();
+    last_slot = -64'sd1_000_000;
     credit_cycles.delete();
     credit_units.delete();
     credit_counter = 0;
@@ -179,12 +191,63 @@ class gk_ref_model;
   // Copy every shadow to the active set from cycle + commit_delay
   function void commit(longint cycle);
     gk_cfg_snapshot snap;
+    gk_boundary b;
     snap = new();
     snap.slice = shadow_slice;
     snap.global_cfg = shadow_global;
     snap.effective = cycle + commit_delay;
+    snap.generation = history.size();
     history.push_back(snap);
     commits++;
+    ticks_commit(history[history.size()-2], snap);
+    b = new();
+    b.generation = snap.generation;
+    b.access = cycle;
+    b.effective = snap.effective;
+    boundaries.push_back(b);
+  endfunction
+
+  // Boundary of the latest commit, for tests that ask for witnesses on both sides
+  function gk_boundary last_boundary();
+    if (boundaries.size() == 0) return null;
+    return boundaries[$];
+  endfunction
+
+  // Name the first packet admitted under each commit, and keep the packets near it whose
+  // admission outcome the settings on the other side would have changed
+  function void note_admission(gk_model_pkt mp, longint t, bit admitted, gk_drop_e reason);
+    foreach (boundaries[i]) begin
+      gk_boundary b;
+      gk_cfg_snapshot other;
+      gk_drop_e other_reason;
+      bit other_admitted;
+      b = boundaries[i];
+      if (mp.cfg.generation >= b.generation && !b.named) begin
+        b.named = 1'b1;
+        b.first_id = mp.id;
+        b.first_request = t;
+      end
+      if (t < b.effective - witness_window || t > b.effective + witness_window) continue;
+      if (mp.cfg.generation == b.generation) other = history[b.generation-1];
+      else if (mp.cfg.generation + 1 == b.generation) other = history[b.generation];
+      else continue;
+      other_admitted = admit_check(mp.slice, mp.flow, mp.ncells, t, other_reason, other);
+      if (other_admitted != admitted || other_reason != reason)
+        add_witness(b, mp, 1'b0, admitted ? 0 : int'(reason),
+                    other_admitted ? 0 : int'(other_reason));
+    end
+  endfunction
+
+  function void add_witness(gk_boundary b, gk_model_pkt mp, bit reorder, int expect_code,
+                            int other_code);
+    gk_witness w;
+    w = new();
+    w.mp = mp;
+    w.after = mp.cfg.generation >= b.generation;
+    w.reorder = reorder;
+    w.expect_code = expect_code;
+    w.other_code = other_code;
+    b.witnesses.push_back(w);
   endfunction
 
   // Active configuration at a cycle
@@ -204,29 +267,21 @@ class gk_ref_model;
     return t;
   endfunction
 
-  // Ingress pipeline stalls while a request waits for the pause to end
-  longint stall_due[$];
-  longint stall_length[$];
+  // Decision slots. Every decided packet takes one, at most one every two cycles, and a request
+  // that falls due in a pause waits for its end, so the slots behind it catch up later.
 
-  // Cycle of an ingress event, after the stalls that hold the packet's pipeline
-  function longint ingress_time(longint trigger, longint nominal);
-    foreach (stall_due[i]) begin
-      if (trigger <= stall_due[i] && nominal >= stall_due[i]) nominal += stall_length[i];
-    end
-    return nominal;
+  function longint queue_slot(longint due, bit request);
+    longint t;
+    t = due > last_slot + 2 ? due : last_slot + 2;
+    if (request) t = admission_open(t);
+    last_slot = t;
+    return t;
   endfunction
 
-  // Hold every later ingress event of packets already accepted
-  function void stall_ingress(longint due, longint length);
-    foreach (events[i]) begin
-      if (events[i].kind inside {EV_ADMIT, EV_CLASSIFY} && events[i].cycle >= due)
-        events[i].cycle += length;
-    end
-    foreach (releases[i]) begin
-      if (releases[i].from_ingress && releases[i].visible > due) releases[i].visible += length;
-    end
-    stall_due.push_back(due);
-    stall_length.push_back(length);
+  // Cycle of an ingress outcome of a packet, late by the wait of its slot. The interface
+  // specification leaves the descriptor delay of a late slot inexact, and the model takes the wait.
+  function longint ingress_time(gk_model_pkt mp, longint nominal);
+    return nominal + mp.slip;
   endfunction
 
   // Event list
@@ -294,7 +349,13 @@ class gk_ref_model;
     return counters[key];
   endfunction
 
-  function void count_drop(gk_model_pkt mp, gk_drop_e reason, longint cycle);
+  // A drop, counted from its trigger cycle, and its event sent to the counters between the two
+  // given cycles
+  function void count_drop(gk_model_pkt mp, gk_drop_e reason, longint cycle, longint sent_first,
+                           longint sent_last);
+    drop_event(reason == DROP_TUSER ? counter_key(CNT_TUSER, 0, 0) :
+               counter_key(CNT_DROP, mp.slice, reason), sent_first, sent_last,
+               reason != DROP_DUPLICATE && reason != DROP_LATE);
     drop_times[reason].push_back(cycle);
     mp.drop = reason;
     mp.fate = FATE_DROPPED;
@@ -460,14 +521,10 @@ class gk_ref_model;
     void'(beats_bad(p, 0, 1, count));
     mp.tail_length = beats_bad(p, 2, MAX_PKT_BEATS + 1024, count);
 
-    if (reason != DROP_NONE) begin
-      count_drop(mp, reason, p.decision_cycle);
-      return;
-    end
-
-    // one-beat packets request a cycle later
-    ev = new_event(ingress_time(p.decision_cycle, p.decision_cycle + adm_req_delay +
-                                (p.first_cycle == p.last_cycle ? 1 : 0)), EV_ADMIT);
+    // parser drops take their queue slot too, so their events keep packet order
+    mp.parse_drop = reason;
+    ev = new_event(p.decision_cycle + adm_req_delay + (p.first_cycle == p.last_cycle ? 1 : 0),
+                   EV_ADMIT);
     ev.mp = mp;
     add_event(ev);
   endfunction
@@ -479,7 +536,7 @@ class gk_ref_model;
   endfunction
 
   function bit admit_check(int unsigned s, int unsigned f, int unsigned n, longint cycle,
-                           output gk_drop_e reason);
+                           output gk_drop_e reason, input gk_cfg_snapshot use_cfg = null);
     gk_cfg_snapshot cfg;
     int unsigned total_occ;
     int unsigned used;
@@ -490,7 +547,7 @@ class gk_ref_model;
     int unsigned occ;
     int unsigned focc;
 
-    cfg = cfg_at(cycle);
+    cfg = use_cfg != null ? use_cfg : cfg_at(cycle);
     total_occ = 0;
     used = 0;
     foreach (slice_occ[i]) begin
@@ -556,22 +613,36 @@ class gk_ref_model;
     gk_model_pkt mp;
     gk_drop_e reason;
     longint t;
+    bit admitted;
 
     mp = ev.mp;
     t = ev.cycle;
-    // a request waits while admission is paused after a commit
-    t = admission_open(t);
-    if (t != ev.cycle) begin
-      stall_ingress(ev.cycle, t - ev.cycle);
-      ev.cycle = t;
-      add_event(ev);
+    // a slot that waits for the pause or for the slot ahead comes back later
+    if (!mp.slotted) begin
+      mp.slotted = 1'b1;
+      t = queue_slot(ev.cycle, mp.parse_drop == DROP_NONE);
+      mp.slip = t - ev.cycle;
+      if (t != ev.cycle) begin
+        ev.cycle = t;
+        add_event(ev);
+        return;
+      end
+    end
+    if (mp.parse_drop != DROP_NONE) begin
+      longint sent;
+      sent = mp.pkt.decision_cycle + ingress_drop_delay +
+          (mp.pkt.first_cycle == mp.pkt.last_cycle ? 1 : 0) + mp.slip;
+      count_drop(mp, mp.parse_drop, mp.pkt.decision_cycle, sent, sent + ingress_drop_spread);
       return;
     end
     mp.adm_cycle = t;
+    mp.cfg = cfg_at(t);
     apply_releases(t);
 
-    if (!admit_check(mp.slice, mp.flow, mp.ncells, t, reason)) begin
-      count_drop(mp, reason, t);
+    admitted = admit_check(mp.slice, mp.flow, mp.ncells, t, reason);
+    note_admission(mp, t, admitted, reason);
+    if (!admitted) begin
+      count_drop(mp, reason, t, t + adm_drop_delay, t + adm_drop_delay + ingress_drop_spread);
       return;
     end
     slice_occ[mp.slice] += mp.ncells;
@@ -580,12 +651,16 @@ class gk_ref_model;
 
     // frame length errors found at tlast release the whole charge
     if (mp.tail_length) begin
-      count_drop(mp, DROP_LENGTH, mp.pkt.last_cycle);
-      add_release(mp, ingress_time(mp.pkt.last_cycle, mp.pkt.last_cycle + len_rel_visible));
+      begin
+        longint sent;
+        sent = ingress_time(mp, mp.pkt.last_cycle + class_delay);
+        count_drop(mp, DROP_LENGTH, mp.pkt.last_cycle, sent, sent + ingress_drop_spread);
+      end
+      add_release(mp, ingress_time(mp, mp.pkt.last_cycle + len_rel_visible));
       releases[$].from_ingress = 1'b1;
       return;
     end
-    mp.class_cycle = ingress_time(mp.pkt.last_cycle, mp.pkt.last_cycle + class_delay);
+    mp.class_cycle = ingress_time(mp, mp.pkt.last_cycle + class_delay);
     ev = new_event(mp.class_cycle, EV_CLASSIFY);
     ev.mp = mp;
     add_event(ev);
@@ -595,6 +670,7 @@ class gk_ref_model;
   function void release_pkt(gk_model_pkt mp, longint cycle);
     mp.fate = FATE_RELEASED;
     mp.release_cycle = cycle;
+    mp.release_latest = cycle;
     mp.release_index = release_count++;
     out.push_back(mp);
   endfunction

@@ -337,6 +337,159 @@
     end
   endfunction
 
+  // Drop event FIFO of the counters. An event sent in cycle x with k events ahead of it pops in
+  // cycle x + 1 + k + r, r being the drop counter read slots on the way, and is counted by reads
+  // whose slot is later. An ingress event goes ahead of a reorder event of the same cycle.
+  longint drop_sent_first[$];
+  longint drop_sent_last[$];
+  longint drop_key[$];
+  bit drop_from_ingress[$];
+  longint drop_read_slots[$];
+  longint drop_fifo_peak;
+
+  function void drop_fifo_reset();
+    drop_sent_first.delete();
+    drop_sent_last.delete();
+    drop_key.delete();
+    drop_from_ingress.delete();
+    drop_read_slots.delete();
+    drop_fifo_peak = 0;
+  endfunction
+
+  function void drop_event(longint key, longint sent_first, longint sent_last, bit from_ingress);
+    drop_sent_first.push_back(sent_first);
+    drop_sent_last.push_back(sent_last);
+    drop_key.push_back(key);
+    drop_from_ingress.push_back(from_ingress);
+  endfunction
+
+  // Ingress events leave one per cycle, so an event waits behind one due in the same or an
+  // earlier cycle. The order among events due in one cycle is open, which gives a range.
+  function void drop_ranges(ref longint first[], ref longint last[]);
+    int index[$];
+    longint early;
+    longint late;
+    first = new[drop_key.size()];
+    last = new[drop_key.size()];
+    foreach (drop_key[i]) begin
+      first[i] = drop_sent_first[i];
+      last[i] = drop_sent_first[i];
+      if (drop_from_ingress[i]) index.push_back(i);
+    end
+    index.sort(i) with (drop_sent_first[i]);
+    early = -64'sd1_000_000;
+    late = -64'sd1_000_000;
+    for (int n = 0; n < index.size(); ) begin
+      int group;
+      longint due;
+      longint base_early;
+      longint base_late;
+      due = drop_sent_first[index[n]];
+      group = 1;
+      while (n + group < index.size() && drop_sent_first[index[n+group]] == due) group++;
+      base_early = due > early + 1 ? due : early + 1;
+      base_late = due > late + 1 ? due : late + 1;
+      for (int g = 0; g < group; g++) begin
+        int i;
+        i = index[n+g];
+        first[i] = base_early;
+        last[i] = base_late + group - 1;
+        if (last[i] > drop_sent_last[i]) last[i] = drop_sent_last[i];
+      end
+      early = base_early + group - 1;
+      late = base_late + group - 1;
+      n += group;
+    end
+  endfunction
+
+  // Pop cycle of every event sent before upto, with every event sent at the given cycle
+  function void drop_pops(longint upto, longint sent_at[], ref longint pops[int]);
+    longint order_key[];
+    int index[$];
+    longint slots[$];
+    longint next;
+    int r;
+    order_key = new[drop_key.size()];
+    foreach (drop_key[i]) begin
+      longint sent;
+      sent = sent_at[i];
+      if (sent >= upto) continue;
+      order_key[i] = (sent * 2 + (drop_from_ingress[i] ? 0 : 1)) * 64'd1_000_000 + i;
+      index.push_back(i);
+    end
+    index.sort(i) with (order_key[i]);
+    slots = drop_read_slots;
+    slots.sort();
+    next = -1;
+    r = 0;
+    foreach (index[n]) begin
+      longint sent;
+      int i;
+      i = index[n];
+      sent = sent_at[i];
+      next = next > sent + 1 ? next : sent + 1;
+      while (r < slots.size() && slots[r] < next) r++;
+      while (r < slots.size() && slots[r] == next) begin
+        next++;
+        r++;
+      end
+      pops[i] = next;
+      if (next - sent - 1 > drop_fifo_peak) drop_fifo_peak = next - sent - 1;
+      next++;
+    end
+  endfunction
+
+  // Events of one counter surely counted and possibly counted by a read in slot
+  function void drop_counted(longint key, longint slot, output longint unsigned must,
+                             output longint unsigned may);
+    longint early[int];
+    longint late[int];
+    longint first_sent[];
+    longint last_sent[];
+    drop_ranges(first_sent, last_sent);
+    drop_pops(slot, first_sent, early);
+    drop_pops(slot, last_sent, late);
+    must = 0;
+    may = 0;
+    foreach (drop_key[i]) begin
+      longint first;
+      longint last;
+      if (drop_key[i] != key) continue;
+      if (!early.exists(i) && !late.exists(i)) continue;
+      first = early.exists(i) ? early[i] : late[i];
+      last = late.exists(i) ? late[i] : slot;
+      if (early.exists(i) && late.exists(i)) begin
+        if (late[i] < first) first = late[i];
+        if (early[i] > last) last = early[i];
+      end
+      if (last < slot) must++;
+      if (first < slot) may++;
+    end
+  endfunction
+
+  // Print the drop events and read slots of the 64 cycles before a read slot
+  function void drop_trace(longint slot);
+    longint first_sent[];
+    longint last_sent[];
+    longint pops[int];
+    string line;
+    drop_ranges(first_sent, last_sent);
+    drop_pops(slot + 64, first_sent, pops);
+    line = "";
+    foreach (drop_key[i]) begin
+      if (first_sent[i] < slot - 64 || first_sent[i] >= slot) continue;
+      line = {line, $sformatf(" %0d:%s%0d>%0d", drop_key[i] % 1_000_000,
+                              drop_from_ingress[i] ? "i" : "r", first_sent[i],
+                              pops.exists(i) ? pops[i] : -1)};
+    end
+    $display("MODEL TRACE drop events before slot %0d (key:source sent>pop):%s", slot, line);
+    line = "";
+    foreach (drop_read_slots[i])
+      if (drop_read_slots[i] >= slot - 64 && drop_read_slots[i] <= slot)
+        line = {line, $sformatf(" %0d", drop_read_slots[i])};
+    $display("MODEL TRACE drop read slots:%s", line);
+  endfunction
+
   // Compare a counter word with the model, exact once settled
   function void check_counter(int kind, int unsigned s, int unsigned r, bit high, gk_apb_txn t);
     gk_counter_track track;
@@ -353,8 +506,16 @@
       return;
     end
     settle_cycle = t.cycle - counter_settle;
-    lo_value = track.at(settle_cycle);
-    hi_value = track.at(t.cycle);
+    if (kind == CNT_DROP || kind == CNT_TUSER) begin
+      // a drop counter read takes the first cycle of its access phase
+      longint slot;
+      slot = t.cycle - counter_read_slot;
+      drop_counted(counter_key(kind, s, r), slot, lo_value, hi_value);
+      drop_read_slots.push_back(slot);
+    end else begin
+      lo_value = track.at(settle_cycle);
+      hi_value = track.at(t.cycle);
+    end
     // packets with an open outcome widen the range
     if (kind == CNT_TX_BYTES) tolerance = open_bytes[s];
     else if (kind == CNT_TX_PACKETS) tolerance = open_count[s];
@@ -365,9 +526,11 @@
     counter_checks++;
     if (lo_value == hi_value) begin
       counter_exact++;
-      if (t.rdata != lo_value[31:0])
+      if (t.rdata != lo_value[31:0]) begin
         reg_error($sformatf("counter %0d slice %0d reason %0d: 0x%08h, expected 0x%08h", kind, s,
                             r, t.rdata, lo_value[31:0]));
+        if (kind == CNT_DROP || kind == CNT_TUSER) drop_trace(t.cycle - counter_read_slot);
+      end
       capture_high = lo_value[63:32];
       capture_known = 1'b1;
     end else begin

@@ -506,8 +506,12 @@ package gk_tb_pkg;
       gtpu.has_seq = reorder;
       gtpu.teid = 32'h1000_0000 + flow;
       if (reorder) begin
-        if (!ctx_seq.exists(flow)) ctx_seq[flow] = SEQ_W'(seq_start + flow);
-        if (dup_pct != 0 && $urandom_range(99) < dup_pct) begin
+        // the first packet of a context syncs it, so it is never a duplicate or late
+        if (!ctx_seq.exists(flow)) begin
+          ctx_seq[flow] = SEQ_W'(seq_start + flow);
+          gtpu.seq = ctx_seq[flow];
+          ctx_seq[flow] = ctx_seq[flow] + 1;
+        end else if (dup_pct != 0 && $urandom_range(99) < dup_pct) begin
           gtpu.seq = ctx_seq[flow] - SEQ_W'($urandom_range(1, 8));
         end else if (late_pct != 0 && $urandom_range(99) < late_pct) begin
           gtpu.seq = ctx_seq[flow] - SEQ_W'($urandom_range(200, 30000));
@@ -742,6 +746,7 @@ package gk_tb_pkg;
     int unsigned packets;
     longint unsigned bytes;
     longint last_beat_cycle;
+    longint ready_since;
 
     function new(gk_vif vif);
       this.vif = vif;
@@ -753,8 +758,10 @@ package gk_tb_pkg;
         if (!vif.rst_n) begin
           current = null;
           last_beat_cycle = 0;
+          ready_since = 0;
           continue;
         end
+        if (!vif.m_tready) ready_since = vif.cycle + 1;
         if (vif.m_tvalid && vif.m_tready) sample();
       end
     endtask
@@ -766,6 +773,7 @@ package gk_tb_pkg;
         current = new();
         current.set_tuser_out(vif.m_tuser);
         current.first_cycle = vif.cycle;
+        current.ready_since = ready_since;
         beat_index = 0;
         if (vif.m_tuser[TUSER_OUT_W-1-:3] != 0)
           gk_log::error($sformatf("egress tuser bits 39:37 not zero at cycle %0d", vif.cycle));

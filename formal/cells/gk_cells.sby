@@ -1,0 +1,47 @@
+# Cell conservation over the buffer manager, reorder engine and queue manager at 8 cells, 4 flows,
+# 2 contexts, 2 slices and a 4-number window
+#
+# bmc: CellsConserved and HeldWithinReorder, bounded to DEPTH_CELLS steps from reset. The harness
+#   plays the ingress (pops cells, links them, sends descriptors and packet info, or returns a
+#   chain as a LENGTH drop) and the egress (dequeues from a list that has packets and returns the
+#   chain). The units' GK_ASSERT checks are left out because Yosys reads no implication, and
+#   drop_fifo_overflow is removed because it alone keeps the drop FIFO's stamps in the model.
+# cover: every cover is reached within the bmc depth (see README.rst).
+
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth DEPTH_CELLS
+cover: mode cover
+cover: depth DEPTH_CELLS
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --single-unit -D SYNTHESIS -D GK_NUM_SLICES=2 -D GK_NUM_FLOWS=4 -D GK_NUM_CONTEXTS=2 -D GK_NUM_CELLS=8 -D GK_WINDOW=4 gk_formal_rtl.svh gk_pkg.sv gk_ram_1rw.sv gk_ram_1r1w.sv gk_bufmgr_pkg.sv gk_bufmgr_linkq.sv gk_bufmgr.sv gk_reorder_pkg.sv gk_reorder_scan.sv gk_reorder_decide.sv gk_reorder_relq.sv gk_reorder.sv gk_qmgr_pkg.sv gk_qmgr.sv gk_formal_props.svh gk_cells_props.sv gk_cells_formal.sv --top gk_cells_formal
+prep -top gk_cells_formal
+chformal -remove gk_cells_formal/u_reorder.drop_fifo_overflow
+
+[files]
+../gk_formal_rtl.svh
+../gk_formal_props.svh
+../../rtl/common/gk_assert.svh
+../../rtl/common/gk_pkg.sv
+../../rtl/common/gk_ram_1rw.sv
+../../rtl/common/gk_ram_1r1w.sv
+../../rtl/bufmgr/gk_bufmgr_pkg.sv
+../../rtl/bufmgr/gk_bufmgr_linkq.sv
+../../rtl/bufmgr/gk_bufmgr.sv
+../../rtl/reorder/gk_reorder_pkg.sv
+../../rtl/reorder/gk_reorder_scan.sv
+../../rtl/reorder/gk_reorder_decide.sv
+../../rtl/reorder/gk_reorder_relq.sv
+../../rtl/reorder/gk_reorder.sv
+../../rtl/qmgr/gk_qmgr_pkg.sv
+../../rtl/qmgr/gk_qmgr.sv
+gk_cells_props.sv
+gk_cells_formal.sv

@@ -201,6 +201,7 @@ module gk_reorder_decide
         if ((adv != '0) || !row_i.armed) begin
           row_o.armed = 1'b1;
           row_o.deadline = new_deadline;
+          row_o.timeout_ticks = timeout_ticks_i;
         end
         if (!row_i.on_wheel) begin
           row_o.on_wheel  = 1'b1;
@@ -244,6 +245,6 @@ module gk_reorder_decide
     job_o.valid = |job_o.mask;
   end
 
-  `GK_ASSERT_STATIC(window_is_64, WINDOW == 64)
+  `GK_ASSERT_STATIC(window_power_of_two, (WINDOW >= 4) && ((WINDOW & (WINDOW - 1)) == 0))
 
 endmodule

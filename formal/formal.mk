@@ -39,3 +39,6 @@ formal-sim:
 	  || { echo "formal-sim: checks not bound"; exit 1; }
 	@set -o pipefail; $(FORMAL_SIM_DIR)/Vtb $(RUN_FLAGS) +verilator+seed+1 | tee $(FORMAL_SIM_DIR)/run.log
 	@grep -E "[0-9]+ passed, [0-9]+ failed" $(FORMAL_SIM_DIR)/run.log | tail -1 | grep -q " 0 failed"
+
+# Rebuild the top-level testbench when a bound checker changes
+$(addprefix $(TB_OUT)/,$(addsuffix /Vtb_top,$(BUILDS))): $(filter formal/%,$(TB_SOURCES))

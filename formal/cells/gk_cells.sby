@@ -1,7 +1,7 @@
 # Cell conservation over the buffer manager, reorder engine and queue manager at 8 cells, 4 flows,
 # 2 contexts, 2 slices and a 4-number window
 #
-# bmc: CellsConserved and HeldWithinReorder, bounded to DEPTH_CELLS steps from reset. The harness
+# bmc: CellsConserved and HeldWithinReorder, bounded to 22 steps from reset. The harness
 #   plays the ingress (pops cells, links them, sends descriptors and packet info, or returns a
 #   chain as a LENGTH drop) and the egress (dequeues from a list that has packets and returns the
 #   chain). The units' GK_ASSERT checks are left out because Yosys reads no implication, and
@@ -14,9 +14,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth DEPTH_CELLS
+bmc: depth 23
 cover: mode cover
-cover: depth DEPTH_CELLS
+cover: depth 23
 
 [engines]
 smtbmc bitwuzla

@@ -10,9 +10,6 @@ module gk_cells_formal
     input logic                                  finish_i,
     input logic                                  drop_i,
     input gk_desc_t                              desc_fields_i,
-    input logic [NUM_SLICES-1:0]                 reorder_enable_i,
-    input logic [NUM_SLICES-1:0][CELL_CNT_W-1:0] held_cap_i,
-    input logic [TIMEOUT_W-1:0]                  timeout_ticks_i,
     input logic [TICK_W-1:0]                     now_tick_i,
     input logic                                  timer_due_valid_i,
     input logic [CTX_W-1:0]                      timer_due_ctx_i,
@@ -22,8 +19,7 @@ module gk_cells_formal
 
   `include "gk_assert.svh"
 
-  gk_slice_cfg_t  [NUM_SLICES-1:0] slice_cfg;
-  gk_global_cfg_t                  global_cfg;
+  gk_global_cfg_t global_cfg;
 
   // Buffer manager ports
   logic                  bufmgr_init_done;
@@ -89,15 +85,9 @@ module gk_cells_formal
   logic                  first_q = 1'b1;
   /* verilator lint_on PROCASSINIT */
 
-  // Drive only the fields the units read
+  // Drive the flow quantum, the only setting the queue manager reads
   always_comb begin
-    slice_cfg = '0;
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      slice_cfg[s].reorder_enable = reorder_enable_i[s];
-      slice_cfg[s].held_cap = held_cap_i[s];
-    end
     global_cfg = '0;
-    global_cfg.timeout_ticks = timeout_ticks_i;
     global_cfg.flow_quantum = QUANTUM_W'(MIN_QUANTUM);
   end
 
@@ -137,8 +127,6 @@ module gk_cells_formal
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .init_done_o          (reorder_init_done),
-      .slice_cfg_i          (slice_cfg),
-      .global_cfg_i         (global_cfg),
       .desc_valid_i         (desc_valid),
       .desc_i               (desc),
       .desc_afull_o         (desc_afull),
@@ -213,17 +201,29 @@ module gk_cells_formal
   end
 
   // Ingress: pop cells into one chain, link each behind the tail, then send the packet to the
-  // reorder engine and the queue manager, or return the chain as a LENGTH drop does
+  // reorder engine and the queue manager, or return the chain as a LENGTH drop does. A packet
+  // may end with the cell popped in the same cycle.
   gk_chain_t build_q;
+  gk_chain_t build;
   logic      returning_q;
   logic      finish;
 
   assign alloc_pop = pop_i && alloc_valid && all_init_done && !returning_q;
-  assign finish = finish_i && !alloc_pop && !returning_q && (build_q.ncells != '0);
-  assign desc_valid = finish && !drop_i && !desc_afull;
   assign link_wr_valid = alloc_pop && (build_q.ncells != '0);
   assign link_wr_cell = build_q.tail;
   assign link_wr_next = alloc_cell;
+
+  always_comb begin
+    build = build_q;
+    if (alloc_pop) begin
+      build.head   = (build_q.ncells == '0) ? alloc_cell : build_q.head;
+      build.tail   = alloc_cell;
+      build.ncells = build_q.ncells + 1'b1;
+    end
+  end
+
+  assign finish = finish_i && !returning_q && (build.ncells != '0);
+  assign desc_valid = finish && !drop_i && !desc_afull;
   assign ing_splice_valid = returning_q;
   assign ing_splice = build_q;
 
@@ -231,30 +231,27 @@ module gk_cells_formal
     if (!rst_ni) begin
       build_q     <= '0;
       returning_q <= 1'b0;
-    end else if (alloc_pop) begin
-      build_q.head   <= (build_q.ncells == '0) ? alloc_cell : build_q.head;
-      build_q.tail   <= alloc_cell;
-      build_q.ncells <= build_q.ncells + 1'b1;
     end else if (desc_valid || (ing_splice_valid && ing_splice_ready)) begin
       build_q     <= '0;
       returning_q <= 1'b0;
-    end else if (finish && drop_i) begin
-      returning_q <= 1'b1;
+    end else begin
+      build_q     <= build;
+      returning_q <= returning_q || (finish && drop_i);
     end
   end
 
   always_comb begin
     desc = desc_fields_i;
-    desc.head = build_q.head;
-    desc.tail = build_q.tail;
-    desc.ncells = build_q.ncells;
+    desc.head = build.head;
+    desc.tail = build.tail;
+    desc.ncells = build.ncells;
     pinfo_wr = '{
         len: desc_fields_i.len,
         flow: desc_fields_i.flow,
         slice: desc_fields_i.slice,
         cls: desc_fields_i.cls,
-        tail: build_q.tail,
-        ncells: build_q.ncells
+        tail: build.tail,
+        ncells: build.ncells
     };
   end
 
@@ -330,7 +327,7 @@ module gk_cells_formal
                    u_reorder.u_rows.rd_en_i && u_reorder.u_rows.wr_en_i
                    && (u_reorder.u_rows.rd_addr_i == u_reorder.u_rows.wr_addr_i))
 
-  // Reach a full buffer, a sequence wrap, a window advance and a packet that leaves the queues
+  // Reach a full buffer, a sequence wrap, a window advance and a packet entering the queues
   FullBuffer :
   cover property (@(posedge clk_i) rst_ni && bufmgr_init_done && (free_cells == '0));
   SequenceWrap :
@@ -341,7 +338,9 @@ module gk_cells_formal
   cover property (@(posedge clk_i) rst_ni && u_reorder.decide_op_q.valid
       && ((u_reorder.decide_act_q == ACT_JUMP_RELEASE) || (u_reorder.decide_act_q == ACT_JUMP_HOLD)
           || (u_reorder.decide_act_q == ACT_JUMP_CAP)) && (u_reorder.decide_released_q != '0));
-  ReturnedFromQueue :
-  cover property (@(posedge clk_i) rst_ni && eg_splice_valid && eg_splice_ready);
+  EnteredQueue :
+  cover property (@(posedge clk_i) rst_ni && enq_valid && enq_ready);
+  DropReturned :
+  cover property (@(posedge clk_i) rst_ni && ro_splice_valid && ro_splice_ready);
 
 endmodule

@@ -30,6 +30,8 @@ module gk_cells_props
   logic [     SUM_W-1:0] queued_q;
   logic [PKT_CELLS_W-1:0] cells_q[NUM_CELLS];
   logic [PKT_CELLS_W-1:0] released_cells;
+  logic [PKT_CELLS_W-1:0] dropped_cells;
+  logic [PKT_CELLS_W-1:0] returned_cells;
   logic [     SUM_W-1:0] held;
   logic [     SUM_W-1:0] total;
 
@@ -41,8 +43,12 @@ module gk_cells_props
   end
 
   assign released_cells = cells_q[ro_enq_head_i];
+  assign dropped_cells  = cells_q[ro_chain_i.head];
+  assign returned_cells = cells_q[eg_chain_i.head];
 
-  // Count cells being written, inside the reorder engine, and queued until egress returns them
+  // Count cells being written, inside the reorder engine, and queued until egress returns them.
+  // A described packet leaves with the size it was described with, so a chain returned with
+  // another size shows in the sum.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       writing_q    <= '0;
@@ -54,9 +60,9 @@ module gk_cells_props
           - (ing_splice_i ? SUM_W'(ing_chain_i.ncells) : '0);
       reordering_q <= reordering_q + (desc_valid_i ? SUM_W'(desc_i.ncells) : '0)
           - (ro_enq_i ? SUM_W'(released_cells) : '0)
-          - (ro_splice_i ? SUM_W'(ro_chain_i.ncells) : '0);
+          - (ro_splice_i ? SUM_W'(dropped_cells) : '0);
       queued_q <= queued_q + (ro_enq_i ? SUM_W'(released_cells) : '0)
-          - (eg_splice_i ? SUM_W'(eg_chain_i.ncells) : '0);
+          - (eg_splice_i ? SUM_W'(returned_cells) : '0);
     end
   end
 
@@ -74,5 +80,9 @@ module gk_cells_props
   // the reorder engine
   `GK_ASSERT(CellsConserved, !init_done_i || (total == SUM_W'(NUM_CELLS)))
   `GK_ASSERT(HeldWithinReorder, held <= reordering_q)
+
+  // Check a dropped or sent packet returns the cells it was described with
+  `GK_ASSERT(DropChainSize, !ro_splice_i || (ro_chain_i.ncells == dropped_cells))
+  `GK_ASSERT(ReturnChainSize, !eg_splice_i || (eg_chain_i.ncells == returned_cells))
 
 endmodule

@@ -7,9 +7,6 @@ module gk_reorder_formal
     input logic                                 rst_ni,
     input logic                                 desc_valid_i,
     input gk_desc_t                             desc_i,
-    input logic            [NUM_SLICES-1:0]     reorder_enable_i,
-    input logic            [NUM_SLICES-1:0][CELL_CNT_W-1:0] held_cap_i,
-    input logic            [ TIMEOUT_W-1:0]     timeout_ticks_i,
     input logic            [    TICK_W-1:0]     now_tick_i,
     input logic                                 timer_due_valid_i,
     input logic            [     CTX_W-1:0]     timer_due_ctx_i,
@@ -19,8 +16,6 @@ module gk_reorder_formal
 
   `include "gk_assert.svh"
 
-  gk_slice_cfg_t  [NUM_SLICES-1:0] slice_cfg;
-  gk_global_cfg_t                  global_cfg;
   logic                            init_done;
   logic                            desc_afull;
   logic                            enq_valid;
@@ -44,23 +39,10 @@ module gk_reorder_formal
   logic                            first_q = 1'b1;
   /* verilator lint_on PROCASSINIT */
 
-  // Drive only the fields the unit reads
-  always_comb begin
-    slice_cfg = '0;
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      slice_cfg[s].reorder_enable = reorder_enable_i[s];
-      slice_cfg[s].held_cap = held_cap_i[s];
-    end
-    global_cfg = '0;
-    global_cfg.timeout_ticks = timeout_ticks_i;
-  end
-
   gk_reorder u_dut (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .init_done_o          (init_done),
-      .slice_cfg_i          (slice_cfg),
-      .global_cfg_i         (global_cfg),
       .desc_valid_i         (desc_valid_i),
       .desc_i               (desc_i),
       .desc_afull_o         (desc_afull),

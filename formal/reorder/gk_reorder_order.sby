@@ -1,6 +1,6 @@
 # Reorder engine release order at 2 contexts, 8 cells and a 4-number window
 #
-# bmc: ReleaseSerialOrder and the packet tracking checks, bounded to DEPTH_RO steps from reset on
+# bmc: ReleaseSerialOrder and the packet tracking checks, bounded to 18 steps from reset on
 #   gk_reorder with its input FIFO, row RAM read-modify-write pipeline and forwarding, the held-cell
 #   counters and the release queue. Descriptors, timer events, REORDER_EN, HELD_CAP, TIMEOUT_TICKS
 #   and the tick are free inputs. The unit's GK_ASSERT checks are left out because Yosys reads no
@@ -14,9 +14,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth DEPTH_RO
+bmc: depth 18
 cover: mode cover
-cover: depth DEPTH_RO
+cover: depth 18
 
 [engines]
 smtbmc bitwuzla

@@ -4,8 +4,8 @@
 # bmc: CellsConserved and HeldWithinReorder, bounded to 22 steps from reset. The harness
 #   plays the ingress (pops cells, links them, sends descriptors and packet info, or returns a
 #   chain as a LENGTH drop) and the egress (dequeues from a list that has packets and returns the
-#   chain). The units' GK_ASSERT checks are left out because Yosys reads no implication, and
-#   drop_fifo_overflow is removed because it alone keeps the drop FIFO's stamps in the model.
+#   chain). The units' own assertions are removed, because their unit proofs and testbenches
+#   check them and they slow every step here.
 # cover: every cover is reached within the bmc depth (see README.rst).
 
 [tasks]
@@ -16,6 +16,7 @@ cover
 bmc: mode bmc
 bmc: depth 23
 cover: mode cover
+vcd off
 cover: depth 23
 
 [engines]
@@ -24,7 +25,7 @@ smtbmc bitwuzla
 [script]
 read_slang --single-unit -D SYNTHESIS -D GK_NUM_SLICES=2 -D GK_NUM_FLOWS=4 -D GK_NUM_CONTEXTS=2 -D GK_NUM_CELLS=8 -D GK_WINDOW=4 gk_formal_rtl.svh gk_pkg.sv gk_ram_1rw.sv gk_ram_1r1w.sv gk_bufmgr_pkg.sv gk_bufmgr_linkq.sv gk_bufmgr.sv gk_reorder_pkg.sv gk_reorder_scan.sv gk_reorder_decide.sv gk_reorder_relq.sv gk_reorder.sv gk_qmgr_pkg.sv gk_qmgr.sv gk_formal_props.svh gk_cells_props.sv gk_cells_formal.sv --top gk_cells_formal
 prep -top gk_cells_formal
-chformal -remove gk_cells_formal/u_reorder.drop_fifo_overflow
+chformal -assert -remove gk_bufmgr gk_reorder gk_qmgr
 
 [files]
 ../gk_formal_rtl.svh

@@ -16,6 +16,7 @@ cover
 bmc: mode bmc
 bmc: depth 18
 cover: mode cover
+vcd off
 cover: depth 18
 
 [engines]

@@ -6,24 +6,34 @@ COV_RUN_JOBS ?= 4
 COV_SEED ?= 1
 COV_TARGET ?= 90
 
-# Unit benches run at the small build, the top bench at the default build.
+# Unit benches and the top bench both run at the small build, since the top bench at the
+# default build takes over 25 minutes to compile with coverage.
 # The model bench is left out because it instantiates no RTL.
 COV_UNITS = $(filter-out model,$(UNITS))
 COV_TESTS = $(TB_TESTS)
-COV_UNIT_DEFS := $(BUILD_DEFS_small)
+COV_BUILD ?= small
+COV_DEFS := $(BUILD_DEFS_$(COV_BUILD))
+COV_TOP_JOBS ?= 4
 
-COV_VFLAGS := --coverage-line --coverage-user $(abspath dv/coverage/cover.vlt)
+# Cover points bound into each unit bench; the top benches get every file through TB_SOURCES
+COV_POINTS := $(wildcard dv/cover/*.sv)
+COV_POINTS_top := $(COV_POINTS)
+$(foreach unit,$(COV_UNITS),$(eval COV_POINTS_$(unit) ?= $(wildcard dv/cover/gk_cover_$(unit).sv)))
+
+# Compile the slow C++ (constructors and the coverage table) at -O0, because gcc spends
+# most of the build on the one function that registers every coverage point
+COV_CFLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+COV_VFLAGS := --coverage-line --coverage-user $(abspath dv/coverage/cover.vlt) $(COV_CFLAGS)
 COV_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(COV_SEED)
-COV_RTL := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f) dv/coverage/cover.vlt
+COV_RTL := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f) dv/coverage/cover.vlt $(COV_POINTS)
 COV_TB := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/tests/*.sv dv/tests/*.svh)
 
 .PHONY: coverage cov-build cov-run cov-report
 
-# A figure below the target is printed as a MISS and does not fail the rule, so that the
-# measurement keeps running while tests are added. Set COV_STRICT=1 to fail on a miss.
+# A figure below the target or a cover point never hit fails the rule
 coverage:
 	@[ -n "$(COV_TESTS)" ] || { echo "coverage: no top tests, dv/tests.mk must be included first"; exit 1; }
-	@echo "coverage: build $(words $(COV_UNITS)) unit benches at small and the top bench at default"
+	@echo "coverage: build $(words $(COV_UNITS)) unit benches and the top bench at $(COV_BUILD)"
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -j $(COV_BUILD_JOBS) cov-build || exit 1; \
 	echo "coverage: run $(words $(COV_UNITS)) unit benches and $(words $(COV_TESTS)) top tests"; \
@@ -59,7 +69,7 @@ cov-report:
 	verilator_coverage --write $(COV_OUT)/merged.dat $$dats >$(COV_OUT)/merge.log 2>&1 \
 	  || { cat $(COV_OUT)/merge.log; exit 1; }
 	@python3 dv/coverage/report.py --target $(COV_TARGET) --exclude dv/coverage/exclusions.txt \
-	  --uncovered $(COV_OUT)/uncovered.txt $(if $(COV_STRICT),--strict) $(COV_OUT)/merged.dat
+	  --uncovered $(COV_OUT)/uncovered.txt $(COV_OUT)/merged.dat
 
 # Build a unit bench from its own folder, as the unit-% rule does.
 # Unit builds take one job each so that they can share the machine with the top build.
@@ -68,8 +78,9 @@ cov-report:
 $(COV_OUT)/unit/%/Vtb: $(COV_RTL) dv/unit/%/tb.f
 	@mkdir -p $(@D)
 	@echo "coverage: build unit-$*"
-	@cd dv/unit/$* && $(VERILATOR) $(VFLAGS) -j 1 $(COV_VFLAGS) $(COV_UNIT_DEFS) -F tb.f \
-	  --top-module tb_$* -Mdir $(abspath $(@D)) -o Vtb >$(abspath $(@D))/build.log 2>&1 \
+	@cd dv/unit/$* && $(VERILATOR) $(subst -CFLAGS -O1,,$(VFLAGS)) -j 1 $(COV_VFLAGS) $(COV_DEFS) \
+	  -F tb.f $(abspath $(COV_POINTS_$*)) --top-module tb_$* -Mdir $(abspath $(@D)) -o Vtb \
+	  >$(abspath $(@D))/build.log 2>&1 \
 	  || { tail -40 $(abspath $(@D))/build.log; exit 1; }
 	@touch $@
 
@@ -88,8 +99,9 @@ $(COV_OUT)/unit/%/coverage.dat: $(COV_OUT)/unit/%/Vtb
 
 $(COV_OUT)/top/Vtb_top: $(COV_RTL) $(COV_TB)
 	@mkdir -p $(@D)
-	@echo "coverage: build the top bench"
-	@$(VERILATOR) $(TB_VFLAGS) $(COV_VFLAGS) -F rtl/top/tm.f $(TB_SOURCES) -Mdir $(@D) \
+	@echo "coverage: build the top bench at $(COV_BUILD)"
+	@$(VERILATOR) $(subst -CFLAGS -O1,,$(TB_VFLAGS)) -j $(COV_TOP_JOBS) $(COV_VFLAGS) $(COV_DEFS) \
+	  -F rtl/top/tm.f $(TB_SOURCES) -Mdir $(@D) \
 	  >$(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 	@touch $@

@@ -7,8 +7,8 @@ TB_SEED ?= 1
 TB_JOBS ?= 2
 
 TB_SOURCES := dv/tb/gk_txn_pkg.sv dv/tb/gk_tm_if.sv dv/tb/gk_tb_pkg.sv dv/model/gk_model_pkg.sv \
-              dv/tests/gk_tests_pkg.sv dv/tb/tb_top.sv
-TB_DEPS := $(wildcard dv/tb/*.sv dv/model/*.sv dv/model/*.svh dv/tests/*.sv dv/tests/*.svh rtl/*/*.sv \
+              dv/tests/gk_tests_pkg.sv dv/tb/tb_top.sv $(wildcard dv/cover/*.sv)
+TB_DEPS := $(wildcard dv/tb/*.sv dv/cover/*.sv dv/model/*.sv dv/model/*.svh dv/tests/*.sv dv/tests/*.svh rtl/*/*.sv \
            rtl/*/*.f)
 TB_VFLAGS := $(VFLAGS) --timescale 1ps/1ps +incdir+dv/model +incdir+dv/tests -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
              -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module tb_top -o Vtb_top

@@ -17,11 +17,13 @@ def fail(message):
     sys.exit(1)
 
 
-def rtl_path(name):
+def source_path(name):
     path = os.path.normpath(name).replace(os.sep, "/")
     while path.startswith("../"):
         path = path[3:]
-    return path if path.startswith("rtl/") else None
+    if "/dv/cover/" in "/" + path:
+        path = path[path.index("dv/cover/"):]
+    return path if path.startswith(("rtl/", "dv/cover/")) else None
 
 
 def parse_ranges(text, line):
@@ -54,12 +56,21 @@ def read_points(path):
                     fields[key] = value
             if "f" not in fields or "l" not in fields or "t" not in fields:
                 fail(f"{path} line {number} has no file, line or type")
-            source = rtl_path(fields["f"])
+            source = source_path(fields["f"])
             if source is None:
                 continue
+            kind = fields["t"]
+            if source.startswith("dv/") and kind not in ("user", "covergroup"):
+                continue
 
-            # Fold the instances of one source point together
-            key = (source, int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""))
+            # Fold the instances of one source point together; a covergroup bin is named by
+            # its covergroup, coverpoint and bin
+            if kind == "covergroup":
+                kind = "user"
+                name = fields.get("h", "")
+            else:
+                name = fields.get("o", "")
+            key = (source, int(fields["l"]), fields.get("n", ""), kind, name)
             points[key] += int(match.group(2))
             details[key] = parse_ranges(fields.get("S", ""), int(fields["l"]))
     return points, details
@@ -147,14 +158,13 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--uncovered", help="file for the full list of uncovered lines and branches")
     parser.add_argument("--largest", type=int, default=5)
-    parser.add_argument("--strict", action="store_true", help="fail when a figure misses the target")
     args = parser.parse_args()
 
     points, details = read_points(args.data)
     if not points:
         fail(f"{args.data} holds no point in rtl/")
     rules, entries = read_exclusions(args.exclude)
-    sources = sorted({key[0] for key in points})
+    sources = sorted({key[0] for key in points if key[0].startswith("rtl/")})
     for source in sources:
         if not os.path.isfile(source):
             fail(f"{source} is in the data but not in the tree")
@@ -189,7 +199,7 @@ def main():
     # Count lines, branches and cover points per unit
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(lambda: [0, 0])
-    covers = collections.defaultdict(lambda: [0, 0])
+    covers = collections.defaultdict(list)
     missed_branches = collections.defaultdict(list)
     missed_covers = []
     dropped = collections.Counter()
@@ -206,9 +216,7 @@ def main():
             if not count:
                 missed_branches[source].append((line, comment))
         if kind == "user":
-            tally = covers[unit_of(source)]
-            tally[0] += count > 0
-            tally[1] += 1
+            covers[source].append((comment, line, count))
             if not count:
                 missed_covers.append(f"{source}:{line} {comment}")
         if kind == "line" or (kind == "branch" and comment in STATEMENT_ARMS):
@@ -231,18 +239,15 @@ def main():
     # Print the table
     print(f"coverage: target {args.target:.0f}% of lines and of branches, "
           f"{len(entries)} listed exclusions plus synthesis-off blocks")
-    print(f"{'unit':10} {'lines':>22} {'branches':>22} {'cover points':>13} {'excluded':>10}")
+    print(f"{'unit':10} {'lines':>22} {'branches':>22} {'excluded':>10}")
     missed = [f"{len(absent)} files with no data"] if absent else []
     total_lines = [0, 0]
     total_branches = [0, 0]
-    total_covers = [0, 0]
     for unit in units:
         line_hit, line_all = unit_lines[unit]
         branch_hit, branch_all = branches[unit]
-        cover_hit, cover_all = covers[unit]
         for total, tally in ((total_lines, (line_hit, line_all)),
-                             (total_branches, (branch_hit, branch_all)),
-                             (total_covers, (cover_hit, cover_all))):
+                             (total_branches, (branch_hit, branch_all))):
             total[0] += tally[0]
             total[1] += tally[1]
         marks = []
@@ -253,19 +258,26 @@ def main():
         if marks:
             missed.append(f"{unit} {' and '.join(marks)}")
         gone = sum(number for (name, _), number in dropped.items() if name == unit)
-        cover_text = f"{cover_hit}/{cover_all}" if cover_all else "none"
         print(f"{unit:10} {figure(line_hit, line_all):>22} {figure(branch_hit, branch_all):>22}"
-              f" {cover_text:>13} {gone:>10}{'  MISS' if marks else ''}")
+              f" {gone:>10}{'  MISS' if marks else ''}")
     overall = [name for name, total in (("lines", total_lines), ("branches", total_branches))
                if percent(*total) < args.target]
     if overall:
         missed.append(f"overall {' and '.join(overall)}")
     print(f"{'overall':10} {figure(*total_lines):>22} {figure(*total_branches):>22}"
-          f" {total_covers[0]:>6}/{total_covers[1]:<6} {sum(dropped.values()):>10}"
-          f"{'  MISS' if overall else ''}")
-    print(f"coverage: GK_COVER points hit {total_covers[0]}, missed {total_covers[1] - total_covers[0]}")
-    for name in sorted(missed_covers):
-        print(f"coverage:   never hit {name}")
+          f" {sum(dropped.values()):>10}{'  MISS' if overall else ''}")
+
+    # List every cover point with its hit count; each must be hit
+    hit = sum(1 for points_of in covers.values() for _, _, count in points_of if count)
+    total = sum(len(points_of) for points_of in covers.values())
+    print(f"coverage: cover points hit {hit} of {total}")
+    for source in sorted(covers):
+        for name, line, count in sorted(covers[source], key=lambda item: (item[1], item[0])):
+            print(f"  {source}:{line} {name} {count}{'  MISS' if not count else ''}")
+    if missed_covers:
+        missed.append(f"{len(missed_covers)} cover points never hit")
+    if not covers:
+        missed.append("no cover point in the data")
 
     # Find the largest uncovered areas
     report = []
@@ -297,11 +309,10 @@ def main():
                 listing.write(f"{key[0]}:{key[1]} {key[3]} {key[4]} hit {points[key]}, {reason}\n")
 
     if missed:
-        print(f"coverage: MISS against the {args.target:.0f}% target: {', '.join(missed)}")
-        if args.strict:
-            return 1
-    else:
-        print(f"coverage: every unit at or above {args.target:.0f}% of lines and branches")
+        print(f"coverage: FAIL, {', '.join(missed)}")
+        return 1
+    print(f"coverage: every unit at or above {args.target:.0f}% of lines and branches, "
+          f"every cover point hit")
     return 0
 
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Mutant runner"""
 import csv
+import difflib
 import os
 import re
 import shutil
@@ -19,6 +20,7 @@ RESULTS = HERE / "results.tsv"
 # Wall-clock limits in seconds
 BUILD_LIMIT = int(os.environ.get("MUTANT_BUILD_LIMIT", "1200"))
 RUN_LIMIT = int(os.environ.get("MUTANT_RUN_LIMIT", "900"))
+PROOF_LIMIT = int(os.environ.get("MUTANT_PROOF_LIMIT", "1500"))
 
 # Lines that name the failing check, most specific first
 FAILURE = re.compile(r"FAIL|ERROR|watchdog|Assertion", re.IGNORECASE)
@@ -47,23 +49,96 @@ def copy_tree(work):
             shutil.copy(source, work / part)
 
 
-def apply(work, row):
-    """Replace the row's line in the copy; return False when the line is gone."""
-    target = work / row["file"]
-    if not target.exists():
-        return False
-    lines = target.read_text().splitlines(keepends=True)
+# Lines either side of a row's line that pick one of several occurrences of its text
+CONTEXT = 6
+
+
+def drawn_commits():
+    """Map each row id to the commit that wrote its row, from git blame of the table."""
+    try:
+        result = subprocess.run(["git", "-C", str(ROOT), "blame", "-l", "-s", "--",
+                                 str(TABLE.relative_to(ROOT))],
+                                capture_output=True, text=True, check=True)
+    except (OSError, subprocess.CalledProcessError):
+        return {}
+    commits = {}
+    for text in result.stdout.splitlines():
+        commit, _, rest = text.partition(" ")
+        content = rest.split(") ", 1)[1] if ") " in rest else ""
+        field = content.split("\t", 1)[0]
+        if field.isdigit() and not commit.startswith("0000"):
+            commits[field] = commit
+    return commits
+
+
+def drawn_window(row, commit):
+    """Return the lines around the row's line in the file as it was when the row was drawn."""
+    if not commit:
+        return None
+    try:
+        text = subprocess.run(["git", "-C", str(ROOT), "show", f"{commit}:{row['file']}"],
+                              capture_output=True, text=True, check=True).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    lines = [line.strip() for line in text.splitlines()]
     number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        # Follow a line that moved; a line that is gone or now repeated leaves the table
-        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
-            return False
-        number = found[0]
+    if number >= len(lines) or lines[number] != row["old"]:
+        return None
+    return lines[max(0, number - CONTEXT):number], lines[number + 1:number + 1 + CONTEXT]
+
+
+def locate(tree, row, commit):
+    """Find the row's line in a tree; return (path, index, how) or None when it is gone.
+
+    Every line of the row's unit folder whose text equals the old text is a candidate, so a
+    line is followed when it moves within its file or to another file of the unit. One
+    candidate is taken as it is. Among several, the one whose six lines above and six below
+    best match the lines around the row's line in the file as drawn (difflib ratio) is taken,
+    then the one in the drawn file, then the one nearest the drawn line number.
+    """
+    drawn = tree / row["file"]
+    files = sorted((tree / "rtl" / row["unit"]).glob("*.sv"))
+    if drawn.exists() and drawn not in files:
+        files.insert(0, drawn)
+    found = []
+    for path in files:
+        lines = path.read_text().splitlines()
+        for index, text in enumerate(lines):
+            if text.strip() == row["old"]:
+                found.append((path, index, lines))
+    if not found:
+        return None
+    if len(found) == 1:
+        path, index, _ = found[0]
+        return path, index, "only occurrence"
+    window = drawn_window(row, commit)
+    if window is None:
+        return None
+    above, below = window
+
+    def score(candidate):
+        path, index, lines = candidate
+        near = [line.strip() for line in lines[max(0, index - CONTEXT):index]]
+        after = [line.strip() for line in lines[index + 1:index + 1 + CONTEXT]]
+        ratio = difflib.SequenceMatcher(None, above + ["@"] + below,
+                                        near + ["@"] + after, autojunk=False).ratio()
+        return (-ratio, path != drawn, abs(index + 1 - int(row["line"])))
+
+    best = min(found, key=score)
+    return best[0], best[1], f"best context of {len(found)} occurrences"
+
+
+def apply(work, row, commit):
+    """Replace the row's line in the copy; return where it was applied, or None when gone."""
+    place = locate(work, row, commit)
+    if place is None:
+        return None
+    path, number, how = place
+    lines = path.read_text().splitlines(keepends=True)
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-    return True
+    path.write_text("".join(lines))
+    return f"{path.relative_to(work)}:{number + 1} ({how})"
 
 
 def build_and_run(work, unit, build, jobs):
@@ -109,56 +184,92 @@ def run_baseline(unit, build, jobs, base):
     return unit, status, message
 
 
-def run_mutant(row, build, jobs, base, keep):
+def run_mutant(row, commit, build, jobs, base, keep):
     work = base / f"mutant_{row['id']}"
     copy_tree(work)
-    if not apply(work, row):
+    where = apply(work, row, commit)
+    if where is None:
         shutil.rmtree(work, ignore_errors=True)
-        return row, "line gone", "", 0.0
+        return row, "line gone", "", "", 0.0
+    print(f"mutant {row['id']} ({row['unit']}): applied at {where}", flush=True)
     start = time.monotonic()
     status, message = build_and_run(work, row["test"].removeprefix("unit-"), build, jobs)
     elapsed = time.monotonic() - start
     verdict = {"pass": "survived", "fail": "killed"}.get(status, status)
     if not keep:
         shutil.rmtree(work, ignore_errors=True)
-    return row, verdict, message, elapsed
+    return row, verdict, message, where, elapsed
 
 
-def prove(mid, build):
-    """Check one row against the unmutated unit with eqy, assertions compiled out."""
+def modules_in(path):
+    return re.findall(r"^module\s+(\w+)", path.read_text(), re.MULTILINE)
+
+
+def prove(mid, build, quiet=False):
+    """Prove one row equivalent to the unmutated design with eqy, assertions compiled out.
+
+    The module that holds the mutated line is read as the top, and every other module of its
+    unit and of rtl/common is a black box. Those modules are the same text in both trees, so
+    their instances are matched by name and only the mutated module is compared. Undefined
+    values and the initial values of registers are set to zero in both designs, because eqy
+    otherwise merges every net that an unknown value can reach into one partition too large
+    to prove.
+    """
     row = next(r for r in read_tsv(TABLE) if r["id"] == mid)
     unit = row["unit"]
+    commits = drawn_commits()
     base = Path(os.environ.get("MUTANT_OUT", ROOT / "build" / "mutants")).resolve()
     work = base / f"eqy_{mid}"
     gate = work / "gate"
     gate.mkdir(parents=True, exist_ok=True)
     shutil.rmtree(gate / "rtl", ignore_errors=True)
     shutil.copytree(ROOT / "rtl", gate / "rtl")
-    if not apply(gate, row):
-        print(f"eqy {mid}: line gone")
+    where = apply(gate, row, commits.get(mid))
+    if where is None:
+        print(f"eqy {mid}: line gone", flush=True)
         return 1
+    mutated = gate / where.split(":")[0]
+    top = modules_in(mutated)[0]
+    boxes = sorted({name for path in list((ROOT / "rtl" / unit).glob("*.sv"))
+                    + list((ROOT / "rtl" / "common").glob("*.sv"))
+                    for name in modules_in(path) if name != top})
 
     # Read both trees at the chosen build
     text = (ROOT / "Makefile").read_text()
     found = re.search(rf"^BUILD_DEFS_{build} :=(.*)$", text, re.MULTILINE)
     defines = found.group(1).replace("+define+", "-D ").strip() if found else ""
+    boxed = " ".join(f"--blackboxed-module {name}" for name in boxes)
     sections = []
     for name, tree in (("gold", ROOT), ("gate", gate)):
         sections.append(f"[{name}]\n"
                         f"read_slang -D SYNTHESIS {defines} -F {tree}/rtl/common/common.f "
-                        f"-F {tree}/rtl/{unit}/{unit}.f --top gk_{unit}\n"
-                        f"prep -top gk_{unit}\n"
-                        f"async2sync\n")
-    # Merge into one partition, since per-net partitions number in the thousands
-    sections.append("[collect *]\ngroup *\n")
+                        f"-F {tree}/rtl/{unit}/{unit}.f --top {top} {boxed}\n"
+                        f"prep -top {top}\n"
+                        f"setundef -zero -init\n")
     sections.append("[strategy sat]\nuse sat\n")
     config = work / f"mutant_{mid}.eqy"
     config.write_text("\n".join(sections))
-    print(f"eqy {mid}: gk_{unit} at build {build}, gold rtl/ against {row['new']}", flush=True)
-    result = subprocess.run(["eqy", "-f", "-j", "1", "-d", f"mutant_{mid}", config.name], cwd=work)
-    verdict = "equivalent" if result.returncode == 0 else "not proved"
-    print(f"eqy {mid}: {verdict}")
-    return result.returncode
+    print(f"eqy {mid}: {top} at build {build}, applied at {where}, black boxes {', '.join(boxes)}",
+          flush=True)
+    jobs = os.environ.get("VJOBS", "2")
+    log = work / "eqy.log"
+    start = time.monotonic()
+    with log.open("w") as handle:
+        try:
+            result = subprocess.run(["eqy", "-f", "-j", jobs, "-d", f"mutant_{mid}", config.name],
+                                    cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=PROOF_LIMIT)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = 1
+            handle.write(f"eqy ran past {PROOF_LIMIT} s\n")
+    text = log.read_text()
+    if not quiet:
+        print(text, end="")
+    passed = code == 0 and "DONE (PASS" in text
+    verdict = "equivalent" if passed else "not proved"
+    print(f"eqy {mid}: {verdict} in {time.monotonic() - start:.0f} s, log in {log}", flush=True)
+    return 0 if passed else 1
 
 
 def main():
@@ -191,20 +302,29 @@ def main():
         skip = os.environ.get("MUTANT_IDS") and os.environ.get("MUTANT_NO_BASELINE") == "1"
         baselines = [] if skip else [pool.submit(run_baseline, u, build, jobs, base)
                                      for u in tested]
-        mutants = [pool.submit(run_mutant, r, build, jobs, base, keep) for r in rows]
+        # Rerun the equivalence proof of every waived row, since a waiver holds only while it passes
+        proofs = {r["id"]: pool.submit(prove, r["id"], build, True) for r in rows
+                  if r["id"] in waived}
+        commits = drawn_commits()
+        mutants = [pool.submit(run_mutant, r, commits.get(r["id"]), build, jobs, base, keep)
+                   for r in rows]
         for future in baselines:
             unit, status, message = future.result()
             print(f"baseline {unit}: {status} {message}", flush=True)
             if status != "pass":
                 broken.add(unit)
         for future in mutants:
-            row, verdict, message, elapsed = future.result()
+            row, verdict, message, where, elapsed = future.result()
             if verdict == "survived" and row["id"] in waived:
-                verdict = "waived"
-                message = waived[row["id"]]["reason"]
+                # A waiver holds only while its equivalence proof still passes
+                if proofs[row["id"]].result() == 0:
+                    verdict = "waived"
+                    message = waived[row["id"]]["reason"]
+                else:
+                    message = "waived, but its eqy proof no longer passes"
             print(f"mutant {row['id']} ({row['unit']}): {verdict} {message}", flush=True)
             results.append([row["id"], row["unit"], row["test"], verdict, f"{elapsed:.0f}",
-                            message])
+                            where.split(" (")[0], message])
     if broken:
         print(f"mutants: baseline fails on {', '.join(sorted(broken))}, no verdict is possible")
         return 1
@@ -215,7 +335,7 @@ def main():
         with RESULTS.open("w", newline="") as handle:
             handle.write(f"# Written by dv/mutants/run.py at build {build}\n")
             writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
-            writer.writerow(["id", "unit", "test", "verdict", "seconds", "message"])
+            writer.writerow(["id", "unit", "test", "verdict", "seconds", "applied", "message"])
             writer.writerows(results)
 
     counts = {}

@@ -246,6 +246,28 @@ def prove(mid, build, quiet=False):
                         f"-F {tree}/rtl/{unit}/{unit}.f --top {top} {boxed}\n"
                         f"prep -top {top}\n"
                         f"setundef -zero -init\n")
+    # Keep each multi-bit signal in one partition, since eqy otherwise proves every bit of the
+    # wide context rows and FIFOs on its own
+    names = work / "names.il"
+    script = sections[0].split("\n", 1)[1] + f"write_rtlil {names}\n"
+    subprocess.run(["yosys", "-q", "-p", script.replace("\n", "; ")], cwd=work, check=True,
+                   capture_output=True)
+    wide = []
+    module = None
+    for line in names.read_text().splitlines():
+        words = line.split()
+        if words[:1] == ["module"]:
+            module = words[1]
+        elif module == f"\\{top}" and words[:2] == ["wire", "width"] and int(words[2]) > 1:
+            if words[-1].startswith("\\"):
+                wide.append(words[-1][1:])
+    # Leave the signals a waiver names unmatched, so they are compared through what they feed
+    waiver = next((w for w in read_tsv(WAIVERS) if w["id"] == mid), {})
+    unmatched = (waiver.get("unmatched") or "").split()
+    if unmatched:
+        sections.append("[match *]\n" + "".join(f"gold-nomatch {name}\n" for name in unmatched))
+    sections.append("[collect *]\n" + "".join(f"group {name}\n" for name in sorted(wide)
+                                              if name not in unmatched))
     sections.append("[strategy sat]\nuse sat\n")
     config = work / f"mutant_{mid}.eqy"
     config.write_text("\n".join(sections))
@@ -329,14 +351,17 @@ def main():
         print(f"mutants: baseline fails on {', '.join(sorted(broken))}, no verdict is possible")
         return 1
 
-    # Record the verdicts
+    # Record the verdicts, replacing the rows that ran and keeping the others
+    fields = ["id", "unit", "test", "verdict", "seconds", "applied", "message"]
+    kept = {r["id"]: [r.get(f) or "" for f in fields] for r in read_tsv(RESULTS)
+            if r.get("applied") is not None}
+    kept.update({r[0]: r for r in results})
+    with RESULTS.open("w", newline="") as handle:
+        handle.write(f"# Written by dv/mutants/run.py at build {build}, the latest verdict of each row\n")
+        writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
+        writer.writerow(fields)
+        writer.writerows(sorted(kept.values(), key=lambda r: int(r[0])))
     results.sort(key=lambda r: int(r[0]))
-    if units is None and not os.environ.get("MUTANT_IDS"):
-        with RESULTS.open("w", newline="") as handle:
-            handle.write(f"# Written by dv/mutants/run.py at build {build}\n")
-            writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
-            writer.writerow(["id", "unit", "test", "verdict", "seconds", "applied", "message"])
-            writer.writerows(results)
 
     counts = {}
     for result in results:

@@ -36,7 +36,8 @@ and the review of the architecture with its covering tests is in
 | dv/unit/ | Unit testbenches, each with its own model |
 | dv/tb, dv/model, dv/tests | Class-based top-level environment, reference model and scoreboard, top-level tests |
 | dv/tests/cases | pcap corpora written by dv/scripts/gen_corpora.py (scapy) |
-| dv/mutants | Mutant table, its draw and run scripts |
+| dv/mutants | Mutant table (deliberate test bugs), its draw and run scripts, verdicts and waivers |
+| dv/cover, dv/coverage | Cover points bound into the benches, coverage exclusions and report |
 | formal/ | SymbiYosys proofs |
 | model/ | Murphi models of the reorder protocol and pipeline |
 | syn/ | OpenROAD flow configuration and constraints for ASAP7 |
@@ -54,9 +55,9 @@ from PyPI into `build/venv`.
 | `make test` | Every unit testbench at the small build, then the top-level suite (`make tb-test`) |
 | `make tb-long` | The two 100,000-packet use case 1 runs that take several minutes each |
 | `make formal` | SymbiYosys proofs, and the proof properties bound into the buffer manager's unit testbench |
-| `make mutants` | The whole mutant table against the unit testbenches |
-| `make mutants-ci` | The rows of the units whose share is fully killed, run in CI |
-| `make coverage` | Line and branch coverage of the unit and top-level tests, outside CI |
+| `make mutants` | Every row of the mutant table against its unit testbench, with the equivalence proof of each waived row (`make mutants-ci` runs the same) |
+| `make mutant-eqy ID=<id>` | The eqy equivalence proof of one row |
+| `make coverage` | Line, branch and cover-point coverage of the unit testbenches and the top-level suite at the small build |
 | `make model` | The Murphi models (needs the Debian package rumur), outside CI |
 | `make synth UNIT=<unit>` | Logic synthesis and pre-placement timing of one unit with the OpenROAD flow on ASAP7 |
 
@@ -93,6 +94,30 @@ are proved unbounded, and its cell-count and no-double-allocation properties to 
 steps at 8 cells. The reorder engine's release properties are proved to a depth of 8 steps at
 the small build. The Murphi models (`make model`) pass at 2 contexts, 3-bit sequence numbers and a
 2-slot window (3.9 and 2.9 million states).
+
+## Coverage and mutants
+
+`make coverage` measures the RTL's lines and branches and the cover points of dv/cover over every
+unit testbench and the top-level suite, all built at the small build (8 slices, 1,024 flows,
+64 contexts, 1,024 cells). The top-level bench at the default build did not finish compiling with
+coverage in 25 minutes, so the default build is not measured. The data of a test that fails its
+own checks is left out of the figures. Every exclusion is listed with its reason in
+dv/coverage/exclusions.txt. The rule fails when a unit is below 90% of lines or of branches, or
+when a cover point is never hit. The cover points are every drop reason, the five corner cases of
+the requirements (a sequence wrap inside a window, a packet exactly 64 ahead in the cycle of its
+context's timeout, lowering the weight of the slice with the least finish time, credits returned
+one unit at a time, and an idle slice admitted on its reservation while no shared cell is free),
+each of the six transitions between the committed, excess and blocked tiers, and the queue
+manager's hazard covers. Verilator's covergroups report no figure of their own, so the report
+reads every bin from the coverage data file.
+
+The mutant table (dv/mutants/mutants.tsv) holds deliberate test bugs. `make mutants` applies
+each row to a copy of the tree and runs the row's unit testbench at the small build. A row's line
+is found by its text in the files of its unit, so a line that moved, also to another file, is
+followed. Where the text occurs more than once, the occurrence is taken whose six lines above
+and below best match those around the drawn line in the file at the commit that added the row.
+A row leaves the table only when it does not build or its text is gone. A waived row must still
+survive, and its eqy proof (dv/mutants/waivers.tsv) is rerun and must pass.
 
 ## Known issues
 

@@ -10,7 +10,13 @@ COV_TARGET ?= 90
 # default build takes over 25 minutes to compile with coverage.
 # The model bench is left out because it instantiates no RTL.
 COV_UNITS = $(filter-out model,$(UNITS))
-COV_TESTS = $(TB_TESTS)
+COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(TB_TESTS))
+
+# Top tests left out because they fail at the small build, so their data would not count:
+# uc2_guarantee, uc3_share and backpressure are known issues at every build (backpressure also
+# stops on a reorder assertion at the small build), uc4_reorder uses contexts 100 to 107 and
+# uc5_reconfig writes slice 8, past the 64 contexts and 8 slices of the small build
+COV_SKIP_TESTS ?= uc2_guarantee uc3_share backpressure uc4_reorder uc5_reconfig
 COV_BUILD ?= small
 COV_DEFS := $(BUILD_DEFS_$(COV_BUILD))
 COV_TOP_JOBS ?= 4
@@ -25,7 +31,7 @@ $(foreach unit,$(COV_UNITS),$(eval COV_POINTS_$(unit) ?= $(wildcard dv/cover/gk_
 COV_CFLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 COV_VFLAGS := --coverage-line --coverage-user $(abspath dv/coverage/cover.vlt) $(COV_CFLAGS)
 COV_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(COV_SEED)
-COV_RTL := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f) dv/coverage/cover.vlt $(COV_POINTS)
+COV_RTL := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f) dv/coverage/cover.vlt
 COV_TB := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/tests/*.sv dv/tests/*.svh)
 
 .PHONY: coverage cov-build cov-run cov-report
@@ -84,7 +90,8 @@ $(COV_OUT)/unit/%/Vtb: $(COV_RTL) dv/unit/%/tb.f
 	  || { tail -40 $(abspath $(@D))/build.log; exit 1; }
 	@touch $@
 
-$(foreach unit,$(COV_UNITS),$(eval $(COV_OUT)/unit/$(unit)/Vtb: $(wildcard dv/unit/$(unit)/*.sv)))
+$(foreach unit,$(COV_UNITS),$(eval $(COV_OUT)/unit/$(unit)/Vtb: $(wildcard dv/unit/$(unit)/*.sv) \
+  $(COV_POINTS_$(unit))))
 
 # Run a unit bench; a crash or a missing data file fails, a failed check only keeps the data out
 $(COV_OUT)/unit/%/coverage.dat: $(COV_OUT)/unit/%/Vtb
@@ -97,7 +104,7 @@ $(COV_OUT)/unit/%/coverage.dat: $(COV_OUT)/unit/%/Vtb
 	if echo "$$result" | grep -q " 0 failed"; then touch $(@D)/passed; fi; \
 	echo "coverage: unit-$* $$result"
 
-$(COV_OUT)/top/Vtb_top: $(COV_RTL) $(COV_TB)
+$(COV_OUT)/top/Vtb_top: $(COV_RTL) $(COV_TB) $(COV_POINTS)
 	@mkdir -p $(@D)
 	@echo "coverage: build the top bench at $(COV_BUILD)"
 	@$(VERILATOR) $(subst -CFLAGS -O1,,$(TB_VFLAGS)) -j $(COV_TOP_JOBS) $(COV_VFLAGS) $(COV_DEFS) \

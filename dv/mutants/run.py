@@ -353,8 +353,7 @@ def main():
 
     # Record the verdicts, replacing the rows that ran and keeping the others
     fields = ["id", "unit", "test", "verdict", "seconds", "applied", "message"]
-    kept = {r["id"]: [r.get(f) or "" for f in fields] for r in read_tsv(RESULTS)
-            if r.get("applied") is not None}
+    kept = {r["id"]: [r.get(f) or "" for f in fields] for r in read_tsv(RESULTS)}
     kept.update({r[0]: r for r in results})
     with RESULTS.open("w", newline="") as handle:
         handle.write(f"# Written by dv/mutants/run.py at build {build}, the latest verdict of each row\n")

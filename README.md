@@ -131,10 +131,12 @@ These stand open. Each failing test stays in the suite and is listed in
 | `tb-backpressure` fails | The model applies its in-order latency check while m_axis is backpressured, where the latency is set by the sink. The check needs a quiet egress |
 | Timing not closed for every unit | Only gk_egress, gk_csr, gk_ingress and gk_sched (small build) were synthesized. gk_sched at the default build, gk_qmgr, gk_admit, gk_bufmgr, gk_reorder and gk_tm have no figure yet |
 | `make pnr` not run | The RAM wrappers are not yet mapped to the ASAP7 fakeram and fakeregfile macros, and the flow refuses memories over 4,096 bits without them |
-| Mutants 8 and 28 survive, mutant 29 not run | Both survivors look equivalent (an assertion enable and a reset value that the init sweep overrides), but the eqy proofs did not finish. Row 29's line now appears twice in its file. Only the rows of units with every row killed run in CI (`make mutants-ci`) |
+| Mutant 28 survives, not proved | Row 28 makes decide_write_q reset to 1. It feeds only the context row write enable, which is already on while init_done_q is low, so the row looks equivalent, but no eqy proof holds yet. With decide_write_q unmatched, the partition of the write enable fails because eqy takes init_done_q as a free input, unrelated to reset, and the wide FIFO partitions ran for over 30 minutes on a loaded machine. The row is not waived, so `make mutants` fails on it. Row 8 is proved equivalent and waived (`make mutant-eqy ID=8`) |
+| Mutant rows not rerun on the final sources | Rows 1 to 7, 9 to 28 and 30 keep the verdicts of the earlier run, which was made on the same RTL and unit testbenches. Row 29, followed to its second occurrence by context, was killed once in this session (427 timeout skips, expected 0), and its rerun hit the 1,200 s build limit on the loaded machine, which `dv/mutants/results.tsv` records |
 | Formal proofs are bounded | The buffer manager's cell-count properties are proved to depth 17 and the reorder release properties to depth 8, not by induction |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |
 | Reorder configuration boundary | The reorder enable and held-cell cap of a slice are sampled when a descriptor is issued to the classification pipeline, up to 70 cycles after it arrives, so a commit takes effect at an exact packet boundary only while no descriptor waits |
 | GPS checker and weight changes | The scoreboard's GPS check applies a new weight at the commit, while the scheduler applies it to heads fetched afterwards, so `tb-uc5_reconfig` runs without the GPS check |
-| Coverage of the top-level tests | `make coverage` builds the top-level bench with coverage, which takes over 25 minutes to compile, so it has not run to the end and is not in CI. The unit benches alone reach 99.7% of lines and 99.6% of branches in the units measured (reorder excluded from that run) |
+| unit-reorder fails when built with coverage | Built with Verilator's line coverage, the reorder unit testbench fails 2 of its 12 cases and the dv/unit/top bench stops on slot_e_never_held, while the same benches pass in `make test`. Verilator reports combinational loops through the reorder scan and release queue, so evaluation order is suspected. Their data is left out of `make coverage` |
+| Top tests left out of coverage | uc2_guarantee, uc3_share and backpressure fail at the small build (backpressure also on slot_e_never_held), and uc4_reorder and uc5_reconfig address contexts and slices past the small build |
 | `tb-uc1_dup` | The 100,000-packet run with duplicates and late packets (R16) is in `make tb-long` and has not been rerun on the final sources |

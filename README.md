@@ -55,7 +55,8 @@ from PyPI into `build/venv`.
 | `make test` | Every unit testbench at the small build, then the top-level suite (`make tb-test`) |
 | `make tb-long` | The two 100,000-packet use case 1 runs that take several minutes each |
 | `make formal` | SymbiYosys proofs, and the proof properties bound into the buffer manager's unit testbench |
-| `make mutants` | Every row of the mutant table against its unit testbench, with the equivalence proof of each waived row (`make mutants-ci` runs the same) |
+| `make mutants` | Every row of the mutant table against its unit testbench, with the equivalence proof of each waived row |
+| `make mutants-ci` | The rows of the units whose whole share is killed or waived (every unit but gk_reorder), run in CI |
 | `make mutant-eqy ID=<id>` | The eqy equivalence proof of one row |
 | `make coverage` | Line, branch and cover-point coverage of the unit testbenches and the top-level suite at the small build |
 | `make model` | The Murphi models (needs the Debian package rumur), outside CI |
@@ -87,7 +88,11 @@ the customer's requirements.
 | Same, gk_csr | 0 ps or more | +740.8 ps | `make synth UNIT=gk_csr` |
 | Same, gk_ingress | 0 ps or more | +1,332 ps (register to register) | `make synth UNIT=gk_ingress` |
 | Same, gk_sched with gk_shaper, small build | 0 ps or more | +64.2 ps | `make synth UNIT=gk_sched BUILD=small` |
-| Mutants killed | 30, at most 2 waived | 27 killed, 2 survived, 1 not run (known issue) | `make mutants` |
+| Line coverage of the RTL over the unit testbenches and 16 top-level tests, small build | 90% per unit | 98.7% overall, lowest unit gk_reorder at 94.0% (reorder unit testbench left out, see known issues) | `make coverage` |
+| Branch coverage, same runs | 90% per unit | 98.8% overall, lowest unit gk_reorder at 95.7% | `make coverage` |
+| Cover points hit, same runs | all | 30 of 32, `make coverage` fails (a packet exactly 64 ahead at its context's timeout, and a direct committed to excess change, are never hit) | `make coverage` |
+| Equivalence of mutant 8, gk_ingress at the small build | proved | proved, eqy sat strategy, temporal induction to depth 5 on every partition | `make mutant-eqy ID=8` |
+| Mutants killed or waived | 30, at most 2 waived | 27 killed, 1 waived (8), 1 survived (28), 1 killed once and timed out on its rerun (29), see known issues | `make mutants` |
 
 The formal proofs (`make formal`) pass: the buffer manager's forwarding and handshake properties
 are proved unbounded, and its cell-count and no-double-allocation properties to a depth of 17
@@ -138,5 +143,6 @@ These stand open. Each failing test stays in the suite and is listed in
 | Reorder configuration boundary | The reorder enable and held-cell cap of a slice are sampled when a descriptor is issued to the classification pipeline, up to 70 cycles after it arrives, so a commit takes effect at an exact packet boundary only while no descriptor waits |
 | GPS checker and weight changes | The scoreboard's GPS check applies a new weight at the commit, while the scheduler applies it to heads fetched afterwards, so `tb-uc5_reconfig` runs without the GPS check |
 | unit-reorder fails when built with coverage | Built with Verilator's line coverage, the reorder unit testbench fails 2 of its 12 cases and the dv/unit/top bench stops on slot_e_never_held, while the same benches pass in `make test`. Verilator reports combinational loops through the reorder scan and release queue, so evaluation order is suspected. Their data is left out of `make coverage` |
+| Two cover points missed | The 64-ahead-at-timeout point is hit once by the reorder unit testbench, whose coverage data is left out because the testbench fails under coverage (see above). No run changes a slice from the committed to the excess tier in one cycle, because the leaf passes through neither tier for a cycle. `make coverage` fails on both |
 | Top tests left out of coverage | uc2_guarantee, uc3_share and backpressure fail at the small build (backpressure also on slot_e_never_held), and uc4_reorder and uc5_reconfig address contexts and slices past the small build |
 | `tb-uc1_dup` | The 100,000-packet run with duplicates and late packets (R16) is in `make tb-long` and has not been rerun on the final sources |

@@ -36,7 +36,8 @@ and the review of the architecture with its covering tests is in
 | dv/unit/ | Unit testbenches, each with its own model |
 | dv/tb, dv/model, dv/tests | Class-based top-level environment, reference model and scoreboard, top-level tests |
 | dv/tests/cases | pcap corpora written by dv/scripts/gen_corpora.py (scapy) |
-| dv/mutants | Mutant table, its draw and run scripts |
+| dv/mutants | Mutant table (deliberate test bugs), its draw and run scripts, verdicts and waivers |
+| dv/cover, dv/coverage | Cover points bound into the benches, coverage exclusions and report |
 | formal/ | SymbiYosys proofs |
 | model/ | Murphi models of the reorder protocol and pipeline |
 | syn/ | OpenROAD flow configuration and constraints for ASAP7 |
@@ -54,9 +55,10 @@ from PyPI into `build/venv`.
 | `make test` | Every unit testbench at the small build, then the top-level suite (`make tb-test`) |
 | `make tb-long` | The two 100,000-packet use case 1 runs that take several minutes each |
 | `make formal` | SymbiYosys proofs, and the proof properties bound into the buffer manager's unit testbench |
-| `make mutants` | The whole mutant table against the unit testbenches |
-| `make mutants-ci` | The rows of the units whose share is fully killed, run in CI |
-| `make coverage` | Line and branch coverage of the unit and top-level tests, outside CI |
+| `make mutants` | Every row of the mutant table against its unit testbench, with the equivalence proof of each waived row |
+| `make mutants-ci` | The rows of the units whose whole share is killed or waived (every unit but gk_reorder), run in CI |
+| `make mutant-eqy ID=<id>` | The eqy equivalence proof of one row |
+| `make coverage` | Line, branch and cover-point coverage of the unit testbenches and the top-level suite at the small build |
 | `make model` | The Murphi models (needs the Debian package rumur), outside CI |
 | `make synth UNIT=<unit>` | Logic synthesis and pre-placement timing of one unit with the OpenROAD flow on ASAP7 |
 
@@ -86,13 +88,41 @@ the customer's requirements.
 | Same, gk_csr | 0 ps or more | +740.8 ps | `make synth UNIT=gk_csr` |
 | Same, gk_ingress | 0 ps or more | +1,332 ps (register to register) | `make synth UNIT=gk_ingress` |
 | Same, gk_sched with gk_shaper, small build | 0 ps or more | +64.2 ps | `make synth UNIT=gk_sched BUILD=small` |
-| Mutants killed | 30, at most 2 waived | 27 killed, 2 survived, 1 not run (known issue) | `make mutants` |
+| Line coverage of the RTL over the unit testbenches and 16 top-level tests, small build | 90% per unit | 98.7% overall, lowest unit gk_reorder at 94.0% (reorder unit testbench left out, see known issues) | `make coverage` |
+| Branch coverage, same runs | 90% per unit | 98.8% overall, lowest unit gk_reorder at 95.7% | `make coverage` |
+| Cover points hit, same runs | all | 30 of 32, `make coverage` fails (a packet exactly 64 ahead at its context's timeout, and a direct committed to excess change, are never hit) | `make coverage` |
+| Equivalence of mutant 8, gk_ingress at the small build | proved | proved, eqy sat strategy, temporal induction to depth 5 on every partition | `make mutant-eqy ID=8` |
+| Mutants killed or waived | 30, at most 2 waived | 27 killed, 1 waived (8), 1 survived (28), 1 killed once and timed out on its rerun (29), see known issues | `make mutants` |
 
 The formal proofs (`make formal`) pass: the buffer manager's forwarding and handshake properties
 are proved unbounded, and its cell-count and no-double-allocation properties to a depth of 17
 steps at 8 cells. The reorder engine's release properties are proved to a depth of 8 steps at
 the small build. The Murphi models (`make model`) pass at 2 contexts, 3-bit sequence numbers and a
 2-slot window (3.9 and 2.9 million states).
+
+## Coverage and mutants
+
+`make coverage` measures the RTL's lines and branches and the cover points of dv/cover over every
+unit testbench and the top-level suite, all built at the small build (8 slices, 1,024 flows,
+64 contexts, 1,024 cells). The top-level bench at the default build did not finish compiling with
+coverage in 25 minutes, so the default build is not measured. The data of a test that fails its
+own checks is left out of the figures. Every exclusion is listed with its reason in
+dv/coverage/exclusions.txt. The rule fails when a unit is below 90% of lines or of branches, or
+when a cover point is never hit. The cover points are every drop reason, the five corner cases of
+the requirements (a sequence wrap inside a window, a packet exactly 64 ahead in the cycle of its
+context's timeout, lowering the weight of the slice with the least finish time, credits returned
+one unit at a time, and an idle slice admitted on its reservation while no shared cell is free),
+each of the six transitions between the committed, excess and blocked tiers, and the queue
+manager's hazard covers. Verilator's covergroups report no figure of their own, so the report
+reads every bin from the coverage data file.
+
+The mutant table (dv/mutants/mutants.tsv) holds deliberate test bugs. `make mutants` applies
+each row to a copy of the tree and runs the row's unit testbench at the small build. A row's line
+is found by its text in the files of its unit, so a line that moved, also to another file, is
+followed. Where the text occurs more than once, the occurrence is taken whose six lines above
+and below best match those around the drawn line in the file at the commit that added the row.
+A row leaves the table only when it does not build or its text is gone. A waived row must still
+survive, and its eqy proof (dv/mutants/waivers.tsv) is rerun and must pass.
 
 ## Known issues
 
@@ -106,9 +136,12 @@ These stand open. Each failing test stays in the suite and is listed in
 | `tb-backpressure` fails | The model applies its in-order latency check while m_axis is backpressured, where the latency is set by the sink. The check needs a quiet egress |
 | Timing not closed for every unit | Only gk_egress, gk_csr, gk_ingress and gk_sched (small build) were synthesized. gk_sched at the default build, gk_qmgr, gk_admit, gk_bufmgr, gk_reorder and gk_tm have no figure yet |
 | `make pnr` not run | The RAM wrappers are not yet mapped to the ASAP7 fakeram and fakeregfile macros, and the flow refuses memories over 4,096 bits without them |
-| Mutants 8 and 28 survive, mutant 29 not run | Both survivors look equivalent (an assertion enable and a reset value that the init sweep overrides), but the eqy proofs did not finish. Row 29's line now appears twice in its file. Only the rows of units with every row killed run in CI (`make mutants-ci`) |
+| Mutant 28 survives, not proved | Row 28 makes decide_write_q reset to 1. It feeds only the context row write enable, which is already on while init_done_q is low, so the row looks equivalent, but no eqy proof holds yet. With decide_write_q unmatched, the partition of the write enable fails because eqy takes init_done_q as a free input, unrelated to reset, and the wide FIFO partitions ran for over 30 minutes on a loaded machine. The row is not waived, so `make mutants` fails on it. Row 8 is proved equivalent and waived (`make mutant-eqy ID=8`) |
+| Mutant rows not rerun on the final sources | Rows 1 to 7, 9 to 28 and 30 keep the verdicts of the earlier run, which was made on the same RTL and unit testbenches. Row 29, followed to its second occurrence by context, was killed once in this session (427 timeout skips, expected 0), and its rerun hit the 1,200 s build limit on the loaded machine, which `dv/mutants/results.tsv` records |
 | Formal proofs are bounded | The buffer manager's cell-count properties are proved to depth 17 and the reorder release properties to depth 8, not by induction |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |
 | GPS checker and weight changes | The scoreboard's GPS check applies a new weight at the commit, while the scheduler applies it to heads fetched afterwards, so `tb-uc5_reconfig` runs without the GPS check |
-| Coverage of the top-level tests | `make coverage` builds the top-level bench with coverage, which takes over 25 minutes to compile, so it has not run to the end and is not in CI. The unit benches alone reach 99.7% of lines and 99.6% of branches in the units measured (reorder excluded from that run) |
+| unit-reorder fails when built with coverage | Built with Verilator's line coverage, the reorder unit testbench fails 2 of its 12 cases and the dv/unit/top bench stops on slot_e_never_held, while the same benches pass in `make test`. Verilator reports combinational loops through the reorder scan and release queue, so evaluation order is suspected. Their data is left out of `make coverage` |
+| Two cover points missed | The 64-ahead-at-timeout point is hit once by the reorder unit testbench, whose coverage data is left out because the testbench fails under coverage (see above). No run changes a slice from the committed to the excess tier in one cycle, because the leaf passes through neither tier for a cycle. `make coverage` fails on both |
+| Top tests left out of coverage | uc2_guarantee, uc3_share and backpressure fail at the small build (backpressure also on slot_e_never_held), and uc4_reorder and uc5_reconfig address contexts and slices past the small build |
 | `tb-uc1_dup` | The 100,000-packet run with duplicates and late packets (R16) is in `make tb-long` and has not been rerun on the final sources |

@@ -3,27 +3,30 @@ FORMAL_OUT = $(abspath $(OUT))/formal
 FORMAL_SBY = $(sort $(wildcard formal/*/*.sby))
 FORMAL_SIM_DEFS = $(BUILD_DEFS_small)
 
-.PHONY: formal formal-proofs formal-sim
+.PHONY: formal formal-proofs formal-sim $(FORMAL_PROOFS)
 
 formal: formal-sim formal-proofs
 
-# Run every proof, and fail on a failed, undecided or broken one
-formal-proofs:
-	@set -e; test -n "$(FORMAL_SBY)" || { echo "formal: no .sby files found"; exit 1; }; \
-	for sby_file in $(FORMAL_SBY); do \
-	  name=$$(basename $$sby_file .sby); unit=$$(basename $$(dirname $$sby_file)); \
-	  mkdir -p $(FORMAL_OUT)/$$unit; \
-	  echo "formal: $$sby_file"; start=$$(date +%s); \
-	  if (cd $$(dirname $$sby_file) && sby -f -j 2 --prefix $(FORMAL_OUT)/$$unit/$$name $$name.sby \
-	      >$(FORMAL_OUT)/$$unit/$$name.log 2>&1); then \
-	    grep -E "DONE \(" $(FORMAL_OUT)/$$unit/$$name.log | sed 's/^/formal:   /'; \
-	    echo "formal: $$sby_file passed in $$(( $$(date +%s) - start )) s"; \
-	  else \
-	    grep -E "DONE \(|Assert failed|Unreached cover|ERROR" $(FORMAL_OUT)/$$unit/$$name.log \
-	      | sed 's/^/formal:   /'; \
-	    echo "formal: $$sby_file FAILED, see $(FORMAL_OUT)/$$unit/$$name.log"; exit 1; \
-	  fi; \
-	done; echo "formal: all proofs passed"
+# Run every proof, side by side under make -j, and fail on a failed, undecided or broken one
+FORMAL_PROOFS = $(foreach f,$(FORMAL_SBY),formal-proof-$(notdir $(f:.sby=)))
+
+formal-proofs: $(FORMAL_PROOFS)
+	@test -n "$(FORMAL_SBY)" || { echo "formal: no .sby files found"; exit 1; }
+	@echo "formal: all $(words $(FORMAL_SBY)) proofs passed"
+
+$(FORMAL_PROOFS): formal-proof-%:
+	@set -e; sby_file=$(filter %/$*.sby,$(FORMAL_SBY)); unit=$$(basename $$(dirname $$sby_file)); \
+	mkdir -p $(FORMAL_OUT)/$$unit; \
+	echo "formal: $$sby_file"; start=$$(date +%s); \
+	if (cd $$(dirname $$sby_file) && sby -f -j 2 --prefix $(FORMAL_OUT)/$$unit/$* $*.sby \
+	    >$(FORMAL_OUT)/$$unit/$*.log 2>&1); then \
+	  grep -E "DONE \(" $(FORMAL_OUT)/$$unit/$*.log | sed 's/^/formal:   /'; \
+	  echo "formal: $$sby_file passed in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  grep -E "DONE \(|Assert failed|Unreached cover|ERROR" $(FORMAL_OUT)/$$unit/$*.log \
+	    | sed 's/^/formal:   /'; \
+	  echo "formal: $$sby_file FAILED, see $(FORMAL_OUT)/$$unit/$*.log"; exit 1; \
+	fi
 
 # Bind the buffer manager checks into its unit testbench at the small build
 FORMAL_SIM_DIR = $(FORMAL_OUT)/sim/bufmgr

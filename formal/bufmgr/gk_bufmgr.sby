@@ -30,7 +30,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --single-unit -D GK_NUM_CELLS=8 gk_bufmgr_assert.svh gk_pkg.sv gk_ram_1rw.sv gk_ram_1r1w.sv gk_bufmgr_pkg.sv gk_bufmgr_linkq.sv gk_bufmgr.sv gk_bufmgr_props.sv gk_bufmgr_formal.sv --top gk_bufmgr_formal
+read_slang --single-unit -D GK_RAM_FLOP_MAX_BITS=1048576 -D GK_NUM_CELLS=8 gk_bufmgr_assert.svh gk_pkg.sv gk_ram_pkg.sv gk_ram_1rw.sv gk_ram_1r1w.sv gk_bufmgr_pkg.sv gk_bufmgr_linkq.sv gk_bufmgr.sv gk_bufmgr_props.sv gk_bufmgr_formal.sv --top gk_bufmgr_formal
 prep -top gk_bufmgr_formal
 prove: chformal -remove gk_bufmgr_formal/u_props.CellCount gk_bufmgr_formal/u_props.NoDoubleAlloc gk_bufmgr_formal/u_props.OfferedCellHeld gk_bufmgr_formal/u_props.OfferWhenEmpty gk_bufmgr_formal/u_props.OfferWhenAllHeld gk_bufmgr_formal/u_props.SpliceHeadNext
 prove: chformal -remove gk_bufmgr_formal/ListReadCurrent gk_bufmgr_formal/ListHeadFree gk_bufmgr_formal/u_props.LinkReadData gk_bufmgr_formal/u_props.gen_chain_check[*].SpliceChainLegal gk_bufmgr_formal/u_dut.FreeCellsInRange
@@ -39,6 +39,7 @@ prove: chformal -remove gk_bufmgr_formal/ListReadCurrent gk_bufmgr_formal/ListHe
 gk_bufmgr_assert.svh
 ../../rtl/common/gk_assert.svh
 ../../rtl/common/gk_pkg.sv
+../../rtl/common/gk_ram_pkg.sv
 ../../rtl/common/gk_ram_1rw.sv
 ../../rtl/common/gk_ram_1r1w.sv
 ../../rtl/bufmgr/gk_bufmgr_pkg.sv

@@ -23,7 +23,7 @@ cover: depth 23
 smtbmc bitwuzla
 
 [script]
-read_slang --single-unit -D SYNTHESIS -D GK_NUM_SLICES=2 -D GK_NUM_FLOWS=4 -D GK_NUM_CONTEXTS=2 -D GK_NUM_CELLS=8 -D GK_WINDOW=4 gk_formal_rtl.svh gk_pkg.sv gk_ram_1rw.sv gk_ram_1r1w.sv gk_bufmgr_pkg.sv gk_bufmgr_linkq.sv gk_bufmgr.sv gk_reorder_pkg.sv gk_reorder_scan.sv gk_reorder_decide.sv gk_reorder_relq.sv gk_reorder.sv gk_qmgr_pkg.sv gk_qmgr.sv gk_formal_props.svh gk_cells_props.sv gk_cells_formal.sv --top gk_cells_formal
+read_slang --single-unit -D GK_RAM_FLOP_MAX_BITS=1048576 -D SYNTHESIS -D GK_NUM_SLICES=2 -D GK_NUM_FLOWS=4 -D GK_NUM_CONTEXTS=2 -D GK_NUM_CELLS=8 -D GK_WINDOW=4 gk_formal_rtl.svh gk_pkg.sv gk_ram_pkg.sv gk_ram_1rw.sv gk_ram_1r1w.sv gk_bufmgr_pkg.sv gk_bufmgr_linkq.sv gk_bufmgr.sv gk_reorder_pkg.sv gk_reorder_scan.sv gk_reorder_decide.sv gk_reorder_relq.sv gk_reorder.sv gk_qmgr_pkg.sv gk_qmgr.sv gk_formal_props.svh gk_cells_props.sv gk_cells_formal.sv --top gk_cells_formal
 prep -top gk_cells_formal
 chformal -assert -remove gk_bufmgr gk_reorder gk_qmgr
 
@@ -32,6 +32,7 @@ chformal -assert -remove gk_bufmgr gk_reorder gk_qmgr
 ../gk_formal_props.svh
 ../../rtl/common/gk_assert.svh
 ../../rtl/common/gk_pkg.sv
+../../rtl/common/gk_ram_pkg.sv
 ../../rtl/common/gk_ram_1rw.sv
 ../../rtl/common/gk_ram_1r1w.sv
 ../../rtl/bufmgr/gk_bufmgr_pkg.sv

@@ -1,8 +1,13 @@
 // RAM macro selection
 package gk_ram_pkg;
 
+`ifndef GK_RAM_FLOP_MAX_BITS
+`define GK_RAM_FLOP_MAX_BITS 4096
+`endif
+
   // Arrays above this size are built from macros
-  localparam int unsigned FLOP_MAX_BITS = 4096;
+  // The proofs raise the limit, because the macro models are far beyond what they can hold.
+  localparam int unsigned FLOP_MAX_BITS = `GK_RAM_FLOP_MAX_BITS;
 
   // One-port fakeram shapes, area in units of 0.01 square micrometres
   localparam int unsigned NUM_RAMS = 4;

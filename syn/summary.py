@@ -8,6 +8,7 @@ NUMBER = r"-?[0-9]+(\.[0-9]+)?"
 FIELDS = {
     "design": r"\S+",
     "cells": r"[0-9]+",
+    "flops": r"[0-9]+",
     "area_um2": NUMBER,
     "period_ps": NUMBER,
     "worst_slack_ps": NUMBER,
@@ -52,16 +53,29 @@ def main():
     if missing:
         fail(f"{summary}: missing {', '.join(missing)}")
 
-    # List the memories that were shrunk
+    # Add up the memories that were shrunk to one row
+    mocked, mocked_bits = 0, 0
     mocked_file = reports / "synth_mocked_memories.txt"
-    mocked = mocked_file.read_text().count("width:") if mocked_file.is_file() else 0
+    if mocked_file.is_file():
+        width = None
+        for number, line in enumerate(mocked_file.read_text().splitlines(), 1):
+            key, _, value = line.strip().partition(": ")
+            if key == "width" and value.isdigit():
+                width = int(value)
+            elif key == "size" and value.isdigit() and width is not None:
+                mocked += 1
+                mocked_bits += width * int(value)
+                width = None
+            elif not (line.endswith(":") and not line.startswith(" ")):
+                fail(f"{mocked_file}:{number}: cannot parse '{line}'")
 
     # Print the summary
     slack = float(values["worst_slack_ps"])
     print(f"synth: design          {values['design']}")
     print(f"synth: cells           {values['cells']}")
+    print(f"synth: flops           {values['flops']}")
     print(f"synth: area            {float(values['area_um2']):.1f} um2")
-    print(f"synth: mocked memories {mocked}")
+    print(f"synth: mocked memories {mocked} ({mocked_bits} bits)")
     print(f"synth: period          {float(values['period_ps']):.0f} ps")
     print(f"synth: worst slack     {slack:.1f} ps ({values['levels']} levels)")
     print(f"synth:   from          {values['start']}")

@@ -20,7 +20,8 @@ foreach inst [$block getInsts] {
   incr cells
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
 }
-puts "timing: $cells cells, [format %.1f $area] um2"
+set flops [llength [all_registers -edge_triggered]]
+puts "timing: $cells cells, $flops flops, [format %.1f $area] um2"
 
 # Find the worst path
 set worst [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
@@ -91,6 +92,7 @@ foreach path $failing {
 set out [open $summary_file w]
 puts $out "design: $::env(DESIGN_NAME)"
 puts $out "cells: $cells"
+puts $out "flops: $flops"
 puts $out "area_um2: [format %.2f $area]"
 puts $out "period_ps: [get_property [get_clocks $group] period]"
 puts $out "worst_slack_ps: [format %.1f $worst_slack]"

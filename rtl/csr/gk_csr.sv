@@ -196,7 +196,6 @@ module gk_csr
       SEL_CAP_INDEX: read_value = 32'(cap_index_q);
       SEL_CAP_VALUE: read_value = 32'(cap_value_q);
       SEL_CAP_CMD: read_value = 32'(cap_busy_q);
-      SEL_SLICE: read_value = slice_reg_read(slice_shadow_q[dec_slice], dec_reg);
       SEL_COUNTER_HIGH: read_value = capture_high_q;
       default: read_value = '0;
     endcase
@@ -227,17 +226,18 @@ module gk_csr
       SEL_CAP_INDEX: refused = pwrite_i && (cap_busy_q || (merged[15:0] >= 16'(NUM_FLOWS)));
       SEL_CAP_VALUE: refused = pwrite_i && (cap_busy_q || (merged[15:0] > 16'(NUM_CELLS)));
       SEL_CAP_CMD: refused = pwrite_i && (cap_busy_q || (merged[1:0] == 2'd3));
-      SEL_SLICE: refused = pwrite_i && slice_reg_refused(dec_reg, merged);
       default: refused = 1'b0;
     endcase
   end
 
   // Track the transfer
+  logic slice_refused;
   logic capture;
   logic access;
   logic counter_read;
   logic ready;
   logic complete;
+  logic error;
   logic apply;
 
   assign capture      = psel_i && !access_q;
@@ -245,7 +245,8 @@ module gk_csr
   assign counter_read = ((sel_q == SEL_TX_LOW) || (sel_q == SEL_DROP_LOW)) && !write_q && !error_q;
   assign ready        = !counter_read || counter_done_q;
   assign complete     = access && ready;
-  assign apply        = complete && write_q && !error_q;
+  assign error        = error_q || slice_refused;
+  assign apply        = complete && write_q && !error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,6 +273,59 @@ module gk_csr
       counter_lane_q <= dec_counter_lane;
     end else if (complete || !psel_i) begin
       access_q <= 1'b0;
+    end
+  end
+
+  // Keep a RAM copy of the shadow slice registers for APB reads. The copy is read in the setup
+  // cycle, and the merge and range check of a write are made on its data in the access cycle.
+  // Words not written since reset read their reset value, so the RAM needs no sweep.
+  logic                                         mirror_req;
+  logic                                         mirror_we;
+  logic [MIRROR_ADDR_W-1:0]                     mirror_addr;
+  logic [     MIRROR_W-1:0]                     mirror_wdata;
+  logic [     MIRROR_W-1:0]                     mirror_rdata;
+  logic [   NUM_SLICES-1:0][NUM_SLICE_REGS-1:0] mirror_valid_q;
+  logic                                         mirror_hit_q;
+  logic [             31:0]                     slice_word;
+  logic [             31:0]                     slice_merged;
+  logic [             31:0]                     slice_stored;
+  logic                                         slice_write;
+
+  assign slice_write = access && write_q && (sel_q == SEL_SLICE);
+  assign mirror_we   = slice_write;
+  assign mirror_req  = mirror_we || (capture && (dec_sel == SEL_SLICE));
+  assign mirror_addr = mirror_we ? {slice_q, reg_q} : {dec_slice, dec_reg};
+
+  gk_ram_1rw #(
+      .DEPTH(NUM_SLICES * 32),
+      .WIDTH(MIRROR_W)
+  ) u_mirror (
+      .clk_i  (clk_i),
+      .req_i  (mirror_req),
+      .we_i   (mirror_we),
+      .addr_i (mirror_addr),
+      .wdata_i(mirror_wdata),
+      .rdata_o(mirror_rdata)
+  );
+
+  // Merge and check a slice register write
+  assign slice_word    = mirror_hit_q ? mirror_unpack(mirror_rdata) : slice_reg_reset_word(reg_q);
+  assign slice_merged  = (slice_word & ~byte_mask) | (pwdata_i & byte_mask);
+  assign slice_refused = slice_write && slice_reg_refused(reg_q, slice_merged);
+  assign slice_stored  = slice_refused ? slice_word : (slice_merged & slice_reg_mask(reg_q));
+  assign mirror_wdata  = mirror_pack(slice_stored);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mirror_valid_q <= '0;
+      mirror_hit_q   <= 1'b0;
+    end else begin
+      if (capture) begin
+        mirror_hit_q <= mirror_valid_q[dec_slice][slice_reg_slot(dec_reg)];
+      end
+      if (slice_write) begin
+        mirror_valid_q[slice_q][slice_reg_slot(reg_q)] <= 1'b1;
+      end
     end
   end
 
@@ -323,9 +377,9 @@ module gk_csr
     end
   end
 
-  assign prdata_o  = rdata_q;
+  assign prdata_o  = (sel_q == SEL_SLICE) ? slice_word : rdata_q;
   assign pready_o  = access && ready;
-  assign pslverr_o = access && ready && error_q;
+  assign pslverr_o = access && ready && error;
 
   // Transmit counters, bytes in lane 0 and packets in lane 1
   logic                           tx_op_valid;
@@ -443,13 +497,35 @@ module gk_csr
     end
   end
 
-  // Write shadow registers
+  // Write shadow slice registers one cycle after the access, off the mirror read path. The
+  // next access, and so the next commit, comes two cycles later at the earliest.
+  logic               shadow_update_q;
+  logic [SLICE_W-1:0] shadow_slice_q;
+  logic [        4:0] shadow_reg_q;
+  logic [       31:0] shadow_value_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_update_q <= 1'b0;
+      shadow_slice_q  <= '0;
+      shadow_reg_q    <= '0;
+      shadow_value_q  <= '0;
+    end else begin
+      shadow_update_q <= apply && (sel_q == SEL_SLICE);
+      if (apply && (sel_q == SEL_SLICE)) begin
+        shadow_slice_q <= slice_q;
+        shadow_reg_q   <= reg_q;
+        shadow_value_q <= slice_merged;
+      end
+    end
+  end
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         slice_shadow_q[s] <= slice_cfg_reset();
-      end else if (apply && (sel_q == SEL_SLICE) && (slice_q == SLICE_W'(s))) begin
-        slice_shadow_q[s] <= slice_reg_write(slice_shadow_q[s], reg_q, merged_q);
+      end else if (shadow_update_q && (shadow_slice_q == SLICE_W'(s))) begin
+        slice_shadow_q[s] <= slice_reg_write(slice_shadow_q[s], shadow_reg_q, shadow_value_q);
       end
     end
   end
@@ -566,6 +642,9 @@ module gk_csr
              ro_drop_valid_i |-> (ro_drop_i.reason != DROP_NONE) && (ro_drop_i.reason <= DROP_LATE))
   `GK_ASSERT_NEVER(TransmitDuringSweep, tx_valid_i && !tx_sweep_done)
   `GK_ASSERT_NEVER(ReadyWithoutAccess, pready_o && !(psel_i && penable_i))
+  `GK_ASSERT_NEVER(CommitMeetsShadowWrite, commit_request && shadow_update_q)
+  `GK_ASSERT_NEVER(MirrorReadMeetsWrite, mirror_we && capture)
+  `GK_ASSERT(WriteDataStable, access_q && psel_i |-> $stable(pwdata_i) && $stable(pstrb_i))
   `GK_ASSERT_KNOWN(ReadyKnown, pready_o)
   `GK_ASSERT_KNOWN(IrqKnown, irq_o)
 

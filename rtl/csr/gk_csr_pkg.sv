@@ -129,6 +129,11 @@ package gk_csr_pkg;
          (reg_index < 5'(SLICE_REG_QUANTUM + NUM_DRR_CLASSES)));
   endfunction
 
+  // Mapped registers of a slice block and the RAM copy of one register
+  localparam int unsigned NUM_SLICE_REGS = SLICE_REG_REORDER_EN + 1 + NUM_DRR_CLASSES;
+  localparam int unsigned MIRROR_W = RATE_W + 1;
+  localparam int unsigned MIRROR_ADDR_W = SLICE_W + 5;
+
   // Read one register of a slice block
   function automatic logic [31:0] slice_reg_read(gk_slice_cfg_t cfg, logic [4:0] reg_index);
     logic [31:0] value;
@@ -155,6 +160,35 @@ package gk_csr_pkg;
       end
     endcase
     return value;
+  endfunction
+
+  // Slot of a mapped register among the slice block registers
+  function automatic logic [$clog2(NUM_SLICE_REGS)-1:0] slice_reg_slot(logic [4:0] reg_index);
+    if (reg_index >= 5'(SLICE_REG_QUANTUM)) begin
+      return $clog2(NUM_SLICE_REGS)'(reg_index - 5'(SLICE_REG_QUANTUM - SLICE_REG_REORDER_EN - 1));
+    end
+    return $clog2(NUM_SLICE_REGS)'(reg_index);
+  endfunction
+
+  // Reset value and writable bits of a slice block register
+  function automatic logic [31:0] slice_reg_reset_word(logic [4:0] reg_index);
+    return slice_reg_read(slice_cfg_reset(), reg_index);
+  endfunction
+
+  function automatic logic [31:0] slice_reg_mask(logic [4:0] reg_index);
+    return slice_reg_read('1, reg_index);
+  endfunction
+
+  // Keep the field bits and the UNLIMITED bit of a register word
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits 30 to 24 are zero in every slice register
+  function automatic logic [MIRROR_W-1:0] mirror_pack(logic [31:0] word);
+    return {word[31], word[RATE_W-1:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [31:0] mirror_unpack(logic [MIRROR_W-1:0] stored);
+    return {stored[RATE_W], (31 - RATE_W)'(0), stored[RATE_W-1:0]};
   endfunction
 
   // Write one register of a slice block

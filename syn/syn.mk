@@ -15,9 +15,11 @@ syn_folder = $(if $(filter gk_tm,$(1)),top/tm,$(patsubst gk_%,%,$(1))/$(patsubst
 SYN_LISTS = $(if $(filter gk_tm,$(UNIT)),,$(SYN_ROOT)/rtl/common/common.f) \
             $(SYN_ROOT)/rtl/$(call syn_folder,$(UNIT)).f
 
-# The scheduler is timed together with its shaper, because the selection loop runs through both.
-SYN_TOP = $(if $(filter gk_sched,$(UNIT)),gk_sched_block,$(UNIT))
-SYN_EXTRA = $(if $(filter gk_sched,$(UNIT)),$(SYN_HOME)/gk_sched_block.sv)
+# The scheduler is timed together with its shaper, because the selection loop runs through both,
+# and the reorder engine together with the timer wheel that the top level gives it.
+SYN_BLOCKS := gk_sched gk_reorder
+SYN_TOP = $(if $(filter $(SYN_BLOCKS),$(UNIT)),$(UNIT)_block,$(UNIT))
+SYN_EXTRA = $(if $(filter $(SYN_BLOCKS),$(UNIT)),$(SYN_HOME)/$(UNIT)_block.sv)
 
 SYN_DEFINES = $(subst +define+,-D,$(BUILD_DEFS_$(BUILD)))
 

@@ -40,21 +40,21 @@ module gk_egress
 
   localparam int unsigned INFO_CNT_W = $clog2(INFO_DEPTH + 1);
 
-  logic                            row_room;
-  logic                            reserve;
-  logic           [           1:0] reserve_beats;
-  logic                            row_valid;
-  logic           [           1:0] row_beats;
-  logic                            info_push;
-  gk_egress_pkt_t                  info_in;
-  gk_egress_pkt_t                  info_head;
-  logic                            info_empty;
-  logic                            info_full;
-  logic           [INFO_CNT_W-1:0] info_count;
-  logic                            info_pop;
-  logic           [DATA_CNT_W-1:0] data_count;
-  logic                            data_rd;
-  logic           [    DATA_W-1:0] data_beat;
+  logic                             row_room;
+  logic                             reserve;
+  logic            [           1:0] reserve_beats;
+  logic                             row_valid;
+  logic            [           1:0] row_beats;
+  logic                             info_push;
+  gk_egress_info_t                  info_in;
+  gk_egress_info_t                  info_head;
+  logic                             info_empty;
+  logic                             info_full;
+  logic            [INFO_CNT_W-1:0] info_count;
+  logic                             info_pop;
+  logic            [DATA_CNT_W-1:0] data_count;
+  logic                             data_rd;
+  logic            [    DATA_W-1:0] data_beat;
 
   // Read rows ahead of the credit check
   gk_egress_read u_read (
@@ -93,9 +93,9 @@ module gk_egress
       .count_o        (data_count)
   );
 
-  // Keep packet info for the output side
-  gk_egress_fifo #(
-      .WIDTH($bits(gk_egress_pkt_t)),
+  // Keep packet info for the output side in RAM
+  gk_egress_ram_fifo #(
+      .WIDTH($bits(gk_egress_info_t)),
       .DEPTH(INFO_DEPTH)
   ) u_info (
       .clk_i  (clk_i),

@@ -3,33 +3,33 @@ module gk_egress_out
   import gk_pkg::*;
   import gk_egress_pkg::*;
 (
-    input  logic                                clk_i,
+    input  logic                                 clk_i,
     // Assertions use rst_ni in disable iff, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                rst_ni,
+    input  logic                                 rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                info_valid_i,
-    input  gk_egress_pkt_t                      info_i,
-    output logic                                info_pop_o,
-    input  logic           [    DATA_CNT_W-1:0] data_count_i,
-    output logic                                data_rd_o,
-    input  logic           [        DATA_W-1:0] data_i,
-    output logic                                splice_valid_o,
-    input  logic                                splice_ready_i,
-    output gk_chain_t                           splice_o,
-    output logic                                rel_valid_o,
-    output gk_occ_t                             rel_o,
-    output logic                                tx_valid_o,
-    output gk_tx_t                              tx_o,
-    output logic                                credit_overflow_o,
-    output logic           [        DATA_W-1:0] m_axis_tdata_o,
-    output logic           [        KEEP_W-1:0] m_axis_tkeep_o,
-    output logic                                m_axis_tlast_o,
-    output logic           [   TUSER_OUT_W-1:0] m_axis_tuser_o,
-    output logic                                m_axis_tvalid_o,
-    input  logic                                m_axis_tready_i,
-    input  logic                                credit_valid_i,
-    input  logic           [CREDIT_UNITS_W-1:0] credit_units_i
+    input  logic                                 info_valid_i,
+    input  gk_egress_info_t                      info_i,
+    output logic                                 info_pop_o,
+    input  logic            [    DATA_CNT_W-1:0] data_count_i,
+    output logic                                 data_rd_o,
+    input  logic            [        DATA_W-1:0] data_i,
+    output logic                                 splice_valid_o,
+    input  logic                                 splice_ready_i,
+    output gk_chain_t                            splice_o,
+    output logic                                 rel_valid_o,
+    output gk_occ_t                              rel_o,
+    output logic                                 tx_valid_o,
+    output gk_tx_t                               tx_o,
+    output logic                                 credit_overflow_o,
+    output logic            [        DATA_W-1:0] m_axis_tdata_o,
+    output logic            [        KEEP_W-1:0] m_axis_tkeep_o,
+    output logic                                 m_axis_tlast_o,
+    output logic            [   TUSER_OUT_W-1:0] m_axis_tuser_o,
+    output logic                                 m_axis_tvalid_o,
+    input  logic                                 m_axis_tready_i,
+    input  logic                                 credit_valid_i,
+    input  logic            [CREDIT_UNITS_W-1:0] credit_units_i
 );
 
   `include "gk_assert.svh"
@@ -227,10 +227,6 @@ module gk_egress_out
   );
 
   assign splice_valid_o = !splice_empty;
-
-  // Row fields serve the read side only
-  logic unused_rows;
-  assign unused_rows = ^{info_i.last_row, info_i.odd_beats};
 
   `GK_ASSERT(StreamStable, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
                            (m_axis_tdata_o) && $stable(m_axis_tkeep_o) && $stable(m_axis_tlast_o)

@@ -21,6 +21,12 @@ package gk_egress_pkg;
     logic                  odd_beats;
   } gk_egress_pkt_t;
 
+  // Packet as the output side needs it
+  typedef struct packed {
+    gk_pkt_t               pkt;
+    logic [BEAT_CNT_W-1:0] beats;
+  } gk_egress_info_t;
+
   // Beat on its way to m_axis
   typedef struct packed {
     logic [DATA_W-1:0]      data;

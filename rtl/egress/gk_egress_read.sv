@@ -3,28 +3,28 @@ module gk_egress_read
   import gk_pkg::*;
   import gk_egress_pkg::*;
 (
-    input  logic                        clk_i,
+    input  logic                         clk_i,
     // Assertions use rst_ni in disable iff, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                        rst_ni,
+    input  logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                        dec_valid_i,
-    output logic                        dec_ready_o,
-    input  gk_pkt_t                     dec_i,
-    input  logic                        wr_slot_i,
-    output logic                        buf_rd_valid_o,
-    output logic           [ ROW_W-1:0] buf_rd_row_o,
-    output logic                        link_rd_valid_o,
-    output logic           [CELL_W-1:0] link_rd_cell_o,
-    input  logic           [CELL_W-1:0] link_rd_next_i,
-    input  logic                        row_room_i,
-    output logic                        reserve_o,
-    output logic           [       1:0] reserve_beats_o,
-    output logic                        row_valid_o,
-    output logic           [       1:0] row_beats_o,
-    input  logic                        info_room_i,
-    output logic                        info_push_o,
-    output gk_egress_pkt_t              info_o
+    input  logic                         dec_valid_i,
+    output logic                         dec_ready_o,
+    input  gk_pkt_t                      dec_i,
+    input  logic                         wr_slot_i,
+    output logic                         buf_rd_valid_o,
+    output logic            [ ROW_W-1:0] buf_rd_row_o,
+    output logic                         link_rd_valid_o,
+    output logic            [CELL_W-1:0] link_rd_cell_o,
+    input  logic            [CELL_W-1:0] link_rd_next_i,
+    input  logic                         row_room_i,
+    output logic                         reserve_o,
+    output logic            [       1:0] reserve_beats_o,
+    output logic                         row_valid_o,
+    output logic            [       1:0] row_beats_o,
+    input  logic                         info_room_i,
+    output logic                         info_push_o,
+    output gk_egress_info_t              info_o
 );
 
   `include "gk_assert.svh"
@@ -130,7 +130,7 @@ module gk_egress_read
   assign reserve_o       = issue;
   assign reserve_beats_o = row_beats;
   assign info_push_o     = issue && (row_q == '0);
-  assign info_o          = desc;
+  assign info_o          = '{pkt: desc.pkt, beats: desc.beats};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -385,7 +385,10 @@ one row per read slot, starting with row 0 of the head cell, and reads the next-
 row 0 of every cell except the last, two read slots ahead of its use. Rows are read ahead of the
 credit check into a data FIFO of 128 beats (``gk_egress_data``, two banks of 64 × 512 bits)
 whenever it has room for two more beats, and at most 64 packets can be between their first row
-read and their first beat.
+read and their first beat. Their info waits in a 64-entry FIFO (``gk_egress_ram_fifo``) whose
+body is a 1R1W RAM behind a two-entry flop head. A push goes straight to the head while the RAM
+holds nothing older, so an entry is visible in the cycle after its push, and the head is refilled
+from the RAM at one entry per cycle, so it never runs empty while entries wait.
 
 A packet with an odd beat count costs one read slot more than its beats, so 3-beat packets get
 only 0.75 useful beats per cycle. After a long packet credits build up and are spent in a burst,
@@ -401,7 +404,16 @@ Registers and counters (gk_csr)
 
 gk_csr decodes APB4 with the read data and the refusal state taken in the setup cycle. The shadow
 set is copied to the active set at the end of a COMMIT access, and ``commit_o`` pulses in the
-first cycle the new set is visible. COMMIT_BUSY is held by gk_csr for two cycles (COMMIT_HOLD) and
+first cycle the new set is visible. Both sets are flops, because the units read every slice of
+the active set in parallel and the commit copies all of it in one cycle.
+
+APB reads of the slice registers come from a RAM copy of the shadow set (``u_mirror``, one 25-bit
+word per register) instead of a multiplexer over all slices. The copy is read in the setup cycle,
+and a write is merged and range checked on its data in the access cycle, which keeps the read data
+and the old value of the setup cycle. A word that has not been written since reset reads as its
+reset value through a valid bit per register, so the RAM needs no sweep. The shadow flops take the
+write one cycle after the access, which no commit can see, because the next access comes two
+cycles later at the earliest. COMMIT_BUSY is held by gk_csr for two cycles (COMMIT_HOLD) and
 then follows ``commit_busy_i`` of gk_admit.
 
 Transmit bytes and packets of a slice share one 128-bit word of a 1R1W RAM and are updated by one
@@ -482,4 +494,12 @@ RAMs at the default build
    * - Drop counters
      - gk_csr
      - 1,024 × 64
+     - 1R1W
+   * - Shadow slice register copy
+     - gk_csr
+     - 2,048 × 25
+     - 1RW
+   * - Egress packet info
+     - gk_egress
+     - 64 × 77
      - 1R1W

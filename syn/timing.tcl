@@ -10,8 +10,26 @@ set group core_clock
 # rst_ni are left out here. The layout run times them once the tree is built.
 set_false_path -from [get_ports rst_ni]
 
-# Count cells and area
+# Input ports that drive nothing start no path, so their input delays are dropped. OpenSTA seeds
+# a tag for every input delay, and on a unit that takes the whole slice configuration port (over
+# 21,000 bits, most of them unread) that alone runs for over half an hour.
 set block [ord::get_db_block]
+set unloaded {}
+foreach bterm [$block getBTerms] {
+  if { [$bterm getIoType] != "INPUT" } {
+    continue
+  }
+  set net [$bterm getNet]
+  if { $net == "NULL" || [llength [$net getITerms]] == 0 } {
+    lappend unloaded [$bterm getName]
+  }
+}
+if { [llength $unloaded] > 0 } {
+  unset_input_delay -clock $group [get_ports $unloaded]
+}
+puts "timing: [llength $unloaded] input ports drive nothing"
+
+# Count cells and area
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
 set area 0.0

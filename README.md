@@ -82,11 +82,33 @@ the customer's requirements.
 | Worst lag from fluid GPS after lowering the weight of the slice with the least finish time | 18,432 bytes | 13,700 bytes | `make tb-corner_weight_drop` |
 | In-order latency gain of a reordering context over one with reordering off | 4 cycles | 0 cycles | `make tb-uc4_reorder` |
 | Packets lost, duplicated or reordered within a flow over 9 commits under traffic | 0 | 0 | `make tb-uc5_reconfig` |
-| Worst setup slack at 400 MHz, WC corner, before placement, memories mocked: gk_egress | 0 ps or more | +711.7 ps | `make synth UNIT=gk_egress` |
-| Same, gk_csr | 0 ps or more | +740.8 ps | `make synth UNIT=gk_csr` |
-| Same, gk_ingress | 0 ps or more | +1,332 ps (register to register) | `make synth UNIT=gk_ingress` |
-| Same, gk_sched with gk_shaper, small build | 0 ps or more | +64.2 ps | `make synth UNIT=gk_sched BUILD=small` |
+| Worst setup slack at 400 MHz, WC corner, before placement, memories mocked, every unit | 0 ps or more | see Synthesis below (gk_admit misses) | `make synth UNIT=<unit> BUILD=default` |
 | Mutants killed | 30, at most 2 waived | 27 killed, 2 survived, 1 not run (known issue) | `make mutants` |
+
+### Synthesis
+
+Each unit was synthesized on its own at the default build with `make synth UNIT=<unit>
+BUILD=default`: Yosys and OpenROAD on ASAP7, 400 MHz (2,500 ps), WC corner, data pins only before
+placement, memories over 4,096 bits mocked as one row. Every unit port keeps 30% of the cycle for
+the neighbouring unit, so the split covers the paths between units. gk_tm was not synthesized
+flat: a flat run of gk_tm at the small build was stopped after 35 minutes in ABC without a report,
+and the default build is several times larger, so gk_tm is given here unit by unit. gk_tm itself
+holds no logic beyond the unit instances. Mocked memory bits are the bits of the memories before
+they were shrunk, and the flops include their one mocked row.
+
+| Unit | Cells | Flops | Mocked memory bits | Worst setup slack | Register to register | Make target |
+|---|---|---|---|---|---|---|
+| gk_bufmgr | 10,670 | 2,423 | 16,883,712 | +565.7 ps | +1,658.0 ps | `make synth UNIT=gk_bufmgr BUILD=default` |
+| gk_egress | 32,051 | 6,363 | 70,464 | +724.8 ps | +1,572.7 ps | `make synth UNIT=gk_egress BUILD=default` |
+| gk_csr | 183,350 | 46,869 | 124,928 | +441.3 ps | +1,575.3 ps | `make synth UNIT=gk_csr BUILD=default` |
+| gk_admit | 69,953 | 4,464 | 458,752 | −243.0 ps (known issue) | −243.0 ps | `make synth UNIT=gk_admit BUILD=default` |
+
+gk_csr synthesized to about 211,000 cells and gk_egress to about 58,000 before the slice registers were read from a RAM copy
+instead of a multiplexer over all slices, and the egress packet info moved from a 64-entry flop
+FIFO into a RAM FIFO. What remains in gk_csr is the two configuration sets (shadow and active,
+21,700 bits each at the default build), each a flop and its hold logic per bit, which the
+one-cycle commit and the parallel reads of the units need. gk_egress is mostly its 512-bit data
+path (the four-beat output skid and the data FIFO banks).
 
 The formal proofs (`make formal`) pass: the buffer manager's forwarding and handshake properties
 are proved unbounded, and its cell-count and no-double-allocation properties to a depth of 17
@@ -104,7 +126,7 @@ These stand open. Each failing test stays in the suite and is listed in
 | `tb-uc2_guarantee` fails | A 40 Gb/s committed slice with a 2,000-byte depth gets about 38 Gb/s under a flood. The depth floor of rate × 8 cycles + 9,216 bytes does not cover the scheduler's debit lag, so refills clip tokens |
 | `tb-uc3_share` fails | The lag from fluid GPS reaches 22,973 bytes with weights 1 to 4,095 and 30,881 bytes in the committed-tier hand-over phase, against 18,432. Whether the checker's rule for an idle slice joining the fluid reference contributes is not settled |
 | `tb-backpressure` fails | The model applies its in-order latency check while m_axis is backpressured, where the latency is set by the sink. The check needs a quiet egress |
-| Timing not closed for every unit | Only gk_egress, gk_csr, gk_ingress and gk_sched (small build) were synthesized. gk_sched at the default build, gk_qmgr, gk_admit, gk_bufmgr, gk_reorder and gk_tm have no figure yet |
+| Timing not closed for every unit | gk_admit misses by 243 ps at the default build. Its occupancy update reads occ and reserved of a slice through a 64:1 multiplexer, takes the larger and adds the changes of all sources to the used count in one cycle (52 logic levels). gk_qmgr, gk_ingress, gk_reorder with gk_rtimer (`make synth UNIT=gk_reorder`) and gk_sched have no figure at the default build yet: the two machine-wide synthesis slots were held by other runs for most of the session, and a flat run of gk_sched_block at the default build was stopped after 58 minutes without a report |
 | `make pnr` not run | The RAM wrappers are not yet mapped to the ASAP7 fakeram and fakeregfile macros, and the flow refuses memories over 4,096 bits without them |
 | Mutants 8 and 28 survive, mutant 29 not run | Both survivors look equivalent (an assertion enable and a reset value that the init sweep overrides), but the eqy proofs did not finish. Row 29's line now appears twice in its file. Only the rows of units with every row killed run in CI (`make mutants-ci`) |
 | Formal proofs are bounded | The buffer manager's cell-count properties are proved to depth 17 and the reorder release properties to depth 8, not by induction |

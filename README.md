@@ -93,6 +93,33 @@ the customer's requirements.
 | Cover points hit, same runs | all | 30 of 32, `make coverage` fails (a packet exactly 64 ahead at its context's timeout, and a direct committed to excess change, are never hit) | `make coverage` |
 | Equivalence of mutant 8, gk_ingress at the small build | proved | proved, eqy sat strategy, temporal induction to depth 5 on every partition | `make mutant-eqy ID=8` |
 | Mutants killed or waived | 30, at most 2 waived | 27 killed, 1 waived (8), 1 survived (28), 1 killed once and timed out on its rerun (29), see known issues | `make mutants` |
+| Worst setup slack at 400 MHz, WC corner, before placement, memories mocked, every unit | 0 ps or more | see Synthesis below (gk_admit misses) | `make synth UNIT=<unit> BUILD=default` |
+| Mutants killed | 30, at most 2 waived | 27 killed, 2 survived, 1 not run (known issue) | `make mutants` |
+
+### Synthesis
+
+Each unit was synthesized on its own at the default build with `make synth UNIT=<unit>
+BUILD=default`: Yosys and OpenROAD on ASAP7, 400 MHz (2,500 ps), WC corner, data pins only before
+placement, memories over 4,096 bits mocked as one row. Every unit port keeps 30% of the cycle for
+the neighbouring unit, so the split covers the paths between units. gk_tm was not synthesized
+flat: a flat run of gk_tm at the small build was stopped after 35 minutes in ABC without a report,
+and the default build is several times larger, so gk_tm is given here unit by unit. gk_tm itself
+holds no logic beyond the unit instances. Mocked memory bits are the bits of the memories before
+they were shrunk, and the flops include their one mocked row.
+
+| Unit | Cells | Flops | Mocked memory bits | Worst setup slack | Register to register | Make target |
+|---|---|---|---|---|---|---|
+| gk_bufmgr | 10,670 | 2,423 | 16,883,712 | +565.7 ps | +1,658.0 ps | `make synth UNIT=gk_bufmgr BUILD=default` |
+| gk_egress | 32,051 | 6,363 | 70,464 | +724.8 ps | +1,572.7 ps | `make synth UNIT=gk_egress BUILD=default` |
+| gk_csr | 183,350 | 46,869 | 124,928 | +441.3 ps | +1,575.3 ps | `make synth UNIT=gk_csr BUILD=default` |
+| gk_admit | 69,953 | 4,464 | 458,752 | −243.0 ps (known issue) | −243.0 ps | `make synth UNIT=gk_admit BUILD=default` |
+
+gk_csr synthesized to about 211,000 cells and gk_egress to about 58,000 before the slice registers were read from a RAM copy
+instead of a multiplexer over all slices, and the egress packet info moved from a 64-entry flop
+FIFO into a RAM FIFO. What remains in gk_csr is the two configuration sets (shadow and active,
+21,700 bits each at the default build), each a flop and its hold logic per bit, which the
+one-cycle commit and the parallel reads of the units need. gk_egress is mostly its 512-bit data
+path (the four-beat output skid and the data FIFO banks).
 
 The formal proofs (`make formal`) pass: the buffer manager's forwarding and handshake properties
 are proved unbounded, and its cell-count and no-double-allocation properties to a depth of 17
@@ -134,7 +161,7 @@ These stand open. Each failing test stays in the suite and is listed in
 | `tb-uc2_guarantee` fails | A 40 Gb/s committed slice with a 2,000-byte depth gets about 38 Gb/s under a flood. The depth floor of rate × 8 cycles + 9,216 bytes does not cover the scheduler's debit lag, so refills clip tokens |
 | `tb-uc3_share` fails | The lag from fluid GPS reaches 22,973 bytes with weights 1 to 4,095 and 30,881 bytes in the committed-tier hand-over phase, against 18,432. Whether the checker's rule for an idle slice joining the fluid reference contributes is not settled |
 | `tb-backpressure` fails | The model applies its in-order latency check while m_axis is backpressured, where the latency is set by the sink. The check needs a quiet egress |
-| Timing not closed for every unit | Only gk_egress, gk_csr, gk_ingress and gk_sched (small build) were synthesized. gk_sched at the default build, gk_qmgr, gk_admit, gk_bufmgr, gk_reorder and gk_tm have no figure yet |
+| Timing not closed for every unit | gk_admit misses by 243 ps at the default build. Its occupancy update reads occ and reserved of a slice through a 64:1 multiplexer, takes the larger and adds the changes of all sources to the used count in one cycle (52 logic levels). gk_qmgr, gk_ingress, gk_reorder with gk_rtimer (`make synth UNIT=gk_reorder`) and gk_sched have no figure at the default build yet: the two machine-wide synthesis slots were held by other runs for most of the session, and a flat run of gk_sched_block at the default build was stopped after 58 minutes without a report |
 | `make pnr` not run | The RAM wrappers are not yet mapped to the ASAP7 fakeram and fakeregfile macros, and the flow refuses memories over 4,096 bits without them |
 | Mutant 28 survives, not proved | Row 28 makes decide_write_q reset to 1. It feeds only the context row write enable, which is already on while init_done_q is low, so the row looks equivalent, but no eqy proof holds yet. With decide_write_q unmatched, the partition of the write enable fails because eqy takes init_done_q as a free input, unrelated to reset, and the wide FIFO partitions ran for over 30 minutes on a loaded machine. The row is not waived, so `make mutants` fails on it. Row 8 is proved equivalent and waived (`make mutant-eqy ID=8`) |
 | Mutant rows not rerun on the final sources | Rows 1 to 7, 9 to 28 and 30 keep the verdicts of the earlier run, which was made on the same RTL and unit testbenches. Row 29, followed to its second occurrence by context, was killed once in this session (427 timeout skips, expected 0), and its rerun hit the 1,200 s build limit on the loaded machine, which `dv/mutants/results.tsv` records |

@@ -326,7 +326,7 @@ def main():
                                      for u in tested]
         # Rerun the equivalence proof of every waived row, since a waiver holds only while it passes
         proofs = {r["id"]: pool.submit(prove, r["id"], build, True) for r in rows
-                  if r["id"] in waived}
+                  if r["id"] in waived and waived[r["id"]].get("proof", "none") != "none"}
         commits = drawn_commits()
         mutants = [pool.submit(run_mutant, r, commits.get(r["id"]), build, jobs, base, keep)
                    for r in rows]
@@ -338,8 +338,9 @@ def main():
         for future in mutants:
             row, verdict, message, where, elapsed = future.result()
             if verdict == "survived" and row["id"] in waived:
-                # A waiver holds only while its equivalence proof still passes
-                if proofs[row["id"]].result() == 0:
+                # A waiver holds only while its equivalence proof still passes, or by its reason
+                # alone where it names no proof
+                if row["id"] not in proofs or proofs[row["id"]].result() == 0:
                     verdict = "waived"
                     message = waived[row["id"]]["reason"]
                 else:

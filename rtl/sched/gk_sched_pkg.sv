@@ -60,8 +60,7 @@ package gk_sched_pkg;
     logic [PART_W-1:0] hi;
   } gk_part_t;
 
-  // Cost recompute after a commit
-  localparam int unsigned SWEEP_SLOTS = HEAD_DEPTH * NUM_SLICES;
+  // Head entry counted from the head
   localparam int unsigned HEAD_LEVEL_W = $clog2(HEAD_DEPTH);
 
   // Request in flight to the queue manager

@@ -281,6 +281,8 @@ module tb_sched;
 
   // Commit the settings written since the last commit. Every fetched packet takes the new costs
   // for every decision that starts after the commit cycle.
+  localparam int unsigned SWEEP_SLOTS = HEAD_DEPTH * N;
+
   longint commit_cycle;
   longint first_after_commit;
 

@@ -756,10 +756,10 @@ appears, its S is set to V whenever V has reached it, so a slice that becomes ba
 at S = max(S, V). A slice that holds a head packet outside the excess set (in the committed tier
 or without peak tokens) keeps its S, so a committed visit neither earns nor loses excess share,
 except that S is raised to V − C whenever it falls further behind V. D is set to now whenever now
-has reached it while the slice is outside the committed tier. The D
-of a slice that stays in the committed tier is not limited from below, so the committed rates
-you set must add up to no more than the link rate. A newly fetched head at an empty slice competes
-from the decision after the next one.
+has reached it while the slice is outside the committed tier. The D of a slice that stays in the
+committed tier is not limited from below, so the committed rates you set must add up to no more
+than the link rate. A newly fetched head at an empty slice competes from the decision after the
+next one.
 
 Every live S stays within [V − C, V + C] and every live F within [V − C, V + 2C].
 
@@ -776,12 +776,12 @@ not refill a bucket, and tokens above a lowered depth are clipped at the next re
 A peak or cap depth below rate + 9,216 bytes is treated as that minimum. A committed depth below
 rate + 36,864 bytes (four maximum packets) is treated as that minimum, so that a refill never
 clips tokens that a backlogged committed slice is owed. The floor follows from the longest wait
-of a slice that holds committed tokens. Because of the 72-cell limit on decided packets, at most three
-maximum packets of link time are queued ahead of the slice when it enters the committed tier,
-the limit and the one decision made while the count catches up. From then on it
-wins every decision slot, or shares the slots by key with other committed slices. Because the
-committed rates add up to no more than the link rate, its tokens grow by at most the link time
-queued ahead of it, and they are never more than one maximum packet below zero.
+of a slice that holds committed tokens. Because of the 72-cell limit on decided packets, at most
+three maximum packets of link time are queued ahead of the slice when it enters the committed
+tier, the limit and the one decision made while the count catches up. From then on it wins every
+decision slot, or shares the slots by key with other committed slices. Because the committed
+rates add up to no more than the link rate, its tokens grow by at most the link time queued
+ahead of it, and they are never more than one maximum packet below zero.
 
 Changes at a commit
 ~~~~~~~~~~~~~~~~~~~

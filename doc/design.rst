@@ -406,8 +406,8 @@ Measured decision rate in ``make unit-sched``, with responses after 6 or 8 cycle
      - 0.500
    * - All slices backlogged
      - 0.500
-   * - Slices entering and leaving at random, over the whole run
-     - 0.498
+   * - Slices entering and leaving at random, from 100 cycles after reset
+     - 0.500
 
 Egress (gk_egress)
 ------------------

@@ -18,7 +18,7 @@ export ADDITIONAL_LIBS = $(foreach m,$(GK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 0
+export SYNTH_HIERARCHICAL = $(or $(GK_SYNTH_HIERARCHICAL),0)
 export ADDER_MAP_FILE :=
 
 # Memories over SYNTH_MEMORY_MAX_BITS shrink to one row in the logic runs. The layout runs

@@ -6,6 +6,7 @@ SYN_ROOT := $(patsubst %/,%,$(dir $(SYN_HOME)))
 UNIT ?= gk_tm
 BUILD ?= default
 SYN_CORES ?= 2
+SYN_HIERARCHICAL ?= 0
 PNR_MOCK_MEMORIES ?= 0
 SYN_WORK = $(abspath $(or $(OUT),build))/syn
 SYN_UNITS := gk_ingress gk_admit gk_bufmgr gk_reorder gk_qmgr gk_sched gk_egress gk_csr gk_tm
@@ -28,7 +29,7 @@ SYN_DEFINES = $(subst +define+,-D,$(BUILD_DEFS_$(BUILD)))
 # OUT) cannot leak into it.
 syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
   GK_UNIT=$(UNIT) GK_BUILD=$(BUILD) GK_TOP=$(SYN_TOP) GK_SYN_DIR=$(SYN_HOME) \
-  GK_MOCK_MEMORIES=$(2) \
+  GK_MOCK_MEMORIES=$(2) GK_SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) \
   GK_FILES="$$files" GK_INCDIRS="$$incdirs" GK_DEFINES="$(SYN_DEFINES)" \
   make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_HOME)/config.mk \
   WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(1) NUM_CORES=$(SYN_CORES)

@@ -92,35 +92,40 @@ module gk_reorder_relq
   logic pack_valid_q;
   handle_vec_t pack_handle_q;
   logic [POS_W-1:0] pack_total_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The last level mask is implied by the total count
-  logic [LEVELS:0][WINDOW-1:0] level_mask;
-  /* verilator lint_on UNUSEDSIGNAL */
-  handle_vec_t level_handle[LEVELS+1];
-  shift_vec_t level_shift[LEVELS+1];
+  handle_vec_t packed_handle;
 
-  assign level_mask[0]   = count_mask_q;
-  assign level_handle[0] = count_handle_q;
-  assign level_shift[0]  = count_shift_q;
-
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int unsigned STEP = 1 << level;
-    for (genvar p = 0; p < WINDOW; p++) begin : g_pos
-      logic stay;
-      logic arrive;
-      assign stay = level_mask[level][p] && !level_shift[level][p][level];
-      if (p + STEP < WINDOW) begin : g_from
-        assign arrive = level_mask[level][p+STEP] && level_shift[level][p+STEP][level];
-        assign level_handle[level+1][p] = stay ? level_handle[level][p] : level_handle[level][p+STEP];
-        assign level_shift[level+1][p] = stay ? level_shift[level][p] : level_shift[level][p+STEP];
-      end else begin : g_edge
-        assign arrive = 1'b0;
-        assign level_handle[level+1][p] = level_handle[level][p];
-        assign level_shift[level+1][p] = level_shift[level][p];
+  // Keep the levels in locals of one function, because levels that are parts of one signal
+  // read as a combinational loop to a simulator that orders whole signals
+  function automatic handle_vec_t compact(logic [WINDOW-1:0] mask, handle_vec_t handle,
+                                          shift_vec_t shift);
+    logic [LEVELS:0][WINDOW-1:0] level_mask;
+    handle_vec_t level_handle[LEVELS+1];
+    shift_vec_t level_shift[LEVELS+1];
+    logic stay;
+    level_mask[0]   = mask;
+    level_handle[0] = handle;
+    level_shift[0]  = shift;
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int p = 0; p < WINDOW; p++) begin
+        stay = level_mask[level][p] && !level_shift[level][p][level];
+        level_mask[level+1][p] = stay;
+        level_handle[level+1][p] = level_handle[level][p];
+        level_shift[level+1][p] = level_shift[level][p];
+        if (p + (1 << level) < WINDOW) begin
+          if (level_mask[level][p+(1<<level)] && level_shift[level][p+(1<<level)][level]) begin
+            level_mask[level+1][p] = 1'b1;
+          end
+          if (!stay) begin
+            level_handle[level+1][p] = level_handle[level][p+(1<<level)];
+            level_shift[level+1][p]  = level_shift[level][p+(1<<level)];
+          end
+        end
       end
-      assign level_mask[level+1][p] = stay || arrive;
     end
-  end
+    return level_handle[LEVELS];
+  endfunction
+
+  assign packed_handle = compact(count_mask_q, count_handle_q, count_shift_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,7 +135,7 @@ module gk_reorder_relq
     end else begin
       pack_valid_q <= count_valid_q;
       if (count_valid_q) begin
-        pack_handle_q <= level_handle[LEVELS];
+        pack_handle_q <= packed_handle;
         pack_total_q  <= count_total_q;
       end
     end

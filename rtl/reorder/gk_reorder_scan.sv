@@ -16,6 +16,9 @@ module gk_reorder_scan
   logic [ SEQ_W-1:0] seq;
   logic [ WIN_W-1:0] slot;
   logic [ WIN_W-1:0] base;
+  logic [ SEQ_W-1:0] offset;
+  logic [WINDOW-1:0] held_rot;
+  logic [ POS_W-1:0] adv_timeout;
   logic [ SEQ_W-1:0] jump_excess;
   logic [WINDOW-1:0] held_above;
   logic [ POS_W-1:0] jump_run;
@@ -24,12 +27,16 @@ module gk_reorder_scan
   assign slot = seq[WIN_W-1:0];
   assign base = row_i.expected[WIN_W-1:0];
 
+  // Read the distance and the rotated map from local signals, never back from scan_o, because
+  // a block that reads the struct it writes is not rerun by a simulator that orders whole signals
+
   // Serial distance and its class
-  assign scan_o.offset = seq - row_i.expected;
-  assign scan_o.dist_zero = scan_o.offset == '0;
-  assign scan_o.in_window = !scan_o.dist_zero && (scan_o.offset < SEQ_W'(WINDOW));
-  assign scan_o.jump = !scan_o.offset[SEQ_W-1] && (scan_o.offset >= SEQ_W'(WINDOW));
-  assign scan_o.behind_near = &scan_o.offset[SEQ_W-1:WIN_W];
+  assign offset = seq - row_i.expected;
+  assign scan_o.offset = offset;
+  assign scan_o.dist_zero = offset == '0;
+  assign scan_o.in_window = (offset != '0) && (offset < SEQ_W'(WINDOW));
+  assign scan_o.jump = !offset[SEQ_W-1] && (offset >= SEQ_W'(WINDOW));
+  assign scan_o.behind_near = &offset[SEQ_W-1:WIN_W];
 
   // Slot lookups
   assign scan_o.held_at_seq = row_i.held[slot];
@@ -37,30 +44,33 @@ module gk_reorder_scan
   assign scan_o.forward_at_seq = row_i.forward[slot];
 
   // Rotate the maps so that bit i is number E + i
-  assign scan_o.held_rot = rot_down(row_i.held, base);
+  assign held_rot = rot_down(row_i.held, base);
+  assign scan_o.held_rot = held_rot;
   assign scan_o.released_rot = rot_down(row_i.released, base);
   assign scan_o.forward_rot = rot_down(row_i.forward, base);
   assign scan_o.any_held = |row_i.held;
 
   // End of the held run after E
-  assign scan_o.adv_zero = first_zero(scan_o.held_rot | WINDOW'(1));
+  assign scan_o.adv_zero = first_zero(held_rot | WINDOW'(1));
 
   // End of the held run after the packet
-  assign scan_o.adv_cap = first_zero(scan_o.held_rot | below(scan_o.offset + SEQ_W'(1)));
+  assign scan_o.adv_cap = first_zero(held_rot | below(offset + SEQ_W'(1)));
 
   // End of the first held run, for a timeout
   always_comb begin
-    scan_o.adv_timeout = POS_W'(WINDOW);
+    adv_timeout = POS_W'(WINDOW);
     for (int i = WINDOW - 1; i >= 1; i--) begin
-      if (scan_o.held_rot[i-1] && !scan_o.held_rot[i]) begin
-        scan_o.adv_timeout = POS_W'(i);
+      if (held_rot[i-1] && !held_rot[i]) begin
+        adv_timeout = POS_W'(i);
       end
     end
   end
 
+  assign scan_o.adv_timeout = adv_timeout;
+
   // Jump target E = seq - 63 and the held run that starts there
-  assign jump_excess = scan_o.offset - SEQ_W'(WINDOW - 1);
-  assign held_above = scan_o.held_rot >> jump_excess[WIN_W-1:0];
+  assign jump_excess = offset - SEQ_W'(WINDOW - 1);
+  assign held_above = held_rot >> jump_excess[WIN_W-1:0];
   assign jump_run = first_zero(held_above);
 
   always_comb begin

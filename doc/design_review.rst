@@ -28,10 +28,10 @@ First review
        an extra packet, and with weights 1 and 4,095, S − V passed 2^31 after four hand-overs.
      - Serious
      - S is the finish of the last excess packet and moves only on excess dequeues. A committed
-       dequeue reloads F = S + cost of the new head. Entry to the excess set takes
-       S = max(S, V).
-     - ``make unit-sched`` (``tier_handover``); ``make tb-uc3_share`` hand-over phase, which is
-       a known issue (lag above the bound)
+       dequeue reloads F = S + cost of the new head. A slice that becomes backlogged joins at
+       S = max(S, V), and a slice that holds a head outside the excess set keeps its S, raised
+       to V − C when it falls further behind.
+     - ``make unit-sched`` (``tier_handover``); ``make tb-uc3_share`` hand-over phase
    * - R2
      - With D = max(D, now) + cost, a slice that burst alone led now by its whole bucket. A later
        slice then won every committed decision and the first was short of its committed bytes by

@@ -215,3 +215,82 @@ Second review
      - Numbers skipped when a context syncs are released once instead of dropped (the forward
        rule in the interface specification).
      - ``make unit-reorder`` (flushes and enable changes); ``make tb-uc5_reconfig``
+
+Review of the settings boundaries and the scheduler changes
+------------------------------------------------------------
+
+The changes that carry the arrival-side settings with each packet, apply the departure-side
+settings at a decision, make the tiers exact, limit the decided cells to 72, keep S through a
+committed visit and define the fluid reference were reviewed from the requirements and this
+specification alone, by a reviewer who had no part in them. The cases were worked by hand and
+none was simulated. None of these findings is fixed yet, and each open one is listed in README's
+known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R17
+     - No decision starts for 10 × NUM_SLICES + 4 cycles after each commit, and a commit in that
+       time starts the pause again. One committed slice of 64-byte packets at 23.5 bytes per
+       cycle, with two commits 640 cycles apart that leave its rate alone, sees the link idle for
+       about 1,096 cycles while credits allow and ends a 65,536-cycle window about 21,000 bytes
+       short, against an allowance of 9,216.
+     - Serious
+     - Open. Proposed: keep deciding with the old costs while the new ones are computed into a
+       second field, and switch every slice in the one cycle that ends the recompute.
+     - None yet
+   * - R18
+     - The committed depth floor of rate + 4 × 9,216 bytes assumes that a slice waits only on
+       the link time queued ahead of it. Commits that hold decisions let tokens grow past it, so
+       tokens the slice is owed are clipped. The derivation also counts three maximum packets
+       where up to 143 cells (3.97 packets) can be queued.
+     - Minor
+     - Open. Follows from the fix of R17, and the derivation text needs the corrected count.
+     - None yet
+   * - R19
+     - The bound on live S and F can be exceeded for a cycle or two between a V update and the
+       raise of a slice held outside the excess set to V − C, because V can move by about C per
+       decision when a weight-1 slice is alone.
+     - Minor
+     - Open. State the bound for competing slices only, or raise S in the cycle of the V update.
+     - None yet
+   * - R20
+     - The interface specification starts the first hole-timer tick period in the cycle before
+       ``s_axis_tready_o`` first rises, while the design notes start it with INIT_DONE, four cycles
+       earlier at the small and mid builds.
+     - Minor
+     - Open. One start cycle must be chosen and tested directly.
+     - None yet
+   * - R21
+     - The fluid reference changes weights at the same decision as the scheduler, but no port
+       shows which packet that decision sent, so up to 73 packets around a commit are ambiguous.
+     - Minor
+     - Open. Proposed: a read-only register that holds the decision count at the commit.
+     - None yet
+   * - R22
+     - The arrival time of a packet in the fluid reference (``tlast`` + 26) ignores the wait of a
+       descriptor in front of classification and the release of held packets, so a backlog can
+       start up to about 70 cycles early in the reference.
+     - Minor
+     - Open. Define arrival from port events only and state the remaining error.
+     - None yet
+   * - R23
+     - The fluid reference skips the use case 3 check while any slice has a committed rate or a
+       limited peak or cap, while the paragraph before it describes a check under shaping with a
+       looser error than the requirement's tolerance.
+     - Minor
+     - Open. Keep one of the two rules.
+     - None yet
+   * - R24
+     - CLASS_QUANTUM and FLOW_QUANTUM act when packets are fetched, which no port shows, so the
+       order among the flows and classes 2 to 7 of one slice cannot be predicted.
+     - Minor
+     - Open. State that this order is free apart from the order within a flow and the priority of
+       classes 0 and 1.
+     - None yet

@@ -224,6 +224,9 @@ def prove(mid, build, quiet=False):
     gate.mkdir(parents=True, exist_ok=True)
     shutil.rmtree(gate / "rtl", ignore_errors=True)
     shutil.copytree(ROOT / "rtl", gate / "rtl")
+    # rtl/common/common.f lists the RAM macro models from dv/macros
+    shutil.rmtree(gate / "dv", ignore_errors=True)
+    shutil.copytree(ROOT / "dv" / "macros", gate / "dv" / "macros")
     where = apply(gate, row, commits.get(mid))
     if where is None:
         print(f"eqy {mid}: line gone", flush=True)

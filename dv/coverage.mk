@@ -12,10 +12,10 @@ COV_TARGET ?= 90
 COV_UNITS = $(filter-out model,$(UNITS))
 COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(TB_TESTS))
 
-# Top tests left out because they fail at the small build, so their data would not count:
-# uc2_guarantee, uc3_share and backpressure are known issues at every build (backpressure also
-# stops on a reorder assertion at the small build), uc4_reorder uses contexts 100 to 107 and
-# uc5_reconfig writes slice 8, past the 64 contexts and 8 slices of the small build
+# Top tests left out at the small build: uc2_guarantee, uc3_share and backpressure failed there
+# when this list was made (backpressure on a reorder fault since fixed, not rerun at this build),
+# uc4_reorder uses contexts 100 to 107 and uc5_reconfig writes slice 8, past the 64 contexts and
+# 8 slices of the small build. A test that fails its checks is not merged in any case.
 COV_SKIP_TESTS ?= uc2_guarantee uc3_share backpressure uc4_reorder uc5_reconfig
 COV_BUILD ?= small
 COV_DEFS := $(BUILD_DEFS_$(COV_BUILD))

@@ -233,7 +233,7 @@ doc/design_review.rst.
 | Departure-side commit boundary not visible (R21) | The scheduler applies a commit from the first decision that starts after it, but no port or register shows which packet that decision sent. The GPS check of `tb-uc5_reconfig` applies new weights from the first packet that starts on `m_axis` after the commit, which can be up to 7 packets early, so the departure side is not checked at an exact boundary |
 | Specification gaps (R19, R20, R22 to R24) | The S and F bound around the V − C raise, the start of the first hole-timer tick at the small and mid builds, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
 | Timing not closed for every unit | gk_admit misses 400 MHz by 243 ps at the default build: its occupancy update reads a slice's count and reservation through a 64-to-1 multiplexer, takes the larger and adds the changes of every source in one cycle (52 logic levels). gk_qmgr, gk_ingress, gk_reorder with gk_rtimer and gk_sched with gk_shaper have no figure at the default build. Flat runs of gk_qmgr, gk_reorder and gk_sched spent 45 to 80 minutes in ABC's technology mapping on a loaded machine and were stopped without a report, and gk_ingress has not been run |
-| `make pnr` has no result | One layout of gk_tm at the small build has been started. It was still in synthesis, in ABC's technology mapping of the flat design, after 45 minutes, so no cell count, slack, DRC or routing figure exists yet, and no second attempt has been made |
+| `make pnr` has no result | One layout of gk_tm at the small build has been started. It was still in synthesis, in ABC's technology mapping of the flat design, when it was stopped after 75 minutes, so no cell count, slack, DRC or routing figure exists yet, and no second attempt has been made |
 | Gate-level checks not run | `make gate` has been tried only on single cells, because no layout netlist of gk_tm exists yet |
 | `make coverage` not in CI | Three tier transitions (committed to blocked, excess to blocked, blocked to committed) are never hit, because no unit or top-level test at the small build runs a slice out of peak tokens. The top-level tests uc2_guarantee, uc3_share, backpressure, uc4_reorder and uc5_reconfig are left out of coverage, because they failed at the small build or address contexts and slices beyond it, and the two guarantee tests of rates that fill the link fail their checks, so their data is not merged |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Induction (abc pdr) did not close the release order. No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |

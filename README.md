@@ -232,7 +232,7 @@ doc/design_review.rst.
 | Decisions pause after a commit (R17, R18) | No decision starts for 10 × NUM_SLICES + 4 cycles after a commit, and a commit in that time starts the pause again, so commits close together can idle the link and cost a committed slice its guaranteed bytes. The committed depth floor does not cover that wait |
 | Departure-side commit boundary not visible (R21) | The scheduler applies a commit from the first decision that starts after it, but no port or register shows which packet that decision sent. The GPS check of `tb-uc5_reconfig` applies new weights from the first packet that starts on `m_axis` after the commit, which can be up to 7 packets early, so the departure side is not checked at an exact boundary |
 | Specification gaps (R19, R20, R22 to R24) | The S and F bound around the V − C raise, the start of the first hole-timer tick at the small and mid builds, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_admit misses 400 MHz by 243 ps at the default build: its occupancy update reads a slice's count and reservation through a 64-to-1 multiplexer, takes the larger and adds the changes of every source in one cycle (52 logic levels). gk_qmgr, gk_ingress, gk_reorder with gk_rtimer and gk_sched with gk_shaper have no figure at the default build. Flat runs of gk_qmgr, gk_reorder and gk_sched spent 45 to 80 minutes in ABC's technology mapping on a loaded machine and were stopped without a report, and gk_ingress has not been run. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too |
+| Timing not closed for every unit | gk_admit misses 400 MHz by 243 ps at the default build: its occupancy update reads a slice's count and reservation through a 64-to-1 multiplexer, takes the larger and adds the changes of every source in one cycle (52 logic levels). gk_qmgr, gk_ingress, gk_reorder with gk_rtimer and gk_sched with gk_shaper have no figure at the default build. Flat runs of gk_qmgr, gk_reorder and gk_sched spent 45 to 80 minutes in ABC's technology mapping on a loaded machine and were stopped without a report, and gk_ingress has not been run. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
 | `make pnr` has no result | One layout of gk_tm at the small build has been started. It was still in synthesis, in ABC's technology mapping of the flat design, when it was stopped after 75 minutes, so no cell count, slack, DRC or routing figure exists yet, and no second attempt has been made |
 | Gate-level checks not run | `make gate` has been tried only on single cells, because no layout netlist of gk_tm exists yet |
 | `make coverage` not in CI | Three tier transitions (committed to blocked, excess to blocked, blocked to committed) are never hit, because no unit or top-level test at the small build runs a slice out of peak tokens. The top-level tests uc2_guarantee, uc3_share, backpressure, uc4_reorder and uc5_reconfig are left out of coverage, because they failed at the small build or address contexts and slices beyond it, and the two guarantee tests of rates that fill the link fail their checks, so their data is not merged |

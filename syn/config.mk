@@ -19,6 +19,7 @@ export ADDITIONAL_LIBS = $(foreach m,$(GK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = $(or $(GK_SYNTH_HIERARCHICAL),0)
+export ABC_AREA = $(or $(GK_ABC_AREA),0)
 export ADDER_MAP_FILE :=
 
 # Memories over SYNTH_MEMORY_MAX_BITS shrink to one row in the logic runs. The layout runs

@@ -7,6 +7,10 @@ UNIT ?= gk_tm
 BUILD ?= default
 SYN_CORES ?= 2
 SYN_HIERARCHICAL ?= 0
+# ABC's area script maps in one pass; the flow's default speed script iterates five times and
+# took 25 to 80 minutes on the larger blocks here. Layout runs use the area script and rely on
+# the flow's timing repair after placement.
+SYN_ABC_AREA ?= 0
 PNR_MOCK_MEMORIES ?= 0
 SYN_WORK = $(abspath $(or $(OUT),build))/syn
 SYN_UNITS := gk_ingress gk_admit gk_bufmgr gk_reorder gk_qmgr gk_sched gk_egress gk_csr gk_tm
@@ -29,7 +33,7 @@ SYN_DEFINES = $(subst +define+,-D,$(BUILD_DEFS_$(BUILD)))
 # OUT) cannot leak into it.
 syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
   GK_UNIT=$(UNIT) GK_BUILD=$(BUILD) GK_TOP=$(SYN_TOP) GK_SYN_DIR=$(SYN_HOME) \
-  GK_MOCK_MEMORIES=$(2) GK_SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) \
+  GK_MOCK_MEMORIES=$(2) GK_SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) GK_ABC_AREA=$(SYN_ABC_AREA) \
   GK_FILES="$$files" GK_INCDIRS="$$incdirs" GK_DEFINES="$(SYN_DEFINES)" \
   make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_HOME)/config.mk \
   WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(1) NUM_CORES=$(SYN_CORES)
@@ -54,7 +58,7 @@ synth-check:
 
 # Logic synthesis and pre-placement timing
 synth: synth-check
-	@echo "synth: $(UNIT) ($(SYN_TOP)) at build $(BUILD) on $(SYN_CORES) cores"
+	@echo "synth: $(UNIT) ($(SYN_TOP)) at build $(BUILD) on $(SYN_CORES) cores, ABC_AREA=$(SYN_ABC_AREA) hierarchical=$(SYN_HIERARCHICAL)"
 	@set -eo pipefail; $(syn_sources); \
 	$(call syn_flow,synth,1) clean_synth >/dev/null; \
 	rm -f $(SYN_REPORTS)/timing_summary.txt $(SYN_REPORTS)/timing_paths.rpt; \
@@ -78,9 +82,10 @@ PNR_REPORTS = $(SYN_WORK)/reports/asap7/$(syn_nick)/pnr
 
 .PHONY: pnr-report
 pnr pnr-report: BUILD = small
+pnr: SYN_ABC_AREA = 1
 
 pnr: synth-check
-	@echo "pnr: $(UNIT) ($(SYN_TOP)) at build $(BUILD) on $(SYN_CORES) cores"
+	@echo "pnr: $(UNIT) ($(SYN_TOP)) at build $(BUILD) on $(SYN_CORES) cores, ABC_AREA=$(SYN_ABC_AREA) hierarchical=$(SYN_HIERARCHICAL)"
 	@set -eo pipefail; $(syn_sources); mkdir -p $(PNR_LOGS); \
 	$(call syn_flow,pnr,$(PNR_MOCK_MEMORIES)) finish 2>&1 | tee $(PNR_LOGS)/flow.log; \
 	echo "pnr: reports in $(PNR_REPORTS)"

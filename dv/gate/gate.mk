@@ -3,6 +3,9 @@
 GATE_BUILD ?= small
 GATE_TEST ?= regress
 GATE_NETLIST ?= $(SYN_WORK)/results/asap7/gk_tm_$(GATE_BUILD)/pnr/6_final.v
+# Leave out the proof and cover binds, because they reach into unit instances that a flat
+# netlist does not have.
+GATE_TB_SOURCES = $(filter-out formal/% dv/cover/%,$(TB_SOURCES))
 GATE_OUT = $(abspath $(or $(OUT),build))/gate
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LOGIC_CELLS = $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v))
@@ -19,10 +22,10 @@ gate-netlist:
 # which Verilator does not run, so the flow's dff.v and a model of the reset flip-flop stand in.
 gate-test: gate-netlist $(TB_PY)
 	@mkdir -p $(GATE_OUT)/tb/$(GATE_BUILD)
-	@echo "gate-test: building the $(GATE_BUILD) netlist bench"
+	@echo "gate-test: building the $(GATE_BUILD) bench on $(GATE_NETLIST)"
 	@$(VERILATOR) $(TB_VFLAGS) -Wno-lint -Wno-style -Wno-SPECIFYIGN $(GATE_DEFS) \
 	  rtl/common/gk_pkg.sv -F dv/macros/macros.f $(GATE_LOGIC_CELLS) $(GATE_CELLS)/dff.v \
-	  $(GATE_CELLS)/empty.v dv/gate/gk_gate_dffasr.sv $(GATE_NETLIST) $(TB_SOURCES) \
+	  $(GATE_CELLS)/empty.v dv/gate/gk_gate_dffasr.sv $(GATE_NETLIST) $(GATE_TB_SOURCES) \
 	  -Mdir $(GATE_OUT)/tb/$(GATE_BUILD) >$(GATE_OUT)/tb/build.log 2>&1 \
 	  || { tail -40 $(GATE_OUT)/tb/build.log; echo "gate-test: FAIL in the build"; exit 1; }
 	@$(TB_PY) dv/scripts/run_tests.py --out $(GATE_OUT)/tb --seed $(TB_SEED) -j 1 \
@@ -32,7 +35,7 @@ gate-test: gate-netlist $(TB_PY)
 gate-reset: gate-netlist
 	@mkdir -p $(GATE_OUT)/reset
 	@python3 dv/gate/credit_probe.py $(GATE_NETLIST) $(GATE_OUT)/reset/gate_credit.svh
-	@echo "gate-reset: building the $(GATE_BUILD) netlist bench in Icarus"
+	@echo "gate-reset: building the $(GATE_BUILD) bench on $(GATE_NETLIST) in Icarus"
 	@iverilog -g2012 -o $(GATE_OUT)/reset/tb_gate_reset -I $(GATE_OUT)/reset \
 	  $(subst +define+,-D,$(GATE_DEFS)) rtl/common/gk_pkg.sv $(addprefix dv/macros/,$(shell cat dv/macros/macros.f)) \
 	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(GATE_NETLIST) \

@@ -19,13 +19,15 @@ gate-netlist:
 	@test -s $(GATE_NETLIST) || { echo "gate: FAIL no netlist at $(GATE_NETLIST), run make pnr"; exit 1; }
 
 # One top-level test on the netlist in Verilator. The PDK's flip-flop models use UDP tables,
-# which Verilator does not run, so the flow's dff.v and a model of the reset flip-flop stand in.
+# which Verilator does not run, so the flow's dff.v and models of the reset flip-flop and the
+# true-output flip-flop stand in.
 gate-test: gate-netlist $(TB_PY)
 	@mkdir -p $(GATE_OUT)/tb/$(GATE_BUILD)
 	@echo "gate-test: building the $(GATE_BUILD) bench on $(GATE_NETLIST)"
 	@$(VERILATOR) $(TB_VFLAGS) -Wno-lint -Wno-style -Wno-SPECIFYIGN $(GATE_DEFS) \
 	  rtl/common/gk_pkg.sv -F dv/macros/macros.f $(GATE_LOGIC_CELLS) $(GATE_CELLS)/dff.v \
-	  $(GATE_CELLS)/empty.v dv/gate/gk_gate_dffasr.sv $(GATE_NETLIST) $(GATE_TB_SOURCES) \
+	  $(GATE_CELLS)/empty.v dv/gate/gk_gate_dffasr.sv dv/gate/gk_gate_dffhq.sv $(GATE_NETLIST) \
+	  $(GATE_TB_SOURCES) \
 	  -Mdir $(GATE_OUT)/tb/$(GATE_BUILD) >$(GATE_OUT)/tb/build.log 2>&1 \
 	  || { tail -40 $(GATE_OUT)/tb/build.log; echo "gate-test: FAIL in the build"; exit 1; }
 	@$(TB_PY) dv/scripts/run_tests.py --out $(GATE_OUT)/tb --seed $(TB_SEED) -j 1 \

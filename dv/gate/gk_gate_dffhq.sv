@@ -1,0 +1,15 @@
+// Flip-flop with a true output for Verilator
+// Synthesis maps flip-flops without reset to this cell, whose PDK model uses UDP tables that
+// Verilator does not run, and the flow's dff.v covers only the inverting cells.
+module DFFHQx4_ASAP7_75t_R (
+    output logic Q,
+    input  logic D,
+    input  logic CLK
+);
+
+  // Store the data
+  always_ff @(posedge CLK) begin
+    Q <= D;
+  end
+
+endmodule

@@ -1,6 +1,6 @@
 // Flip-flop with a true output for Verilator
-// Synthesis maps flip-flops without reset to this cell, whose PDK model uses UDP tables that
-// Verilator does not run, and the flow's dff.v covers only the inverting cells.
+// Synthesis maps flip-flops without reset to this cell. Its PDK model uses UDP tables, which
+// the Verilator bench cannot run, and the flow's dff.v covers only the inverting cells.
 module DFFHQx4_ASAP7_75t_R (
     output logic Q,
     input  logic D,

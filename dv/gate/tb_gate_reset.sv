@@ -73,9 +73,13 @@ module tb_gate_reset;
   initial clk = 1'b0;
   always #1250 clk = ~clk;
 
-  // Check every control output and the credit counter
+  // Check every control output and the credit counter.
+  // The outputs are copied into one vector first, because Icarus 13 sometimes reports a
+  // concatenation of known bits as unknown when $isunknown is given it directly.
   task automatic check_known(input int unsigned cycle);
-    if ($isunknown({s_tready, m_tvalid, pready, pslverr, irq})) begin
+    logic [4:0] controls;
+    controls = {s_tready, m_tvalid, pready, pslverr, irq};
+    if ($isunknown(controls)) begin
       errors++;
       if (errors <= 10) begin
         $display("ERROR cycle %0d: tready %b tvalid %b pready %b pslverr %b irq %b", cycle,

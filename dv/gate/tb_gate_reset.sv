@@ -123,6 +123,7 @@ module tb_gate_reset;
       check_known(cycle);
       if (cycle % 500 == 0) begin
         $display("gate: cycle %0d, %0d errors", cycle, errors);
+        $fflush();
       end
     end
     if (errors == 0) begin

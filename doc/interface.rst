@@ -721,8 +721,8 @@ A cost is a 14-bit length in bytes times a 16-bit inverse, so it is below C = 9,
      - Real time in units of 1/256 cycle. now advances by 256 every cycle from 0 at reset
 
 The weight cost of a packet is length × INV_WEIGHT, its link cost length × LINK_INV and its
-committed cost length × COMMIT_INV_RATE. A decision uses the registers in force when it starts,
-for head packets fetched before a commit as well (see Changes at a commit).
+committed cost length × COMMIT_INV_RATE. A decision uses the set in force when it starts, for
+head packets fetched before a commit as well (see Changes at a commit).
 
 Class picker
 ~~~~~~~~~~~~
@@ -807,36 +807,83 @@ Each slice has a committed bucket, a peak bucket and a cap bucket for each of cl
 Every bucket is refilled by its rate, up to its depth, in every cycle that is a multiple of 8,
 except after a commit (see Changes at a commit). A committed decision takes the packet length
 from the committed and the peak bucket, and an excess decision from the peak bucket. The
-UNLIMITED bit of PEAK_RATE, CAP0_RATE or CAP1_RATE holds that bucket full. A change of depth does
-not refill a bucket, and tokens above a lowered depth are clipped at the next refill.
+UNLIMITED bit of PEAK_RATE, CAP0_RATE or CAP1_RATE holds that bucket full, for PEAK_RATE from the
+switch to the set that holds it (see Changes at a commit). A change of depth does not refill a
+bucket, and tokens above a lowered depth are clipped at the next refill.
 
 A peak or cap depth below rate + 9,216 bytes is treated as that minimum. A committed depth below
 rate + 36,864 bytes (four maximum packets) is treated as that minimum, so that a refill never
 clips tokens that a backlogged committed slice is owed. The floor follows from the longest wait
-of a slice that holds committed tokens. Because of the 72-cell limit on decided packets, at most
-three maximum packets of link time are queued ahead of the slice when it enters the committed
-tier, the limit and the one decision made while the count catches up. From then on it wins every
-decision slot, or shares the slots by key with other committed slices. Because the committed
-rates add up to no more than the link rate, its tokens grow by at most the link time queued
-ahead of it, and they are never more than one maximum packet below zero.
+of a slice that holds committed tokens. Decisions never stop for a commit, so the slice waits
+only on the link time queued ahead of it. Because of the 72-cell limit on decided packets, up to
+143 cells are queued ahead of the slice when it enters the committed tier: 71 cells below the
+limit, the decision that passes it, and the one decision made while the count catches up. That
+is 36,608 bytes, within four maximum packets. From then on the slice wins every decision slot,
+or shares the slots by key with other committed slices. Because the committed rates add up to no
+more than the link rate, its tokens grow by at most the link time queued ahead of it, and they
+are never more than one maximum packet below zero.
 
 Changes at a commit
 ~~~~~~~~~~~~~~~~~~~
 
-A decision starts in its first cycle. Let a be the access cycle of a COMMIT write. Every
-decision that starts in cycle a or earlier uses the old set, and every decision that starts in
-cycle a + 1 or later uses the new set for every packet it compares or serves. This covers
-INV_WEIGHT, LINK_INV and COMMIT_INV_RATE, including the costs of head packets fetched before the
-commit, and the COMMIT_RATE and UNLIMITED bits that decide the tiers.
+The scheduler orders the slices by the departure settings: INV_WEIGHT, LINK_INV,
+COMMIT_INV_RATE, whether COMMIT_RATE is zero, and PEAK_RATE.UNLIMITED. It keeps two copies of
+them: the set in force, which every decision uses, and the newest committed set. After a commit it
+recomputes the costs of every fetched head packet with the newest set while decisions go on at
+the full rate with the set in force. When the recompute ends, every slice switches to the newest
+set in one cycle, the switch cycle w, between two decisions. Decisions never stop for a commit.
 
-To do this, the scheduler recomputes the costs of every head packet slot after the commit and
-then reloads F = S + weight cost and the committed key of every slice from the new costs. No
-decision starts in cycles a + 1 to a + 10 × NUM_SLICES + 4 (a + 644 in the default build), and a
-commit in that time starts the pause again. The egress goes on sending the decisions made before
-the commit, so the link can go idle for part of the pause.
+A decision starts in its first cycle, which is even, and ends in its second cycle, which is odd.
+Let a be the access cycle of a COMMIT write. The recompute starts in cycle a + 1, and w is the
+first odd cycle at or after a + 10 × NUM_SLICES + 5 (a + 645 in the default build, a + 85 in the
+small build). Every decision that starts in cycle w − 1 or earlier uses the old set, and every
+decision that starts in cycle w + 1 or later uses the new set for every packet it compares or
+serves, including the packets fetched before the commit.
 
-The buckets use the new rates and depths from the first refill in cycle a + 1 or later. A
-refill due in cycle a + 1, a + 2 or a + 3 is made in cycle a + 4 instead, with the new set.
+The switch changes the slice state as follows:
+
+* The decision that ends in cycle w is completed with the old set. Its winner is charged the old
+  costs of the packet served, so S, V and D move as the Selection rules give with those costs.
+* Every slice, the winner included, takes F = S + weight cost and the key D + committed cost of
+  its head packet from the new costs, exactly as after a decision. S, D and V are not changed by
+  the switch itself.
+* The tiers of the decision that starts in cycle w + 1 are taken from the buckets by the Tiers
+  rule with the new COMMIT_RATE (zero or not) and PEAK_RATE.UNLIMITED.
+
+A second COMMIT write with access cycle a2 ≤ w − 2 cancels the switch of the first. The
+recompute starts again in cycle a2 + 1 with the newest set and ends with the switch of a2, in the
+first odd cycle at or after a2 + 10 × NUM_SLICES + 5. Decisions go on with the set in force, so a
+set that is replaced before its switch is never used by a decision. While commits follow each
+other faster than that, the set in force stays and the switch waits for the last one. A COMMIT
+write with access cycle w − 1 does not cancel the switch in cycle w, which is made with the set
+of the first commit, and its own recompute starts in cycle w as usual.
+
+COMMIT_DECISIONS shows the decision from which the set in force applies. Decision k is the
+packet that starts k-th on ``m_axis`` after reset, counted from 0, because decisions are sent in
+the order they are made. At the switch the register takes the number of decisions made since
+reset up to and including the decision that ends in cycle w, modulo 2^32. That number is the
+index of the first decision that uses the new set. The new value is read by every read whose
+setup cycle is w + 1 or later, and an earlier read returns the value of the switch before. The
+register is 0 after reset, because decision 0 is the first to use the reset set. Every commit
+whose recompute is not cancelled ends in a switch, also when it changes no departure setting,
+and a switch with no decision since the one before leaves the value as it was.
+
+For example, in the default build a COMMIT write with access cycle 10,000 gives w = 10,645. If
+1,500 decisions have been made by the end of cycle 10,645, a read of COMMIT_DECISIONS with
+setup cycle 10,646 or later returns 1,500. Packets 0 to 1,499 on ``m_axis`` used the old set and
+packet 1,500 is the first that used the new one. A second COMMIT write with access cycle 10,300
+would cancel that switch and move it to cycle 10,945, and the set of the first commit would
+never apply. A second write with access cycle 10,644 would not, and its switch would follow in
+cycle 11,289.
+
+The buckets follow the active set in real time and are not part of the switch. The first
+refill in cycle a + 1 or later uses the new rates and depths, and a refill due in cycle a + 1,
+a + 2 or a + 3 is made in cycle a + 4 instead. A commit or a switch neither refills nor clears a
+bucket. Every decision debits the buckets by the Shaper rules, as a committed or an excess
+decision under the set it used. PEAK_RATE.UNLIMITED holds the peak bucket full while the set in
+force sets it. When the new set sets it, the bucket is full from cycle w + 1. When the new set
+clears it, the bucket is full in cycle w and keeps every debit from cycle w on.
+CAP0_RATE.UNLIMITED and CAP1_RATE.UNLIMITED hold their buckets full from cycle a + 1.
 
 CLASS_QUANTUM is read when the DRR pointer moves to a class in cycle a + 1 or later, and
 FLOW_QUANTUM at every queue operation in cycle a + 1 or later. Both act when packets are fetched,
@@ -852,7 +899,8 @@ reference needs no link rate and is not disturbed by credit stalls. The work is 
 the slices backlogged in the reference in proportion to their weights, 2^16 / INV_WEIGHT. A
 slice whose backlog runs out takes only what it holds, and the rest of that work is divided
 among the others in the same way. The weights of a commit apply in the reference from the same
-decision as in the scheduler, where decision k is the k-th packet on ``m_axis`` since reset.
+decision as in the scheduler, decision COMMIT_DECISIONS read after the switch (see Changes at a
+commit).
 
 A packet arrives at the reference in the cycle in which the reorder engine releases it
 (``tlast`` + 26 for a packet that is not held). A slice is backlogged in the reference while the
@@ -994,6 +1042,11 @@ Global registers
      - RW
      - 0
      - [31:0] free for software
+   * - 0x001C
+     - COMMIT_DECISIONS
+     - RO
+     - 0
+     - [31:0] index of the first decision that used the set in force (see Changes at a commit)
    * - 0x0020
      - INT_STATUS
      - RW1C
@@ -1259,7 +1312,8 @@ the next read. A write takes effect at the end of its access cycle.
 nothing:
 
 * any access to an unmapped address, including a slice block or counter with s ≥ NUM_SLICES,
-* a write to ID, VERSION, BUILD0, BUILD1, STATUS, CREDIT_OVERFLOWS, FREE_CELLS or any counter
+* a write to ID, VERSION, BUILD0, BUILD1, STATUS, COMMIT_DECISIONS, CREDIT_OVERFLOWS, FREE_CELLS
+  or any counter
   word,
 * a write whose resulting field value is out of range, as listed below.
 
@@ -1321,10 +1375,10 @@ packet, so admission and reordering switch at the same packet.
        flow)
    * - FLOW_QUANTUM
      - At each queue operation
-   * - INV_WEIGHT, LINK_INV, COMMIT_INV_RATE
-     - At the start of each decision, for fetched packets too (see Changes at a commit)
-   * - Rates, depths and UNLIMITED bits
-     - At every refill, and UNLIMITED at the start of each decision (see Changes at a commit)
+   * - INV_WEIGHT, LINK_INV, COMMIT_INV_RATE, COMMIT_RATE zero or not, PEAK_RATE.UNLIMITED
+     - From decision COMMIT_DECISIONS, for fetched packets too (see Changes at a commit)
+   * - Rates and depths, CAP0_RATE.UNLIMITED and CAP1_RATE.UNLIMITED
+     - At every refill from cycle a + 1 (see Changes at a commit)
    * - CLASS_QUANTUM
      - When the DRR pointer moves to the class and credits it
    * - TICK_FACTOR
@@ -1373,5 +1427,8 @@ Requests that meet
      - The updates go first and the read waits for a cycle without one.
    * - COMMIT write while COMMIT_BUSY
      - Refused with ``pslverr_o``.
+   * - COMMIT write while the scheduler recomputes costs for an earlier commit
+     - The earlier switch is cancelled, decisions keep the set in force, and the recompute starts
+       again with the newest set (see Changes at a commit).
    * - Cap register write while CAP_BUSY
      - Refused with ``pslverr_o``.

@@ -10,6 +10,7 @@
 #define GK_STATUS                 0x0010u
 #define GK_COMMIT                 0x0014u
 #define GK_SCRATCH                0x0018u
+#define GK_COMMIT_DECISIONS       0x001Cu
 #define GK_INT_STATUS             0x0020u
 #define GK_INT_ENABLE             0x0024u
 #define GK_CREDIT_OVERFLOWS       0x0028u

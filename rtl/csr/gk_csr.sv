@@ -25,6 +25,7 @@ module gk_csr
     input  logic           [NUM_INIT_UNITS-1:0] unit_init_done_i,
     output logic                                init_done_o,
     input  logic                                commit_busy_i,
+    input  logic           [              31:0] commit_decisions_i,
     input  logic                                ing_drop_valid_i,
     input  gk_drop_t                            ing_drop_i,
     input  logic                                ro_drop_valid_i,
@@ -146,7 +147,7 @@ module gk_csr
         paddr_i[APB_ADDR_W-1:2], 2'b00
       })
         ADDR_ID, ADDR_VERSION, ADDR_BUILD0, ADDR_BUILD1, ADDR_STATUS, ADDR_CREDIT_OVERFLOWS,
-        ADDR_FREE_CELLS:
+        ADDR_FREE_CELLS, ADDR_COMMIT_DECISIONS:
         dec_sel = SEL_READ_ONLY;
         ADDR_COMMIT: dec_sel = SEL_COMMIT;
         ADDR_SCRATCH: dec_sel = SEL_SCRATCH;
@@ -183,6 +184,7 @@ module gk_csr
           ADDR_BUILD1: read_value = {16'(NUM_CELLS), 16'(NUM_CONTEXTS)};
           ADDR_STATUS: read_value = status_value;
           ADDR_FREE_CELLS: read_value = 32'(free_cells_i);
+          ADDR_COMMIT_DECISIONS: read_value = commit_decisions_i;
           default: read_value = credit_overflows_q;
         endcase
       end

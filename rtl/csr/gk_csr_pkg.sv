@@ -19,6 +19,7 @@ package gk_csr_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h0010;
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] ADDR_SCRATCH = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT_DECISIONS = 16'h001C;
   localparam logic [APB_ADDR_W-1:0] ADDR_INT_STATUS = 16'h0020;
   localparam logic [APB_ADDR_W-1:0] ADDR_INT_ENABLE = 16'h0024;
   localparam logic [APB_ADDR_W-1:0] ADDR_CREDIT_OVERFLOWS = 16'h0028;

@@ -3,35 +3,37 @@ module gk_sched
   import gk_pkg::*;
   import gk_sched_pkg::*;
 (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          init_done_i,
-    input  logic                                          commit_i,
-    input  gk_slice_cfg_t  [NUM_SLICES-1:0]               slice_cfg_i,
-    input  gk_global_cfg_t                                global_cfg_i,
-    input  logic                                          enq_note_valid_i,
-    input  gk_queue_t                                     enq_note_i,
-    output logic                                          deq_req_valid_o,
-    input  logic                                          deq_req_ready_i,
-    output gk_queue_t                                     deq_req_o,
-    input  logic                                          deq_rsp_valid_i,
-    input  gk_pkt_t                                       deq_rsp_i,
-    output logic                                          dec_valid_o,
-    input  logic                                          dec_ready_i,
-    output gk_pkt_t                                       dec_o,
-    input  logic                                          sent_valid_i,
-    input  logic           [ PKT_CELLS_W-1:0]               sent_cells_i,
-    input  gk_tier_t       [NUM_SLICES-1:0]               tier_i,
-    input  logic           [NUM_SLICES-1:0][NUM_CAPS-1:0] cap_ok_i,
-    output logic                                          shp_deq_valid_o,
-    output logic                                          shp_deq_commit_o,
-    output logic           [   SLICE_W-1:0]               shp_deq_slice_o,
-    output logic           [     LEN_W-1:0]               shp_deq_len_o,
-    output logic                                          shp_cap_take_valid_o,
-    output gk_tag_t                                       shp_cap_take_o,
-    output logic                                          shp_cap_fix_valid_o,
-    output gk_tag_t                                       shp_cap_fix_o,
-    output logic           [     LEN_W-1:0]               shp_cap_fix_len_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           init_done_i,
+    input  logic                                           commit_i,
+    input  gk_slice_cfg_t  [ NUM_SLICES-1:0]               slice_cfg_i,
+    input  gk_global_cfg_t                                 global_cfg_i,
+    input  logic                                           enq_note_valid_i,
+    input  gk_queue_t                                      enq_note_i,
+    output logic                                           deq_req_valid_o,
+    input  logic                                           deq_req_ready_i,
+    output gk_queue_t                                      deq_req_o,
+    input  logic                                           deq_rsp_valid_i,
+    input  gk_pkt_t                                        deq_rsp_i,
+    output logic                                           dec_valid_o,
+    input  logic                                           dec_ready_i,
+    output gk_pkt_t                                        dec_o,
+    input  logic                                           sent_valid_i,
+    input  logic           [PKT_CELLS_W-1:0]               sent_cells_i,
+    input  gk_tier_t       [ NUM_SLICES-1:0]               tier_i,
+    input  logic           [ NUM_SLICES-1:0][NUM_CAPS-1:0] cap_ok_i,
+    output logic                                           shp_deq_valid_o,
+    output logic                                           shp_deq_commit_o,
+    output logic           [    SLICE_W-1:0]               shp_deq_slice_o,
+    output logic           [      LEN_W-1:0]               shp_deq_len_o,
+    output logic                                           shp_cap_take_valid_o,
+    output gk_tag_t                                        shp_cap_take_o,
+    output logic                                           shp_cap_fix_valid_o,
+    output gk_tag_t                                        shp_cap_fix_o,
+    output logic           [      LEN_W-1:0]               shp_cap_fix_len_o,
+    output logic                                           shp_set_load_o,
+    output logic           [           31:0]               commit_decisions_o
 );
 
   `include "gk_assert.svh"
@@ -49,7 +51,7 @@ module gk_sched
   logic [CLASS_W-1:0] picked_cls;
   logic push_valid, debit_valid;
   logic [SLICE_W-1:0] push_slice;
-  gk_head_t push_data;
+  gk_slot_t push_data;
   gk_tag_t debit_tag;
   logic [LEN_W-1:0] debit_len;
 
@@ -62,13 +64,18 @@ module gk_sched
   gk_cand_t [NUM_SLICES-1:0] cand;
   logic [NUM_SLICES-1:0][VT_W-1:0] leaf_s, leaf_f, leaf_d;
 
-  // Cost recompute after a commit
-  logic [HEAD_LEVEL_W-1:0] peek_level, fix_level;
-  logic [NUM_SLICES-1:0] peek_busy;
+  // Cost recompute after a commit, and the inverses in force
+  logic [HEAD_PTR_W-1:0] peek_slot, fix_slot;
   logic [NUM_SLICES-1:0][LEN_W-1:0] peek_len;
-  logic fix_valid, reload, sweep_busy;
+  logic fix_valid, soon, switch_set, set_load, set_idle;
   logic [SLICE_W-1:0] fix_slice;
+  logic [LEN_W-1:0] fix_len;
   gk_cost_t fix_cost;
+  gk_inv_t [NUM_SLICES-1:0] force_inv_q;
+  logic [INV_W-1:0] force_link_inv_q;
+
+  // Decisions made since reset, and the first one of the set in force
+  logic [31:0] decisions_q, decisions_next, commit_decisions_q;
 
   // Tree
   gk_best_t [NUM_GROUPS-1:0] group_key_q, group_fb_q;
@@ -132,6 +139,8 @@ module gk_sched
       .rst_ni,
       .slice_cfg_i,
       .global_cfg_i,
+      .force_inv_i     (force_inv_q),
+      .force_link_inv_i(force_link_inv_q),
       .want_i          (want),
       .cls_i           (pick_cls),
       .head_count_i    (head_count),
@@ -161,19 +170,40 @@ module gk_sched
       .clk_i,
       .rst_ni,
       .commit_i,
-      .phase_b_i   (phase_b_q),
+      .phase_b_i  (phase_b_q),
       .slice_cfg_i,
       .global_cfg_i,
-      .peek_level_o(peek_level),
-      .peek_busy_i (peek_busy),
-      .peek_len_i  (peek_len),
-      .fix_valid_o (fix_valid),
-      .fix_slice_o (fix_slice),
-      .fix_level_o (fix_level),
-      .fix_cost_o  (fix_cost),
-      .reload_o    (reload),
-      .busy_o      (sweep_busy)
+      .peek_slot_o(peek_slot),
+      .peek_len_i (peek_len),
+      .fix_valid_o(fix_valid),
+      .fix_slice_o(fix_slice),
+      .fix_slot_o (fix_slot),
+      .fix_len_o  (fix_len),
+      .fix_cost_o (fix_cost),
+      .soon_o     (soon),
+      .switch_o   (switch_set),
+      .load_o     (set_load),
+      .idle_o     (set_idle)
   );
+
+  // Follow the active inverses while no recompute is pending, and take the newest ones in the
+  // cycle before the switch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_inv_q      <= '0;
+      force_link_inv_q <= '0;
+    end else if (set_load) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        force_inv_q[s] <= '{
+            inv_weight: slice_cfg_i[s].inv_weight,
+            commit_inv_rate: slice_cfg_i[s].commit_inv_rate
+        };
+      end
+      force_link_inv_q <= global_cfg_i.link_inv;
+    end
+  end
+
+  assign shp_set_load_o = set_load;
 
   // Hold picked packets and keep the leaf state per slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
@@ -189,12 +219,15 @@ module gk_sched
         .next_cost_o (next_cost[s]),
         .popped_o    (popped[s]),
         .count_o     (head_count[s]),
-        .peek_level_i(peek_level),
-        .peek_busy_o (peek_busy[s]),
+        .peek_slot_i (peek_slot),
         .peek_len_o  (peek_len[s]),
         .fix_i       (fix_valid && (fix_slice == SLICE_W'(s))),
-        .fix_level_i (fix_level),
-        .fix_cost_i  (fix_cost)
+        .fix_slot_i  (fix_slot),
+        .fix_len_i   (fix_len),
+        .fix_cost_i  (fix_cost),
+        .soon_i      (soon),
+        .switch_i    (switch_set),
+        .idle_i      (set_idle)
     );
 
     gk_sched_leaf u_leaf (
@@ -210,7 +243,7 @@ module gk_sched
         .now_i       (now_q),
         .win_i       (leaf_win[s]),
         .win_commit_i(win_commit),
-        .reload_i    (reload),
+        .reload_i    (switch_set),
         .cand_o      (cand[s]),
         .live_o      (live[s]),
         .s_o         (leaf_s[s]),
@@ -283,9 +316,8 @@ module gk_sched
     end
   end
 
-  // Leave room in the output FIFO for the decision in flight, and hold decisions while costs are
-  // recomputed
-  assign go = init_done_i && !sweep_busy && ((32'(out_count_q) + 32'(made_q) + 1) <= OUT_DEPTH)
+  // Leave room in the output FIFO for the decision in flight
+  assign go = init_done_i && ((32'(out_count_q) + 32'(made_q) + 1) <= OUT_DEPTH)
       && ((ahead_q + ahead_made) < AHEAD_W'(AHEAD_LIMIT_CELLS));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -361,6 +393,23 @@ module gk_sched
       end
     end
   end
+
+  // Count decisions, and keep the count at the switch as the first decision of the new set
+  assign decisions_next = decisions_q + 32'(decide);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decisions_q        <= '0;
+      commit_decisions_q <= '0;
+    end else begin
+      decisions_q <= decisions_next;
+      if (switch_set) begin
+        commit_decisions_q <= decisions_next;
+      end
+    end
+  end
+
+  assign commit_decisions_o = commit_decisions_q;
 
   // Keep what the V update and the shaper need from the decision
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -6,7 +6,7 @@ module gk_sched_head
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      push_i,
-    input  gk_head_t                  push_data_i,
+    input  gk_slot_t                  push_data_i,
     input  logic                      pop_i,
     output logic                      head_valid_o,
     output logic                      next_valid_o,
@@ -14,43 +14,57 @@ module gk_sched_head
     output gk_cost_t                  next_cost_o,
     output gk_pkt_t                   popped_o,
     output logic     [HEAD_CNT_W-1:0] count_o,
-    input  logic     [HEAD_LEVEL_W-1:0] peek_level_i,
-    output logic                        peek_busy_o,
-    output logic     [       LEN_W-1:0] peek_len_o,
-    input  logic                        fix_i,
-    input  logic     [HEAD_LEVEL_W-1:0] fix_level_i,
-    input  gk_cost_t                    fix_cost_i
+    input  logic     [HEAD_PTR_W-1:0] peek_slot_i,
+    output logic     [     LEN_W-1:0] peek_len_o,
+    input  logic                      fix_i,
+    input  logic     [HEAD_PTR_W-1:0] fix_slot_i,
+    input  logic     [     LEN_W-1:0] fix_len_i,
+    input  gk_cost_t                  fix_cost_i,
+    input  logic                      soon_i,
+    input  logic                      switch_i,
+    input  logic                      idle_i
 );
 
   `include "gk_assert.svh"
 
-  gk_head_t mem_q[HEAD_DEPTH];
-  logic [HEAD_PTR_W-1:0] rd_ptr_q, wr_ptr_q, popped_ptr_q, next_ptr, peek_ptr, fix_ptr;
+gk_slot_t mem_q[HEAD_DEPTH];
+  logic [HEAD_PTR_W-1:0] rd_ptr_q, wr_ptr_q, popped_ptr_q, next_ptr;
   logic [HEAD_CNT_W-1:0] count_q;
+  logic [HEAD_DEPTH-1:0] fix_hit;
 
   function automatic logic [HEAD_PTR_W-1:0] ptr_inc(logic [HEAD_PTR_W-1:0] ptr);
     return (ptr == HEAD_PTR_W'(HEAD_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Slot of an entry counted from the head
-  function automatic logic [HEAD_PTR_W-1:0] ptr_add(logic [HEAD_PTR_W-1:0] ptr,
-                                                    logic [HEAD_LEVEL_W-1:0] level);
-    logic [HEAD_PTR_W:0] sum;
-    sum = (HEAD_PTR_W + 1)'(ptr) + (HEAD_PTR_W + 1)'(level);
-    return (sum >= (HEAD_PTR_W + 1)'(HEAD_DEPTH)) ? HEAD_PTR_W'(sum - HEAD_DEPTH) : HEAD_PTR_W'(sum);
-  endfunction
-
   assign next_ptr = ptr_inc(rd_ptr_q);
-  assign peek_ptr = ptr_add(rd_ptr_q, peek_level_i);
-  assign fix_ptr  = ptr_add(rd_ptr_q, fix_level_i);
 
-  // Store entries and rewrite costs, payload is not reset
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      mem_q[wr_ptr_q] <= push_data_i;
+  // Rewrite the new costs only where the slot still holds a packet of the length that was costed.
+  // A slot can be popped and pushed again between the read and the write, and a packet of the
+  // same length has the same costs.
+  always_comb begin
+    for (int p = 0; p < HEAD_DEPTH; p++) begin
+      fix_hit[p] = fix_i && (fix_slot_i == HEAD_PTR_W'(p))
+          && (mem_q[p].head.pkt.info.len == fix_len_i)
+          && !(push_i && (wr_ptr_q == HEAD_PTR_W'(p)));
     end
-    if (fix_i) begin
-      mem_q[fix_ptr].cost <= fix_cost_i;
+  end
+
+  // Store entries, rewrite new costs and switch every slot to them, payload is not reset
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < HEAD_DEPTH; p++) begin
+      if (push_i && (wr_ptr_q == HEAD_PTR_W'(p))) begin
+        mem_q[p] <= push_data_i;
+        if (switch_i) begin
+          mem_q[p].head.cost <= push_data_i.cost_next;
+        end
+      end else begin
+        if (fix_hit[p]) begin
+          mem_q[p].cost_next <= fix_cost_i;
+        end
+        if (switch_i) begin
+          mem_q[p].head.cost <= mem_q[p].cost_next;
+        end
+      end
     end
   end
 
@@ -72,20 +86,35 @@ module gk_sched_head
     end
   end
 
+  // Show the new costs of the next packet in the cycle before the switch, for the winner's
+  // precompute, and those of the head in the switch cycle, for the reload
   assign head_valid_o = count_q != '0;
   assign next_valid_o = count_q > HEAD_CNT_W'(1);
-  assign head_o = mem_q[rd_ptr_q];
-  assign next_cost_o = mem_q[next_ptr].cost;
-  assign popped_o = mem_q[popped_ptr_q].pkt;
+  assign head_o = '{
+          pkt: mem_q[rd_ptr_q].head.pkt,
+          cost: switch_i ? mem_q[rd_ptr_q].cost_next : mem_q[rd_ptr_q].head.cost
+      };
+  assign next_cost_o = soon_i ? mem_q[next_ptr].cost_next : mem_q[next_ptr].head.cost;
+  assign popped_o = mem_q[popped_ptr_q].head.pkt;
   assign count_o = count_q;
-  assign peek_busy_o = HEAD_CNT_W'(peek_level_i) < count_q;
-  assign peek_len_o = mem_q[peek_ptr].pkt.info.len;
+  assign peek_len_o = mem_q[peek_slot_i].head.pkt.info.len;
 
   // Never overfill or pop an empty FIFO
   `GK_ASSERT_NEVER(head_overflow_a, push_i && !pop_i && (count_q == HEAD_CNT_W'(HEAD_DEPTH)))
   `GK_ASSERT_NEVER(head_underflow_a, pop_i && (count_q == '0))
 
-  // A cost rewrite hits a held entry that neither moves nor is replaced
-  `GK_ASSERT_NEVER(fix_moved_a, fix_i && (pop_i || (HEAD_CNT_W'(fix_level_i) >= count_q)))
+  // Every rewrite lands before the switch
+  `GK_ASSERT_NEVER(fix_at_switch_a, fix_i && (soon_i || switch_i))
+
+  // Both cost sets agree on every held packet while no recompute is pending
+  for (genvar p = 0; p < HEAD_DEPTH; p++) begin : g_held
+    logic [HEAD_PTR_W:0] offset, level;
+    assign offset = (HEAD_PTR_W + 1)'(p) + (HEAD_PTR_W + 1)'(HEAD_DEPTH)
+        - (HEAD_PTR_W + 1)'(rd_ptr_q);
+    assign level = (offset >= (HEAD_PTR_W + 1)'(HEAD_DEPTH))
+        ? offset - (HEAD_PTR_W + 1)'(HEAD_DEPTH) : offset;
+    `GK_ASSERT(costs_agree_a,
+               idle_i && (32'(level) < 32'(count_q)) |-> mem_q[p].head.cost == mem_q[p].cost_next)
+  end
 
 endmodule

@@ -55,10 +55,10 @@ module gk_sched_leaf
     commit_ok_d = commit_ok_q;
     peak_ok_d   = peak_ok_q;
     if (phase_b_i) begin
-      commit_ok_d = (win_i && win_commit_i) ? level_above(tier_i.commit, head_i.pkt.info.len)
-                                            : level_above(tier_i.commit, '0);
-      peak_ok_d = win_i ? level_above(tier_i.peak, head_i.pkt.info.len)
-                        : level_above(tier_i.peak, '0);
+      commit_ok_d = (win_i && win_commit_i) ? level_above(tier_i.commit, head_i.pkt.info.len) :
+          level_above(tier_i.commit, '0);
+      peak_ok_d = win_i ? level_above(tier_i.peak, head_i.pkt.info.len) :
+          level_above(tier_i.peak, '0);
     end
   end
 
@@ -77,8 +77,7 @@ module gk_sched_leaf
   // Offer the leaf to the tree
   always_comb begin
     cand_o = '0;
-    cand_o.key_valid = head_valid_i &&
-        ((in_commit && ready_k_q) || (in_excess && f_ok && elig_q));
+    cand_o.key_valid = head_valid_i && ((in_commit && ready_k_q) || (in_excess && f_ok && elig_q));
     cand_o.key_tier = !in_commit;
     cand_o.key = in_commit ? key_q : f_q;
     cand_o.fb_valid = head_valid_i && in_excess;
@@ -119,7 +118,7 @@ module gk_sched_leaf
 
   // Keep the S of a slice held outside the excess set within C of V. S + C is kept in a register,
   // so the test is one compare with V.
-  assign trail_s = !live && !retire_s && vt_lt(s_reach_q, vtime_i);
+  assign trail_s  = !live && !retire_s && vt_lt(s_reach_q, vtime_i);
 
   // Update on a win, retire or load in the second cycle
   always_comb begin
@@ -177,27 +176,27 @@ module gk_sched_leaf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s_q        <= '0;
-      f_q        <= '0;
-      d_q        <= '0;
-      key_q      <= '0;
-      ready_f_q  <= 1'b0;
-      ready_k_q  <= 1'b0;
-      elig_q     <= 1'b0;
-      trailed_q  <= 1'b0;
+      s_q         <= '0;
+      f_q         <= '0;
+      d_q         <= '0;
+      key_q       <= '0;
+      ready_f_q   <= 1'b0;
+      ready_k_q   <= 1'b0;
+      elig_q      <= 1'b0;
+      trailed_q   <= 1'b0;
       commit_ok_q <= 1'b0;
-      peak_ok_q  <= 1'b0;
+      peak_ok_q   <= 1'b0;
     end else begin
-      s_q       <= s_d;
-      f_q       <= f_d;
-      d_q       <= d_d;
-      key_q     <= key_d;
-      ready_f_q <= ready_f_d;
-      ready_k_q <= ready_k_d;
-      elig_q    <= elig_d;
-      trailed_q <= trailed_d;
+      s_q         <= s_d;
+      f_q         <= f_d;
+      d_q         <= d_d;
+      key_q       <= key_d;
+      ready_f_q   <= ready_f_d;
+      ready_k_q   <= ready_k_d;
+      elig_q      <= elig_d;
+      trailed_q   <= trailed_d;
       commit_ok_q <= commit_ok_d;
-      peak_ok_q <= peak_ok_d;
+      peak_ok_q   <= peak_ok_d;
     end
   end
 
@@ -208,6 +207,6 @@ module gk_sched_leaf
 
   // A leaf only wins with a ready head
   `GK_ASSERT(win_needs_head_a, win_i |-> phase_b_i && head_valid_i)
-  `GK_ASSERT_NEVER(win_at_reload_a, win_i && reload_i)
+  `GK_ASSERT(reload_in_phase_b_a, reload_i |-> phase_b_i)
 
 endmodule

@@ -51,6 +51,18 @@ package gk_sched_pkg;
     gk_cost_t cost;
   } gk_head_t;
 
+  // Head FIFO slot with the costs of the set in force and of the newest committed set
+  typedef struct packed {
+    gk_head_t head;
+    gk_cost_t cost_next;
+  } gk_slot_t;
+
+  // Inverses of one slice in force
+  typedef struct packed {
+    logic [INV_W-1:0] inv_weight;
+    logic [INV_W-1:0] commit_inv_rate;
+  } gk_inv_t;
+
   // Cost multiply in two halves of the inverse
   localparam int unsigned HALF_W = INV_W / 2;
   localparam int unsigned PART_W = LEN_W + HALF_W;
@@ -60,8 +72,6 @@ package gk_sched_pkg;
     logic [PART_W-1:0] hi;
   } gk_part_t;
 
-  // Head entry counted from the head
-  localparam int unsigned HEAD_LEVEL_W = $clog2(HEAD_DEPTH);
 
   // Request in flight to the queue manager
   typedef struct packed {

@@ -10,6 +10,8 @@ module gk_sched_req
     /* verilator lint_off UNUSEDSIGNAL */
     input  gk_global_cfg_t                                  global_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  gk_inv_t        [NUM_SLICES-1:0]                 force_inv_i,
+    input  logic           [     INV_W-1:0]                 force_link_inv_i,
     input  logic           [NUM_SLICES-1:0]                 want_i,
     input  logic           [NUM_SLICES-1:0][   CLASS_W-1:0] cls_i,
     input  logic           [NUM_SLICES-1:0][HEAD_CNT_W-1:0] head_count_i,
@@ -22,7 +24,7 @@ module gk_sched_req
     input  gk_pkt_t                                         deq_rsp_i,
     output logic                                            push_valid_o,
     output logic           [   SLICE_W-1:0]                 push_slice_o,
-    output gk_head_t                                        push_data_o,
+    output gk_slot_t                                        push_data_o,
     output logic                                            debit_valid_o,
     output gk_tag_t                                         debit_tag_o,
     output logic           [     LEN_W-1:0]                 debit_len_o,
@@ -49,6 +51,7 @@ module gk_sched_req
   gk_pkt_t rsp_pkt_q;
   gk_tag_t rsp_tag_q;
   gk_part_t part_w_q, part_l_q, part_c_q;
+  gk_part_t next_w_q, next_l_q, next_c_q;
 
   // Request for slices with a class to serve and room in the head FIFO
   always_comb begin
@@ -175,27 +178,41 @@ module gk_sched_req
       part_w_q    <= '0;
       part_l_q    <= '0;
       part_c_q    <= '0;
+      next_w_q    <= '0;
+      next_l_q    <= '0;
+      next_c_q    <= '0;
     end else begin
       rsp_valid_q <= deq_rsp_valid_i;
       if (deq_rsp_valid_i) begin
         rsp_pkt_q <= deq_rsp_i;
         rsp_tag_q <= rsp_tag;
-        part_w_q  <= part_mul(deq_rsp_i.info.len, slice_cfg_i[rsp_tag.slice].inv_weight);
-        part_l_q  <= part_mul(deq_rsp_i.info.len, global_cfg_i.link_inv);
-        part_c_q  <= part_mul(deq_rsp_i.info.len, slice_cfg_i[rsp_tag.slice].commit_inv_rate);
+        part_w_q  <= part_mul(deq_rsp_i.info.len, force_inv_i[rsp_tag.slice].inv_weight);
+        part_l_q  <= part_mul(deq_rsp_i.info.len, force_link_inv_i);
+        part_c_q  <= part_mul(deq_rsp_i.info.len, force_inv_i[rsp_tag.slice].commit_inv_rate);
+        next_w_q  <= part_mul(deq_rsp_i.info.len, slice_cfg_i[rsp_tag.slice].inv_weight);
+        next_l_q  <= part_mul(deq_rsp_i.info.len, global_cfg_i.link_inv);
+        next_c_q  <= part_mul(deq_rsp_i.info.len, slice_cfg_i[rsp_tag.slice].commit_inv_rate);
       end
     end
   end
 
-  // Add the halves on the way into the head FIFO
+  // Add the halves on the way into the head FIFO, costed with the set in force and with the
+  // newest set
   assign push_valid_o = rsp_valid_q;
   assign push_slice_o = rsp_tag_q.slice;
   assign push_data_o = '{
-          pkt: rsp_pkt_q,
-          cost: '{
-              wcost: part_sum(part_w_q),
-              lcost: part_sum(part_l_q),
-              ccost: part_sum(part_c_q)
+          head: '{
+              pkt: rsp_pkt_q,
+              cost: '{
+                  wcost: part_sum(part_w_q),
+                  lcost: part_sum(part_l_q),
+                  ccost: part_sum(part_c_q)
+              }
+          },
+          cost_next: '{
+              wcost: part_sum(next_w_q),
+              lcost: part_sum(next_l_q),
+              ccost: part_sum(next_c_q)
           }
       };
 

@@ -5,15 +5,15 @@ module gk_shaper_bucket
 #(
     parameter int unsigned FLOOR_PACKETS = 1
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  gk_bucket_cfg_t             cfg_i,
-    input  logic                       unlimited_i,
-    input  logic                       fill_i,
-    input  logic                       refill_i,
-    input  logic signed    [LEN_W+1:0] take_i,
-    output logic                       pos_o,
-    output logic signed [ LEVEL_W-1:0] level_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  gk_bucket_cfg_t               cfg_i,
+    input  logic                         unlimited_i,
+    input  logic                         fill_i,
+    input  logic                         refill_i,
+    input  logic signed    [  LEN_W+1:0] take_i,
+    output logic                         pos_o,
+    output logic signed    [LEVEL_W-1:0] level_o
 );
 
   `include "gk_assert.svh"

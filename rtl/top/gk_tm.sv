@@ -153,6 +153,8 @@ module gk_tm
   logic shp_cap_fix_valid;
   gk_sched_pkg::gk_tag_t shp_cap_fix;
   logic [LEN_W-1:0] shp_cap_fix_len;
+  logic shp_set_load;
+  logic [31:0] commit_decisions;
 
   // Flow cap window
   logic cap_req_valid;
@@ -361,7 +363,9 @@ module gk_tm
       .shp_cap_take_o      (shp_cap_take),
       .shp_cap_fix_valid_o (shp_cap_fix_valid),
       .shp_cap_fix_o       (shp_cap_fix),
-      .shp_cap_fix_len_o   (shp_cap_fix_len)
+      .shp_cap_fix_len_o   (shp_cap_fix_len),
+      .shp_set_load_o      (shp_set_load),
+      .commit_decisions_o  (commit_decisions)
   );
 
   gk_shaper u_shaper (
@@ -369,6 +373,7 @@ module gk_tm
       .rst_ni          (rst_ni),
       .commit_i        (commit),
       .slice_cfg_i     (slice_cfg),
+      .set_load_i      (shp_set_load),
       .deq_valid_i     (shp_deq_valid),
       .deq_commit_i    (shp_deq_commit),
       .deq_slice_i     (shp_deq_slice),
@@ -433,6 +438,7 @@ module gk_tm
       .unit_init_done_i ({qmgr_init_done, reorder_init_done, admit_init_done, bufmgr_init_done}),
       .init_done_o      (init_done),
       .commit_busy_i    (commit_busy),
+      .commit_decisions_i(commit_decisions),
       .ing_drop_valid_i (ing_drop_valid),
       .ing_drop_i       (ing_drop),
       .ro_drop_valid_i  (ro_drop_valid),

@@ -90,10 +90,14 @@ module tb_sched;
       .shp_cap_take_o      (shp_cap_take),
       .shp_cap_fix_valid_o (shp_cap_fix_valid),
       .shp_cap_fix_o       (shp_cap_fix),
-      .shp_cap_fix_len_o   (shp_cap_fix_len)
+      .shp_cap_fix_len_o   (shp_cap_fix_len),
+      .shp_set_load_o      (shp_set_load),
+      .commit_decisions_o  (commit_decisions)
   );
 
   logic commit;
+  logic shp_set_load;
+  logic [31:0] commit_decisions;
   logic sent_valid;
   logic [PKT_CELLS_W-1:0] sent_cells;
   longint sent_due[$];
@@ -104,6 +108,7 @@ module tb_sched;
       .rst_ni          (rst_n),
       .commit_i        (commit),
       .slice_cfg_i     (slice_cfg),
+      .set_load_i      (shp_set_load),
       .deq_valid_i     (shp_deq_valid),
       .deq_commit_i    (shp_deq_commit),
       .deq_slice_i     (shp_deq_slice),
@@ -116,6 +121,15 @@ module tb_sched;
       .tier_o          (tier),
       .cap_ok_o        (cap_ok)
   );
+
+  // Settings of the bench: shadow, in force and waiting for the switch
+  gk_slice_cfg_t [N-1:0] shadow_cfg, force_cfg, pending_cfg;
+  gk_global_cfg_t shadow_global;
+  logic [INV_W-1:0] force_link_inv, pending_link_inv;
+  longint commit_cycle, switch_due, last_switch, switches, cancelled;
+  longint model_decisions, expect_commit_decisions, recompute_decisions;
+  bit check_count_pending;
+  longint switch_next_wins;
 
   // Test bookkeeping
   int passed, failed, known_issues, errors;
@@ -157,6 +171,8 @@ module tb_sched;
   gk_tier_t [N-1:0] tier_before;
   longint unsigned view_v, expect_s, expect_f, expect_d, check_v, expect_min_s, expect_lcost;
   bit check_leaf_pending, check_v_pending, expect_f_valid;
+  real view_weight[N];
+  localparam logic signed [LEVEL_W-1:0] LEVEL_FULL = {1'b0, {(LEVEL_W - 1) {1'b1}}};
   int unsigned check_slice;
   longint ordering_checks;
 
@@ -181,7 +197,7 @@ module tb_sched;
   endfunction
 
   function automatic real weight_of(int unsigned s);
-    return 65536.0 / real'(slice_cfg[s].inv_weight);
+    return 65536.0 / real'(force_cfg[s].inv_weight);
   endfunction
 
   // Configuration helpers
@@ -219,7 +235,7 @@ module tb_sched;
     real total;
     total = 0.0;
     for (int s = 0; s < N; s++) begin
-      total += weight_of(s);
+      total += 65536.0 / real'(slice_cfg[s].inv_weight);
     end
     global_cfg.link_inv = INV_W'(int'(65536.0 / total));
   endtask
@@ -254,6 +270,20 @@ module tb_sched;
     expect_win = 1'b0;
     last_winner_valid = 1'b0;
     commit_cycle = -1;
+    switch_due = -1;
+    last_switch = -1;
+    switches = 0;
+    cancelled = 0;
+    model_decisions = 0;
+    expect_commit_decisions = 0;
+    check_count_pending = 1'b0;
+    switch_next_wins = 0;
+    shadow_cfg = slice_cfg;
+    shadow_global = global_cfg;
+    force_cfg = slice_cfg;
+    pending_cfg = slice_cfg;
+    force_link_inv = global_cfg.link_inv;
+    pending_link_inv = global_cfg.link_inv;
     check_leaf_pending = 1'b0;
     check_v_pending = 1'b0;
     link_backlog = 0.0;
@@ -274,35 +304,70 @@ module tb_sched;
   endfunction
 
   function automatic void set_costs(ref packet_t p);
-    p.wcost = longint'(p.len) * longint'(slice_cfg[p.slice].inv_weight);
-    p.lcost = longint'(p.len) * longint'(global_cfg.link_inv);
-    p.ccost = longint'(p.len) * longint'(slice_cfg[p.slice].commit_inv_rate);
+    p.wcost = longint'(p.len) * longint'(force_cfg[p.slice].inv_weight);
+    p.lcost = longint'(p.len) * longint'(force_link_inv);
+    p.ccost = longint'(p.len) * longint'(force_cfg[p.slice].commit_inv_rate);
   endfunction
 
-  // Commit the settings written since the last commit. Every fetched packet takes the new costs
-  // for every decision that starts after the commit cycle.
-  localparam int unsigned SWEEP_SLOTS = HEAD_DEPTH * N;
+  // Weight cost of a packet under the set waiting for its switch
+  function automatic longint unsigned pending_wcost(packet_t p);
+    return longint'(p.len) * longint'(pending_cfg[p.slice].inv_weight);
+  endfunction
 
-  longint commit_cycle;
-  longint first_after_commit;
+  // Commit the shadow settings. Decisions go on with the set in force while the scheduler
+  // recomputes its costs, and every slice switches to the newest set in the first odd cycle at or
+  // after a + 10 x NUM_SLICES + 5, where a is the COMMIT access cycle, one cycle before the
+  // commit pulse. A commit whose pulse comes before the switch cycle cancels that switch.
+  localparam int unsigned SWITCH_DELAY = 10 * N + 4;
 
-  task automatic do_commit();
-    @(negedge clk);
-    commit = 1'b1;
-    commit_cycle = cycle;
-    first_after_commit = -1;
+
+  function automatic longint switch_cycle_for(longint pulse);
+    longint w;
+    w = pulse + SWITCH_DELAY;
+    return (w % 2 == 1) ? w : w + 1;
+  endfunction
+
+  // Take the pending set into force and cost every fetched packet with it
+  function automatic void apply_switch();
+    force_cfg = pending_cfg;
+    force_link_inv = pending_link_inv;
     for (int s = 0; s < N; s++) begin
       foreach (responded[s][i]) begin
         packet_t p;
         p = responded[s][i];
-        p.wcost = longint'(p.len) * longint'(slice_cfg[s].inv_weight);
-        p.lcost = longint'(p.len) * longint'(global_cfg.link_inv);
-        p.ccost = longint'(p.len) * longint'(slice_cfg[s].commit_inv_rate);
+        set_costs(p);
         responded[s][i] = p;
       end
     end
+    last_switch = switch_due;
+    switch_due = -1;
+    switches++;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && switch_due == cycle) apply_switch();
+  end
+
+  task automatic do_commit();
+    @(negedge clk);
+    if (switch_due == cycle) apply_switch();
+    if (switch_due >= 0) cancelled++;
+    slice_cfg = shadow_cfg;
+    global_cfg = shadow_global;
+    pending_cfg = shadow_cfg;
+    pending_link_inv = shadow_global.link_inv;
+    commit = 1'b1;
+    commit_cycle = cycle;
+    switch_due = switch_cycle_for(cycle);
     @(negedge clk);
     commit = 1'b0;
+  endtask
+
+  // Wait until the commit pulse will fall in a given cycle
+  task automatic commit_at(longint pulse);
+    while (cycle < pulse - 1) @(negedge clk);
+    do_commit();
+    if (commit_cycle != pulse) fail($sformatf("commit pulse in cycle %0d, wanted %0d", commit_cycle, pulse));
   endtask
 
   // Top up the queues to their backlog targets
@@ -472,9 +537,16 @@ module tb_sched;
       int best_commit, best_excess, best_fb, best_live;
       v_now = u_sched.vtime_q;
 
-      // Check the state left by the last decision, except across a commit, where the sweep
-      // rewrites F and the key before the next decision
-      if (u_sched.sweep_busy) check_leaf_pending = 1'b0;
+      // Check the first decision of the set in force once the switch is readable
+      if (check_count_pending) begin
+        if (commit_decisions != 32'(expect_commit_decisions)) begin
+          fail($sformatf("COMMIT_DECISIONS %0d after the switch in cycle %0d, expected %0d",
+                         commit_decisions, last_switch, expect_commit_decisions));
+        end
+        check_count_pending = 1'b0;
+      end
+
+      // Check the state left by the last decision, across a switch too
       if (check_leaf_pending) begin
         leaf_view_t w;
         w = read_leaf(check_slice);
@@ -521,7 +593,7 @@ module tb_sched;
           fail($sformatf("slice %0d has a head the model does not", s));
           view[s].head = 1'b0;
         end
-        if (view[s].head && view[s].ready_f && !u_sched.sweep_busy && vt(
+        if (view[s].head && view[s].ready_f && vt(
                 view[s].f
             ) != vt(
                 view[s].s + head_of(s).wcost
@@ -530,7 +602,7 @@ module tb_sched;
                "slice %0d F %0h is not S %0h + cost %0h", s, view[s].f, view[s].s, head_of(s).wcost
                ));
         end
-        if (view[s].head && view[s].ready_k && !u_sched.sweep_busy && vt(
+        if (view[s].head && view[s].ready_k && vt(
                 view[s].key
             ) != vt(
                 view[s].d + head_of(s).ccost
@@ -539,6 +611,9 @@ module tb_sched;
                "slice %0d committed key %0h is not D %0h + cost", s, view[s].key, view[s].d));
         end
       end
+
+      // Weights of the decision for the fluid reference
+      for (int s = 0; s < N; s++) view_weight[s] = weight_of(s);
 
       // Committed tier first, then eligible minimum F, then minimum (S, F)
       best_commit = -1;
@@ -590,16 +665,24 @@ module tb_sched;
       if (expect_win) begin
         leaf_view_t w;
         packet_t h;
+        longint unsigned next_w;
         w = view[expect_slice];
         h = head_of(expect_slice);
         expect_f_valid = w.next && responded[expect_slice].size() > decided[expect_slice] + 1;
+        // The decision that ends in the switch cycle charges the old costs of its packet and
+        // loads F from the new cost of the next one
+        next_w = 0;
+        if (expect_f_valid) begin
+          next_w = (switch_due == cycle + 1) ? pending_wcost(next_of(expect_slice))
+                                             : next_of(expect_slice).wcost;
+        end
         if (expect_commit) begin
           expect_s = w.s;
-          expect_f = expect_f_valid ? w.s + next_of(expect_slice).wcost : 0;
+          expect_f = expect_f_valid ? w.s + next_w : 0;
           expect_d = vt_not_after(w.d, u_sched.now_q) ? w.d + h.ccost : u_sched.now_q + h.ccost;
         end else begin
           expect_s = w.f;
-          expect_f = expect_f_valid ? w.f + next_of(expect_slice).wcost : 0;
+          expect_f = expect_f_valid ? w.f + next_w : 0;
           expect_d = w.d;
           expect_min_s = view[best_live].s;
           expect_lcost = h.lcost;
@@ -629,15 +712,21 @@ module tb_sched;
                  trace_line());
       end
 
-      // No decision starts from the commit cycle to the end of the sweep
-      if (made && (commit_cycle >= 0) && (cycle - 1 >= commit_cycle)) begin
-        if (cycle - 1 < commit_cycle + SWEEP_SLOTS + 4) begin
-          fail($sformatf("decision started %0d cycles after a commit in cycle %0d, inside the sweep",
-                         cycle - 1 - commit_cycle, commit_cycle));
-        end else if (first_after_commit < 0) begin
-          first_after_commit = cycle - 1;
-          $display("[%0d] first decision after the commit starts %0d cycles after the COMMIT access",
-                   cycle, cycle - 1 - (commit_cycle - 1));
+      // Count decisions, and keep the count at the switch as the register's next value
+      if (made) model_decisions++;
+      if (cycle == last_switch && made && expect_f_valid) switch_next_wins++;
+      if (cycle == last_switch) begin
+        expect_commit_decisions = model_decisions;
+        check_count_pending = 1'b1;
+      end
+
+      // The tiers of the next decision follow the settings in force
+      for (int s = 0; s < N; s++) begin
+        if (force_cfg[s].commit.rate == '0 && tier[s].commit != '0) begin
+          fail($sformatf("slice %0d has a committed level with no committed rate in force", s));
+        end
+        if (force_cfg[s].peak_unlimited && tier[s].peak != LEVEL_FULL) begin
+          fail($sformatf("slice %0d peak level %0d with UNLIMITED in force", s, tier[s].peak));
         end
       end
 
@@ -728,12 +817,12 @@ module tb_sched;
         gps_base[s] = gps_share[s];
       end
       gps_member[s] = member;
-      if (member) total += weight_of(s);
+      if (member) total += view_weight[s];
     end
     len = real'(head_of(winner).len);
     for (int s = 0; s < N; s++) begin
       if (gps_member[s]) begin
-        gps_base[s] += len * weight_of(s) / total;
+        gps_base[s] += len * view_weight[s] / total;
       end
     end
     gps_share[winner] += len;
@@ -750,9 +839,7 @@ module tb_sched;
                 s,
                 gps_share[s],
                 gps_base[s],
-                weight_of(
-                    s
-                )
+                view_weight[s]
             );
         end
       end
@@ -1038,7 +1125,7 @@ module tb_sched;
           victim = s;
         end
       end
-      slice_cfg[victim].inv_weight = (slice_cfg[victim].inv_weight == inv_for_weight(1)) ?
+      shadow_cfg[victim].inv_weight = (shadow_cfg[victim].inv_weight == inv_for_weight(1)) ?
           inv_for_weight(4095) : inv_for_weight(1);
       do_commit();
       $display("[%0d] slice %0d holds minimum F %0h, inverse weight now %0d", cycle, victim, best,
@@ -1239,6 +1326,204 @@ module tb_sched;
     finish_test(ok);
   endtask
 
+  // Change the departure settings of every slice at random, keeping the weights in range
+  task automatic shuffle_shadow(int unsigned committed);
+    real total;
+    total = 0.0;
+    for (int s = 0; s < N; s++) begin
+      shadow_cfg[s].inv_weight = inv_for_weight($urandom_range(4095, 1));
+      total += 65536.0 / real'(shadow_cfg[s].inv_weight);
+      if (s < committed && $urandom_range(1, 0) == 1) begin
+        real rate;
+        rate = real'($urandom_range(60, 5)) / 10.0;
+        shadow_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
+        shadow_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+      end else if (s < committed) begin
+        shadow_cfg[s].commit.rate = '0;
+        shadow_cfg[s].commit_inv_rate = '0;
+      end
+    end
+    shadow_global.link_inv = INV_W'(int'(65536.0 / total));
+  endtask
+
+  // Decisions made from a commit pulse to the end of its switch cycle
+  task automatic count_through_switch(output longint made, output longint span);
+    longint start, from;
+    start = model_decisions;
+    from = commit_cycle;
+    while (switch_due >= 0) @(negedge clk);
+    @(negedge clk);
+    made = model_decisions - start;
+    span = last_switch - from + 1;
+  endtask
+
+  // Decisions go on through the recompute and the new set applies from the stated decision
+  task automatic test_switch_under_load();
+    bit ok;
+    longint made, span;
+    start_test("switch_under_load");
+    set_defaults();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight($urandom_range(4095, 1));
+      backlog_target[s][2+s%NUM_DRR_CLASSES] = 12;
+    end
+    set_link_inv();
+    reset_all();
+    run_cycles(500);
+    ok = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      shuffle_shadow(N / 2);
+      do_commit();
+      count_through_switch(made, span);
+      $display("[%0d] commit in cycle %0d, switch in cycle %0d: %0d decisions in %0d cycles, COMMIT_DECISIONS %0d",
+               cycle, commit_cycle, last_switch, made, span, commit_decisions);
+      if (made < span / 2 - 1) begin
+        ok = 1'b0;
+        fail("decisions stopped for the recompute");
+      end
+      run_cycles($urandom_range(400, 20));
+    end
+    if (switches != 6) begin
+      ok = 1'b0;
+      fail($sformatf("%0d switches for 6 commits", switches));
+    end
+    drain();
+    finish_test(ok);
+  endtask
+
+  // Switches with full head FIFOs, so that the decision in the switch cycle is made by a slice
+  // that has a next packet, which takes its F from the new costs
+  task automatic test_switch_full_heads();
+    bit ok;
+    start_test("switch_full_heads");
+    set_defaults();
+    use_link();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight($urandom_range(4095, 1));
+      len_min[s] = 64;
+      len_max[s] = 200;
+      backlog_target[s][2+s%NUM_DRR_CLASSES] = 12;
+    end
+    set_link_inv();
+    gps_check = 1'b1;
+    reset_all();
+    run_cycles(warmup_cycles + 2000);
+    for (int k = 0; k < 12; k++) begin
+      shuffle_shadow(N / 2);
+      do_commit();
+      while (switch_due >= 0) @(negedge clk);
+      run_cycles($urandom_range(300, 10));
+    end
+    run_cycles(2000);
+    $display("[%0d] %0d switches, %0d with a decision by a slice with a next packet, worst distance from fluid GPS %0.0f bytes",
+             cycle, switches, switch_next_wins, gps_worst);
+    ok = switches == 12 && switch_next_wins > 0;
+    if (!ok) fail("no switch met a decision by a slice with a next packet");
+    drain();
+    finish_test(ok);
+  endtask
+
+  // Commits closer than the recompute: cancelled, at the last cycle that cancels, and at the
+  // switch cycle itself, which does not cancel
+  task automatic test_switch_close();
+    bit ok;
+    longint w;
+    start_test("switch_close_commits");
+    set_defaults();
+    use_link();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight($urandom_range(4095, 1));
+      len_min[s] = 78;
+      len_max[s] = 1518;
+      backlog_target[s][2+s%NUM_DRR_CLASSES] = 10;
+    end
+    set_link_inv();
+    gps_check = 1'b1;
+    reset_all();
+    run_cycles(warmup_cycles + 2000);
+    ok = 1'b1;
+
+    // A commit halfway through the recompute of another cancels its switch
+    shuffle_shadow(N);
+    do_commit();
+    commit_at(commit_cycle + SWITCH_DELAY / 2);
+    w = switch_due;
+    if (cancelled != 1) fail("second commit did not cancel the first switch");
+
+    // A commit pulse in the cycle before the switch still cancels it
+    shuffle_shadow(N);
+    commit_at(w - 1);
+    w = switch_due;
+    if (cancelled != 2) fail("a commit pulse one cycle before the switch did not cancel it");
+
+    // A commit pulse in the switch cycle leaves the switch in place
+    shuffle_shadow(N);
+    commit_at(w);
+    if (switches != 1 || last_switch != w) fail("a commit pulse in the switch cycle cancelled it");
+    $display("[%0d] switch in cycle %0d with COMMIT_DECISIONS %0d, next switch due in cycle %0d",
+             cycle, last_switch, commit_decisions, switch_due);
+    while (switch_due >= 0) @(negedge clk);
+    run_cycles(10000);
+    if (switches != 2) begin
+      ok = 1'b0;
+      fail($sformatf("%0d switches, expected 2", switches));
+    end
+    $display("[%0d] worst distance from fluid GPS %0.0f bytes across the switches", cycle,
+             gps_worst);
+    if (gps_worst > 2.0 * MAX_BYTES) begin
+      ok = 1'b0;
+      fail("excess service more than two maximum packets from GPS");
+    end
+    drain();
+    finish_test(ok);
+  endtask
+
+  // A backlogged slice whose committed rate is changed, switched off and on again
+  task automatic test_switch_rate();
+    bit ok;
+    real rates[4];
+    start_test("switch_commit_rate");
+    set_defaults();
+    use_link();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight(100);
+      len_min[s] = 78;
+      len_max[s] = 1518;
+      backlog_target[s][2] = 6;
+    end
+    rates = '{8.0, 2.0, 0.0, 12.5};
+    slice_cfg[0].commit.rate = RATE_W'(int'(4.0 * 8.0 * 4096.0));
+    slice_cfg[0].commit_inv_rate = INV_W'(64);
+    slice_cfg[0].inv_weight = inv_for_weight(1);
+    set_link_inv();
+    reset_all();
+    run_cycles(warmup_cycles + 2000);
+    ok = 1'b1;
+    foreach (rates[k]) begin
+      longint start_bytes, start_cycle;
+      real got, owed;
+      shadow_cfg[0].commit.rate = RATE_W'(int'(rates[k] * 8.0 * 4096.0));
+      shadow_cfg[0].commit_inv_rate = (rates[k] == 0.0) ? '0 : INV_W'(int'(256.0 / rates[k] + 0.5));
+      do_commit();
+      while (switch_due >= 0) @(negedge clk);
+      // Leave out the bucket's own backlog and measure the new rate
+      run_cycles(2000);
+      start_bytes = commit_bytes[0];
+      start_cycle = cycle;
+      run_cycles(16384);
+      got = real'(commit_bytes[0] - start_bytes);
+      owed = rates[k] * real'(cycle - start_cycle);
+      $display("[%0d] slice 0 at %0.1f bytes per cycle committed: %0.0f bytes in %0d cycles, owed %0.0f",
+               cycle, rates[k], got, cycle - start_cycle, owed);
+      if (got < owed - MAX_BYTES || got > owed + 5.0 * MAX_BYTES) begin
+        ok = 1'b0;
+        fail($sformatf("committed bytes %0.0f at rate %0.1f", got, rates[k]));
+      end
+    end
+    drain();
+    finish_test(ok);
+  endtask
+
   string only;
 
   initial begin
@@ -1269,6 +1554,12 @@ module tb_sched;
     if (only == "" || only == "handover") test_handover();
     if (only == "" || only == "capped") test_capped();
     if (only == "" || only == "two_phase") test_two_phase();
+    if (only == "" || only == "switch") begin
+      test_switch_under_load();
+      test_switch_full_heads();
+      test_switch_close();
+      test_switch_rate();
+    end
     if (only == "" || only == "commit_floor") begin
       test_commit_floor(1);
       test_commit_floor(2);

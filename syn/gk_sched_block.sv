@@ -3,24 +3,25 @@ module gk_sched_block
   import gk_pkg::*;
   import gk_sched_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            init_done_i,
-    input  logic                            commit_i,
-    input  gk_slice_cfg_t  [NUM_SLICES-1:0] slice_cfg_i,
-    input  gk_global_cfg_t                  global_cfg_i,
-    input  logic                            enq_note_valid_i,
-    input  gk_queue_t                       enq_note_i,
-    output logic                            deq_req_valid_o,
-    input  logic                            deq_req_ready_i,
-    output gk_queue_t                       deq_req_o,
-    input  logic                            deq_rsp_valid_i,
-    input  gk_pkt_t                         deq_rsp_i,
-    output logic                            dec_valid_o,
-    input  logic                            dec_ready_i,
-    output gk_pkt_t                         dec_o,
-    input  logic                            sent_valid_i,
-    input  logic           [PKT_CELLS_W-1:0] sent_cells_i
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             init_done_i,
+    input  logic                             commit_i,
+    input  gk_slice_cfg_t  [ NUM_SLICES-1:0] slice_cfg_i,
+    input  gk_global_cfg_t                   global_cfg_i,
+    input  logic                             enq_note_valid_i,
+    input  gk_queue_t                        enq_note_i,
+    output logic                             deq_req_valid_o,
+    input  logic                             deq_req_ready_i,
+    output gk_queue_t                        deq_req_o,
+    input  logic                             deq_rsp_valid_i,
+    input  gk_pkt_t                          deq_rsp_i,
+    output logic                             dec_valid_o,
+    input  logic                             dec_ready_i,
+    output gk_pkt_t                          dec_o,
+    input  logic                             sent_valid_i,
+    input  logic           [PKT_CELLS_W-1:0] sent_cells_i,
+    output logic           [           31:0] commit_decisions_o
 );
 
   `include "gk_assert.svh"
@@ -36,6 +37,7 @@ module gk_sched_block
   logic                                    shp_cap_fix_valid;
   gk_tag_t                                 shp_cap_fix;
   logic     [     LEN_W-1:0]               shp_cap_fix_len;
+  logic                                    shp_set_load;
 
   gk_sched u_sched (
       .clk_i               (clk_i),
@@ -66,7 +68,9 @@ module gk_sched_block
       .shp_cap_take_o      (shp_cap_take),
       .shp_cap_fix_valid_o (shp_cap_fix_valid),
       .shp_cap_fix_o       (shp_cap_fix),
-      .shp_cap_fix_len_o   (shp_cap_fix_len)
+      .shp_cap_fix_len_o   (shp_cap_fix_len),
+      .shp_set_load_o      (shp_set_load),
+      .commit_decisions_o  (commit_decisions_o)
   );
 
   gk_shaper u_shaper (
@@ -74,6 +78,7 @@ module gk_sched_block
       .rst_ni          (rst_ni),
       .commit_i        (commit_i),
       .slice_cfg_i     (slice_cfg_i),
+      .set_load_i      (shp_set_load),
       .deq_valid_i     (shp_deq_valid),
       .deq_commit_i    (shp_deq_commit),
       .deq_slice_i     (shp_deq_slice),

@@ -373,6 +373,12 @@ floor from the 72-cell limit on decisions ahead of the link.
 A commit holds the refill for three cycles, until the depth and threshold registers that follow
 the rate hold the new set, so that no refill mixes an old depth with a new rate.
 
+The tiers do not follow the active set directly. ``tier_o`` masks the committed level with
+COMMIT_RATE zero or not in force, and the peak bucket is held full by PEAK_RATE.UNLIMITED in
+force, both loaded on ``set_load_i`` from gk_sched, so the tier settings switch at the same
+decision as the costs. The cap buckets take UNLIMITED from the active set, because they act when
+packets are fetched.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 22 56
@@ -395,19 +401,49 @@ the rate hold the new set, so that no refill mixes an old depth with a new rate.
    * - ``shp_cap_fix_*``
      - ``cap_fix_*``
      - A class 0 or 1 response, 9,216 minus the length given back
+   * - ``shp_set_load_o``
+     - ``set_load_i``
+     - Load the tier settings in force from the active set (see Commit switch)
 
-Commit sweep
-~~~~~~~~~~~~
+Commit switch
+~~~~~~~~~~~~~
 
-The costs of a fetched packet are kept in its head FIFO entry, so a commit that changes an
-inverse must rewrite them. ``gk_sched_sweep`` starts on the commit pulse and walks every slot,
-slices inside levels counted from the head, one slot per cycle. It reads the length, multiplies
-it in the same two half-multiply stages as a response, and writes the costs back if the slot held
-a packet when it was read. Nothing leaves a head FIFO during the walk, and a push always goes to
-an empty slot, so a rewrite never lands on another packet. After the last write every leaf
-reloads F and its key from the new costs in one second cycle. Decisions are held from the commit
-cycle to that reload, which takes 10 × NUM_SLICES + 4 cycles. Responses keep arriving and are
-costed with the new set.
+The costs of a fetched packet are kept in its head FIFO slot, in two fields: the costs under the
+set in force, which the leaves read, and the costs under the newest committed set. A response is
+multiplied with both sets on its way in (six half multiplies instead of three), so a packet
+fetched during a recompute needs no rewrite. gk_sched keeps the inverses in force
+(``force_inv_q``, ``force_link_inv_q``) and gk_shaper the tier settings in force (``rate_set_q``,
+``peak_unlimited_q``). Both follow the active set in every cycle in which no recompute is
+pending (``set_load``), so they need no reset value of their own.
+
+``gk_sched_sweep`` starts on the commit pulse and walks every physical slot, slices inside slots,
+one slot per cycle. It reads the length, multiplies it in the same two half-multiply stages as a
+response, and writes the second field two cycles later. Decisions go on during the walk, so a
+slot can be popped and refilled between the read and the write. The write is therefore made only
+when the slot still holds a packet of the length that was read, because a packet of the same
+length has the same costs. A walk by physical slot sees every packet that stays in its FIFO,
+because slots do not move when the head leaves. A commit pulse restarts the walk and drops the
+writes in flight.
+
+After the last write the sweep waits for a first cycle (``soon``). In that cycle the in-force
+registers load the newest set, and the head FIFOs show the new costs of the next packet, so that
+the winner of the decision in progress precomputes its new F and key from them. In the second
+cycle that follows (``switch_set``) the head FIFOs show the new costs of the head, every leaf
+reloads F and its key through ``reload_i``, and every slot copies its second field into the
+first. A commit pulse in the ``soon`` cycle cancels the switch, and one in the switch cycle does
+not, because the in-force registers have already taken the set that the second fields hold.
+While no recompute is pending, both fields of every held slot agree (assertion
+``costs_agree_a``).
+
+The walk covers 10 × NUM_SLICES slots from the cycle after the commit pulse, and the last write
+lands 2 cycles after its read. The switch is therefore in the first odd cycle at or after
+a + 10 × NUM_SLICES + 5, as the interface specification states. ``decisions_q`` counts
+decisions, and ``commit_decisions_q`` takes the count including the decision of the switch cycle,
+which gk_csr shows as COMMIT_DECISIONS.
+
+The second field costs 90 flops per slot, 57,600 flops at the default build, which is the price
+of never stopping the decisions. A recompute by head and next packet only would need a multiplier
+per slice to recost the entries that move up after the switch.
 
 Measured decision rate in ``make unit-sched``, with responses after 6 or 8 cycles at every build:
 

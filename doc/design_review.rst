@@ -223,8 +223,8 @@ The changes that carry the arrival-side settings with each packet, apply the dep
 settings at a decision, make the tiers exact, limit the decided cells to 72, keep S through a
 committed visit and define the fluid reference were reviewed from the requirements and this
 specification alone, by a reviewer who had no part in them. The cases were worked by hand and
-none was simulated. None of these findings is fixed yet, and each open one is listed in README's
-known issues.
+none was simulated. R17, R18 and R21 are fixed, and each open one is listed in README's known
+issues.
 
 .. list-table::
    :header-rows: 1
@@ -242,17 +242,22 @@ known issues.
        about 1,096 cycles while credits allow and ends a 65,536-cycle window about 21,000 bytes
        short, against an allowance of 9,216.
      - Serious
-     - Open. Proposed: keep deciding with the old costs while the new ones are computed into a
-       second field, and switch every slice in the one cycle that ends the recompute.
-     - None yet
+     - Fixed. Decisions never stop for a commit. The new costs are computed into a second field
+       of every head slot while decisions use the set in force, and every slice switches to the
+       new set in one cycle, from the first decision that starts after it (Changes at a commit
+       in the interface specification).
+     - ``make unit-sched`` (``switch_under_load``, ``switch_full_heads``,
+       ``switch_close_commits``, ``switch_commit_rate``); assertion ``decision_rate_a``
    * - R18
      - The committed depth floor of rate + 4 × 9,216 bytes assumes that a slice waits only on
        the link time queued ahead of it. Commits that hold decisions let tokens grow past it, so
        tokens the slice is owed are clipped. The derivation also counts three maximum packets
        where up to 143 cells (3.97 packets) can be queued.
      - Minor
-     - Open. Follows from the fix of R17, and the derivation text needs the corrected count.
-     - None yet
+     - Fixed. With R17 fixed the slice waits only on the link time queued ahead of it. The
+       derivation now counts up to 143 cells (36,608 bytes), which the floor of four maximum
+       packets (36,864 bytes) covers, so the floor is unchanged.
+     - ``make unit-sched`` (``commit_floor_1``, ``switch_commit_rate``)
    * - R19
      - The bound on live S and F can be exceeded for a cycle or two between a V update and the
        raise of a slice held outside the excess set to V − C, because V can move by about C per
@@ -271,8 +276,9 @@ known issues.
      - The fluid reference changes weights at the same decision as the scheduler, but no port
        shows which packet that decision sent, so up to 73 packets around a commit are ambiguous.
      - Minor
-     - Open. Proposed: a read-only register that holds the decision count at the commit.
-     - None yet
+     - Fixed. COMMIT_DECISIONS (0x001C) holds the index of the first decision that used the set
+       in force, where decision k is the packet that starts k-th on ``m_axis``.
+     - ``make unit-sched`` (every switch case compares the register with the bench's count)
    * - R22
      - The arrival time of a packet in the fluid reference (``tlast`` + 26) ignores the wait of a
        descriptor in front of classification and the release of held packets, so a backlog can

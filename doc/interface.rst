@@ -815,10 +815,11 @@ A peak or cap depth below rate + 9,216 bytes is treated as that minimum. A commi
 rate + 36,864 bytes (four maximum packets) is treated as that minimum, so that a refill never
 clips tokens that a backlogged committed slice is owed. The floor follows from the longest wait
 of a slice that holds committed tokens. Decisions never stop for a commit, so the slice waits
-only on the link time queued ahead of it. Because of the 72-cell limit on decided packets, up to
-143 cells are queued ahead of the slice when it enters the committed tier: 71 cells below the
-limit, the decision that passes it, and the one decision made while the count catches up. That
-is 36,608 bytes, within four maximum packets. From then on the slice wins every decision slot,
+only on the link time queued ahead of it. A decision starts only while fewer than 72 cells are
+decided ahead of the link, and a decision adds at most 36 cells. When the slice enters the
+committed tier, the cells queued ahead of it are those below the limit, the decision that passed
+it and the decision already started when the slice's tokens rose above zero, at most
+71 + 2 × 36 = 143 cells. That is 36,608 bytes, within four maximum packets. From then on the slice wins every decision slot,
 or shares the slots by key with other committed slices. Because the committed rates add up to no
 more than the link rate, its tokens grow by at most the link time queued ahead of it, and they
 are never more than one maximum packet below zero.

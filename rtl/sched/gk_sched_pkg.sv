@@ -32,8 +32,8 @@ package gk_sched_pkg;
   localparam int unsigned AHEAD_W = $clog2(AHEAD_LIMIT_CELLS + MAX_PKT_CELLS + 1);
 
   // Depth floor of a committed bucket in maximum packets. A committed slice that holds tokens can
-  // wait behind three maximum packets of link time (the limit above and the decision made while
-  // it is reached), and one more packet is the debt of its own last decision.
+  // wait behind up to 143 cells of link time (71 below the limit above, the decision that passes
+  // it and the decision already started), 36,608 bytes, and its tokens grow by at most that.
   localparam int unsigned COMMIT_FLOOR_PACKETS = 4;
 
   // Largest committed cost and the capped classes

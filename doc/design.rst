@@ -375,7 +375,7 @@ the rate hold the new set, so that no refill mixes an old depth with a new rate.
 
 The tiers do not follow the active set directly. ``tier_o`` masks the committed level with
 COMMIT_RATE zero or not in force, and the peak bucket is held full by PEAK_RATE.UNLIMITED in
-force, both loaded on ``set_load_i`` from gk_sched, so the tier settings switch at the same
+force, both taken from gk_sched through ``tier_cfg_i``, so the tier settings switch at the same
 decision as the costs. The cap buckets take UNLIMITED from the active set, because they act when
 packets are fetched.
 
@@ -401,43 +401,44 @@ packets are fetched.
    * - ``shp_cap_fix_*``
      - ``cap_fix_*``
      - A class 0 or 1 response, 9,216 minus the length given back
-   * - ``shp_set_load_o``
-     - ``set_load_i``
-     - Load the tier settings in force from the active set (see Commit switch)
+   * - ``shp_tier_cfg_o``
+     - ``tier_cfg_i``
+     - Per slice: COMMIT_RATE zero or not and PEAK_RATE.UNLIMITED in force (see Commit switch)
 
 Commit switch
 ~~~~~~~~~~~~~
 
 The costs of a fetched packet are kept in its head FIFO slot, in two fields: the costs under the
-set in force, which the leaves read, and the costs under the newest committed set. A response is
+set in force, which the leaves read, and the costs under the set being recomputed. A response is
 multiplied with both sets on its way in (six half multiplies instead of three), so a packet
-fetched during a recompute needs no rewrite. gk_sched keeps the inverses in force
-(``force_inv_q``, ``force_link_inv_q``) and gk_shaper the tier settings in force (``rate_set_q``,
-``peak_unlimited_q``). Both follow the active set in every cycle in which no recompute is
-pending (``set_load``), so they need no reset value of their own.
+fetched during a recompute needs no rewrite. gk_sched keeps both sets of departure settings in
+flops: the set being recomputed (``pend_inv_q``, ``pend_link_inv_q``, ``pend_tier_q``), which
+follows the active set until a recompute starts and then holds, and the set in force
+(``force_inv_q``, ``force_link_inv_q``, ``force_tier_q``), which follows it while no recompute is
+pending. gk_shaper takes the tier settings in force through ``tier_cfg_i``. Neither set needs a
+reset value of its own.
 
-``gk_sched_sweep`` starts on the commit pulse and walks every physical slot, slices inside slots,
-one slot per cycle. It reads the length, multiplies it in the same two half-multiply stages as a
-response, and writes the second field two cycles later. Decisions go on during the walk, so a
-slot can be popped and refilled between the read and the write. The write is therefore made only
-when the slot still holds a packet of the length that was read, because a packet of the same
-length has the same costs. A walk by physical slot sees every packet that stays in its FIFO,
-because slots do not move when the head leaves. A commit pulse restarts the walk and drops the
-writes in flight.
+``gk_sched_sweep`` starts a recompute on a commit pulse when none runs, and walks the slices, all
+10 slots of one slice per cycle. It reads the lengths, multiplies them in the same two
+half-multiply stages as a response (30 half multiplies side by side), and writes the second
+fields two cycles later. Decisions go on
+during the walk, so a slot can be popped and refilled between the read and the write. The write
+is therefore made only when the slot still holds a packet of the length that was read, because a
+packet of the same length has the same costs. A walk by physical slot sees every packet that
+stays in its FIFO, because slots do not move when the head leaves. A commit during a walk only
+sets ``again_q``, and the next walk starts in the switch cycle with the newest set, so a commit
+never cancels or delays a switch.
 
-After the last write the sweep waits for a first cycle (``soon``). In that cycle the in-force
-registers load the newest set, and the head FIFOs show the new costs of the next packet, so that
-the winner of the decision in progress precomputes its new F and key from them. In the second
-cycle that follows (``switch_set``) the head FIFOs show the new costs of the head, every leaf
-reloads F and its key through ``reload_i``, and every slot copies its second field into the
-first. A commit pulse in the ``soon`` cycle cancels the switch, and one in the switch cycle does
-not, because the in-force registers have already taken the set that the second fields hold.
-While no recompute is pending, both fields of every held slot agree (assertion
-``costs_agree_a``).
+After the last write the sweep waits for a first cycle (``soon``). In that cycle the set in force
+loads the recomputed set, and the head FIFOs show the new costs of the next packet, so that the
+winner of the decision in progress precomputes its new F and key from them. In the second cycle
+that follows (``switch_set``) the head FIFOs show the new costs of the head, every leaf reloads F
+and its key through ``reload_i``, and every slot copies its second field into the first. While
+no recompute is pending, both fields of every held slot agree (assertion ``costs_agree_a``).
 
-The walk covers 10 × NUM_SLICES slots from the cycle after the commit pulse, and the last write
-lands 2 cycles after its read. The switch is therefore in the first odd cycle at or after
-a + 10 × NUM_SLICES + 5, as the interface specification states. ``decisions_q`` counts
+The walk covers NUM_SLICES slices from the cycle after its start, and the last write lands 2
+cycles after its read. The switch is therefore in the first odd cycle at or after
+s + NUM_SLICES + 4 for a start in cycle s, as the interface specification states. ``decisions_q`` counts
 decisions, and ``commit_decisions_q`` takes the count including the decision of the switch cycle,
 which gk_csr shows as COMMIT_DECISIONS.
 

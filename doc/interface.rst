@@ -835,11 +835,12 @@ the full rate with the set in force. When the recompute ends, every slice switch
 set in one cycle, the switch cycle w, between two decisions. Decisions never stop for a commit.
 
 A decision starts in its first cycle, which is even, and ends in its second cycle, which is odd.
-Let a be the access cycle of a COMMIT write. The recompute starts in cycle a + 1, and w is the
-first odd cycle at or after a + 10 × NUM_SLICES + 5 (a + 645 in the default build, a + 85 in the
-small build). Every decision that starts in cycle w − 1 or earlier uses the old set, and every
-decision that starts in cycle w + 1 or later uses the new set for every packet it compares or
-serves, including the packets fetched before the commit.
+A recompute that starts in cycle s takes the active set of cycle s and ends with the switch to it
+in cycle w, the first odd cycle at or after s + NUM_SLICES + 4. A COMMIT write with access cycle a
+starts a recompute in cycle s = a + 1 when none is running, so that w is the first odd cycle at or
+after a + NUM_SLICES + 5 (a + 69 in the default build, a + 13 in the small build). Every decision that starts in cycle w − 1 or earlier uses the old set, and every decision
+that starts in cycle w + 1 or later uses the new set for every packet it compares or serves,
+including the packets fetched before the commit.
 
 The switch changes the slice state as follows:
 
@@ -851,13 +852,13 @@ The switch changes the slice state as follows:
 * The tiers of the decision that starts in cycle w + 1 are taken from the buckets by the Tiers
   rule with the new COMMIT_RATE (zero or not) and PEAK_RATE.UNLIMITED.
 
-A second COMMIT write with access cycle a2 ≤ w − 2 cancels the switch of the first. The
-recompute starts again in cycle a2 + 1 with the newest set and ends with the switch of a2, in the
-first odd cycle at or after a2 + 10 × NUM_SLICES + 5. Decisions go on with the set in force, so a
-set that is replaced before its switch is never used by a decision. While commits follow each
-other faster than that, the set in force stays and the switch waits for the last one. A COMMIT
-write with access cycle w − 1 does not cancel the switch in cycle w, which is made with the set
-of the first commit, and its own recompute starts in cycle w as usual.
+A recompute runs from its start cycle s to its switch cycle w. A COMMIT write whose cycle a + 1
+falls in that range neither cancels nor delays it. The running recompute ends with the switch to
+its own set in cycle w, and a new recompute starts in the same cycle w with the active set of
+cycle w, which is the newest committed set. Its switch is in cycle w + NUM_SLICES + 4.
+Several commits during one recompute start one new recompute, so a set that is replaced before
+its recompute starts is never used by a decision. The settings of a commit, or those of a later
+commit, are therefore in force from a switch no later than cycle a + 2 × NUM_SLICES + 9.
 
 COMMIT_DECISIONS shows the decision from which the set in force applies. Decision k is the
 packet that starts k-th on ``m_axis`` after reset, counted from 0, because decisions are sent in
@@ -865,17 +866,17 @@ the order they are made. At the switch the register takes the number of decision
 reset up to and including the decision that ends in cycle w, modulo 2^32. That number is the
 index of the first decision that uses the new set. The new value is read by every read whose
 setup cycle is w + 1 or later, and an earlier read returns the value of the switch before. The
-register is 0 after reset, because decision 0 is the first to use the reset set. Every commit
-whose recompute is not cancelled ends in a switch, also when it changes no departure setting,
-and a switch with no decision since the one before leaves the value as it was.
+register is 0 after reset, because decision 0 is the first to use the reset set. Every recompute
+ends in a switch, also when its commit changes no departure setting, and a switch with no
+decision since the one before leaves the value as it was.
 
-For example, in the default build a COMMIT write with access cycle 10,000 gives w = 10,645. If
-1,500 decisions have been made by the end of cycle 10,645, a read of COMMIT_DECISIONS with
-setup cycle 10,646 or later returns 1,500. Packets 0 to 1,499 on ``m_axis`` used the old set and
-packet 1,500 is the first that used the new one. A second COMMIT write with access cycle 10,300
-would cancel that switch and move it to cycle 10,945, and the set of the first commit would
-never apply. A second write with access cycle 10,644 would not, and its switch would follow in
-cycle 11,289.
+For example, in the default build a COMMIT write with access cycle 10,000 gives w = 10,069. If
+1,500 decisions have been made by the end of cycle 10,069, a read of COMMIT_DECISIONS with
+setup cycle 10,070 or later returns 1,500. Packets 0 to 1,499 on ``m_axis`` used the old set and
+packet 1,500 is the first that used the new one. A second COMMIT write with access cycle 10,030
+leaves that switch in place and starts a recompute in cycle 10,069, which switches to the set of
+the second write in cycle 10,137. So does a second write with access cycle 10,068, whose cycle
+a + 1 is the switch cycle itself.
 
 The buckets follow the active set in real time and are not part of the switch. The first
 refill in cycle a + 1 or later uses the new rates and depths, and a refill due in cycle a + 1,
@@ -1429,7 +1430,7 @@ Requests that meet
    * - COMMIT write while COMMIT_BUSY
      - Refused with ``pslverr_o``.
    * - COMMIT write while the scheduler recomputes costs for an earlier commit
-     - The earlier switch is cancelled, decisions keep the set in force, and the recompute starts
-       again with the newest set (see Changes at a commit).
+     - The running recompute ends with its own switch, and a new one with the newest set starts
+       in that switch cycle (see Changes at a commit).
    * - Cap register write while CAP_BUSY
      - Refused with ``pslverr_o``.

@@ -26,18 +26,18 @@ module gk_sched_block
 
   `include "gk_assert.svh"
 
-  gk_tier_t [NUM_SLICES-1:0]               tier;
-  logic     [NUM_SLICES-1:0][NUM_CAPS-1:0] cap_ok;
-  logic                                    shp_deq_valid;
-  logic                                    shp_deq_commit;
-  logic     [   SLICE_W-1:0]               shp_deq_slice;
-  logic     [     LEN_W-1:0]               shp_deq_len;
-  logic                                    shp_cap_take_valid;
-  gk_tag_t                                 shp_cap_take;
-  logic                                    shp_cap_fix_valid;
-  gk_tag_t                                 shp_cap_fix;
-  logic     [     LEN_W-1:0]               shp_cap_fix_len;
-  logic                                    shp_set_load;
+  gk_tier_t     [NUM_SLICES-1:0]               tier;
+  logic         [NUM_SLICES-1:0][NUM_CAPS-1:0] cap_ok;
+  logic                                        shp_deq_valid;
+  logic                                        shp_deq_commit;
+  logic         [   SLICE_W-1:0]               shp_deq_slice;
+  logic         [     LEN_W-1:0]               shp_deq_len;
+  logic                                        shp_cap_take_valid;
+  gk_tag_t                                     shp_cap_take;
+  logic                                        shp_cap_fix_valid;
+  gk_tag_t                                     shp_cap_fix;
+  logic         [     LEN_W-1:0]               shp_cap_fix_len;
+  gk_tier_cfg_t [NUM_SLICES-1:0]               shp_tier_cfg;
 
   gk_sched u_sched (
       .clk_i               (clk_i),
@@ -69,7 +69,7 @@ module gk_sched_block
       .shp_cap_fix_valid_o (shp_cap_fix_valid),
       .shp_cap_fix_o       (shp_cap_fix),
       .shp_cap_fix_len_o   (shp_cap_fix_len),
-      .shp_set_load_o      (shp_set_load),
+      .shp_tier_cfg_o      (shp_tier_cfg),
       .commit_decisions_o  (commit_decisions_o)
   );
 
@@ -78,7 +78,7 @@ module gk_sched_block
       .rst_ni          (rst_ni),
       .commit_i        (commit_i),
       .slice_cfg_i     (slice_cfg_i),
-      .set_load_i      (shp_set_load),
+      .tier_cfg_i      (shp_tier_cfg),
       .deq_valid_i     (shp_deq_valid),
       .deq_commit_i    (shp_deq_commit),
       .deq_slice_i     (shp_deq_slice),

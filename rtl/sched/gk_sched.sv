@@ -8,7 +8,10 @@ module gk_sched
     input  logic                                           init_done_i,
     input  logic                                           commit_i,
     input  gk_slice_cfg_t  [ NUM_SLICES-1:0]               slice_cfg_i,
+    // Only the link inverse is used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  gk_global_cfg_t                                 global_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                           enq_note_valid_i,
     input  gk_queue_t                                      enq_note_i,
     output logic                                           deq_req_valid_o,
@@ -32,7 +35,7 @@ module gk_sched
     output logic                                           shp_cap_fix_valid_o,
     output gk_tag_t                                        shp_cap_fix_o,
     output logic           [      LEN_W-1:0]               shp_cap_fix_len_o,
-    output logic                                           shp_set_load_o,
+    output gk_tier_cfg_t   [ NUM_SLICES-1:0]               shp_tier_cfg_o,
     output logic           [           31:0]               commit_decisions_o
 );
 
@@ -65,14 +68,14 @@ module gk_sched
   logic [NUM_SLICES-1:0][VT_W-1:0] leaf_s, leaf_f, leaf_d;
 
   // Cost recompute after a commit, and the inverses in force
-  logic [HEAD_PTR_W-1:0] peek_slot, fix_slot;
-  logic [NUM_SLICES-1:0][LEN_W-1:0] peek_len;
-  logic fix_valid, soon, switch_set, set_load, set_idle;
+  logic [NUM_SLICES-1:0][HEAD_DEPTH-1:0][LEN_W-1:0] slot_len;
+  logic [HEAD_DEPTH-1:0][LEN_W-1:0] fix_len;
+  logic fix_valid, soon, switch_set, pend_load, set_idle;
   logic [SLICE_W-1:0] fix_slice;
-  logic [LEN_W-1:0] fix_len;
-  gk_cost_t fix_cost;
-  gk_inv_t [NUM_SLICES-1:0] force_inv_q;
-  logic [INV_W-1:0] force_link_inv_q;
+  gk_cost_t [HEAD_DEPTH-1:0] fix_cost;
+  gk_inv_t [NUM_SLICES-1:0] force_inv_q, pend_inv_q;
+  logic [INV_W-1:0] force_link_inv_q, pend_link_inv_q;
+  gk_tier_cfg_t [NUM_SLICES-1:0] force_tier_q, pend_tier_q;
 
   // Decisions made since reset, and the first one of the set in force
   logic [31:0] decisions_q, decisions_next, commit_decisions_q;
@@ -137,10 +140,10 @@ module gk_sched
   gk_sched_req u_req (
       .clk_i,
       .rst_ni,
-      .slice_cfg_i,
-      .global_cfg_i,
       .force_inv_i     (force_inv_q),
       .force_link_inv_i(force_link_inv_q),
+      .pend_inv_i      (pend_inv_q),
+      .pend_link_inv_i (pend_link_inv_q),
       .want_i          (want),
       .cls_i           (pick_cls),
       .head_count_i    (head_count),
@@ -170,40 +173,69 @@ module gk_sched
       .clk_i,
       .rst_ni,
       .commit_i,
-      .phase_b_i  (phase_b_q),
-      .slice_cfg_i,
-      .global_cfg_i,
-      .peek_slot_o(peek_slot),
-      .peek_len_i (peek_len),
-      .fix_valid_o(fix_valid),
-      .fix_slice_o(fix_slice),
-      .fix_slot_o (fix_slot),
-      .fix_len_o  (fix_len),
-      .fix_cost_o (fix_cost),
-      .soon_o     (soon),
-      .switch_o   (switch_set),
-      .load_o     (set_load),
-      .idle_o     (set_idle)
+      .phase_b_i      (phase_b_q),
+      .pend_inv_i     (pend_inv_q),
+      .pend_link_inv_i(pend_link_inv_q),
+      .slot_len_i     (slot_len),
+      .fix_valid_o    (fix_valid),
+      .fix_slice_o    (fix_slice),
+      .fix_len_o      (fix_len),
+      .fix_cost_o     (fix_cost),
+      .soon_o         (soon),
+      .switch_o       (switch_set),
+      .pend_load_o    (pend_load),
+      .idle_o         (set_idle)
   );
 
-  // Follow the active inverses while no recompute is pending, and take the newest ones in the
-  // cycle before the switch
+  // Take the departure settings being recomputed from the active set when a recompute starts,
+  // and follow it while none runs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_inv_q      <= '0;
+      pend_link_inv_q <= '0;
+      pend_tier_q     <= '0;
+    end else if (pend_load) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        pend_inv_q[s] <= '{
+            inv_weight: slice_cfg_i[s].inv_weight,
+            commit_inv_rate: slice_cfg_i[s].commit_inv_rate
+        };
+        pend_tier_q[s] <= '{
+            rate_set: slice_cfg_i[s].commit.rate != '0,
+            peak_unlimited: slice_cfg_i[s].peak_unlimited
+        };
+      end
+      pend_link_inv_q <= global_cfg_i.link_inv;
+    end
+  end
+
+  // Put them in force in the cycle before the switch, and follow the active set while no
+  // recompute is pending
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       force_inv_q      <= '0;
       force_link_inv_q <= '0;
-    end else if (set_load) begin
+      force_tier_q     <= '0;
+    end else if (soon) begin
+      force_inv_q      <= pend_inv_q;
+      force_link_inv_q <= pend_link_inv_q;
+      force_tier_q     <= pend_tier_q;
+    end else if (set_idle) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         force_inv_q[s] <= '{
             inv_weight: slice_cfg_i[s].inv_weight,
             commit_inv_rate: slice_cfg_i[s].commit_inv_rate
+        };
+        force_tier_q[s] <= '{
+            rate_set: slice_cfg_i[s].commit.rate != '0,
+            peak_unlimited: slice_cfg_i[s].peak_unlimited
         };
       end
       force_link_inv_q <= global_cfg_i.link_inv;
     end
   end
 
-  assign shp_set_load_o = set_load;
+  assign shp_tier_cfg_o = force_tier_q;
 
   // Hold picked packets and keep the leaf state per slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
@@ -219,10 +251,8 @@ module gk_sched
         .next_cost_o (next_cost[s]),
         .popped_o    (popped[s]),
         .count_o     (head_count[s]),
-        .peek_slot_i (peek_slot),
-        .peek_len_o  (peek_len[s]),
+        .slot_len_o  (slot_len[s]),
         .fix_i       (fix_valid && (fix_slice == SLICE_W'(s))),
-        .fix_slot_i  (fix_slot),
         .fix_len_i   (fix_len),
         .fix_cost_i  (fix_cost),
         .soon_i      (soon),

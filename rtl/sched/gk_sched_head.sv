@@ -3,26 +3,24 @@ module gk_sched_head
   import gk_pkg::*;
   import gk_sched_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      push_i,
-    input  gk_slot_t                  push_data_i,
-    input  logic                      pop_i,
-    output logic                      head_valid_o,
-    output logic                      next_valid_o,
-    output gk_head_t                  head_o,
-    output gk_cost_t                  next_cost_o,
-    output gk_pkt_t                   popped_o,
-    output logic     [HEAD_CNT_W-1:0] count_o,
-    input  logic     [HEAD_PTR_W-1:0] peek_slot_i,
-    output logic     [     LEN_W-1:0] peek_len_o,
-    input  logic                      fix_i,
-    input  logic     [HEAD_PTR_W-1:0] fix_slot_i,
-    input  logic     [     LEN_W-1:0] fix_len_i,
-    input  gk_cost_t                  fix_cost_i,
-    input  logic                      soon_i,
-    input  logic                      switch_i,
-    input  logic                      idle_i
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 push_i,
+    input  gk_slot_t                             push_data_i,
+    input  logic                                 pop_i,
+    output logic                                 head_valid_o,
+    output logic                                 next_valid_o,
+    output gk_head_t                             head_o,
+    output gk_cost_t                             next_cost_o,
+    output gk_pkt_t                              popped_o,
+    output logic     [HEAD_CNT_W-1:0]            count_o,
+    output logic     [HEAD_DEPTH-1:0][LEN_W-1:0] slot_len_o,
+    input  logic                                 fix_i,
+    input  logic     [HEAD_DEPTH-1:0][LEN_W-1:0] fix_len_i,
+    input  gk_cost_t [HEAD_DEPTH-1:0]            fix_cost_i,
+    input  logic                                 soon_i,
+    input  logic                                 switch_i,
+    input  logic                                 idle_i
 );
 
   `include "gk_assert.svh"
@@ -43,8 +41,7 @@ gk_slot_t mem_q[HEAD_DEPTH];
   // same length has the same costs.
   always_comb begin
     for (int p = 0; p < HEAD_DEPTH; p++) begin
-      fix_hit[p] = fix_i && (fix_slot_i == HEAD_PTR_W'(p))
-          && (mem_q[p].head.pkt.info.len == fix_len_i)
+      fix_hit[p] = fix_i && (mem_q[p].head.pkt.info.len == fix_len_i[p])
           && !(push_i && (wr_ptr_q == HEAD_PTR_W'(p)));
     end
   end
@@ -59,7 +56,7 @@ gk_slot_t mem_q[HEAD_DEPTH];
         end
       end else begin
         if (fix_hit[p]) begin
-          mem_q[p].cost_next <= fix_cost_i;
+          mem_q[p].cost_next <= fix_cost_i[p];
         end
         if (switch_i) begin
           mem_q[p].head.cost <= mem_q[p].cost_next;
@@ -97,7 +94,11 @@ gk_slot_t mem_q[HEAD_DEPTH];
   assign next_cost_o = soon_i ? mem_q[next_ptr].cost_next : mem_q[next_ptr].head.cost;
   assign popped_o = mem_q[popped_ptr_q].head.pkt;
   assign count_o = count_q;
-  assign peek_len_o = mem_q[peek_slot_i].head.pkt.info.len;
+  always_comb begin
+    for (int p = 0; p < HEAD_DEPTH; p++) begin
+      slot_len_o[p] = mem_q[p].head.pkt.info.len;
+    end
+  end
 
   // Never overfill or pop an empty FIFO
   `GK_ASSERT_NEVER(head_overflow_a, push_i && !pop_i && (count_q == HEAD_CNT_W'(HEAD_DEPTH)))

@@ -57,11 +57,17 @@ package gk_sched_pkg;
     gk_cost_t cost_next;
   } gk_slot_t;
 
-  // Inverses of one slice in force
+  // Inverses of one slice, in force or being recomputed
   typedef struct packed {
     logic [INV_W-1:0] inv_weight;
     logic [INV_W-1:0] commit_inv_rate;
   } gk_inv_t;
+
+  // Settings of one slice that decide its tier
+  typedef struct packed {
+    logic rate_set;
+    logic peak_unlimited;
+  } gk_tier_cfg_t;
 
   // Cost multiply in two halves of the inverse
   localparam int unsigned HALF_W = INV_W / 2;

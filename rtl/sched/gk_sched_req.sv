@@ -3,33 +3,30 @@ module gk_sched_req
   import gk_pkg::*;
   import gk_sched_pkg::*;
 (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  gk_slice_cfg_t  [NUM_SLICES-1:0]                 slice_cfg_i,
-    // Only the link inverse is used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  gk_global_cfg_t                                  global_cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  gk_inv_t        [NUM_SLICES-1:0]                 force_inv_i,
-    input  logic           [     INV_W-1:0]                 force_link_inv_i,
-    input  logic           [NUM_SLICES-1:0]                 want_i,
-    input  logic           [NUM_SLICES-1:0][   CLASS_W-1:0] cls_i,
-    input  logic           [NUM_SLICES-1:0][HEAD_CNT_W-1:0] head_count_i,
-    output logic           [NUM_SLICES-1:0]                 pick_o,
-    output logic           [   CLASS_W-1:0]                 pick_cls_o,
-    output logic                                            deq_req_valid_o,
-    input  logic                                            deq_req_ready_i,
-    output gk_queue_t                                       deq_req_o,
-    input  logic                                            deq_rsp_valid_i,
-    input  gk_pkt_t                                         deq_rsp_i,
-    output logic                                            push_valid_o,
-    output logic           [   SLICE_W-1:0]                 push_slice_o,
-    output gk_slot_t                                        push_data_o,
-    output logic                                            debit_valid_o,
-    output gk_tag_t                                         debit_tag_o,
-    output logic           [     LEN_W-1:0]                 debit_len_o,
-    output logic                                            cap_take_valid_o,
-    output gk_tag_t                                         cap_take_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  gk_inv_t   [NUM_SLICES-1:0]                 force_inv_i,
+    input  logic      [     INV_W-1:0]                 force_link_inv_i,
+    input  gk_inv_t   [NUM_SLICES-1:0]                 pend_inv_i,
+    input  logic      [     INV_W-1:0]                 pend_link_inv_i,
+    input  logic      [NUM_SLICES-1:0]                 want_i,
+    input  logic      [NUM_SLICES-1:0][   CLASS_W-1:0] cls_i,
+    input  logic      [NUM_SLICES-1:0][HEAD_CNT_W-1:0] head_count_i,
+    output logic      [NUM_SLICES-1:0]                 pick_o,
+    output logic      [   CLASS_W-1:0]                 pick_cls_o,
+    output logic                                       deq_req_valid_o,
+    input  logic                                       deq_req_ready_i,
+    output gk_queue_t                                  deq_req_o,
+    input  logic                                       deq_rsp_valid_i,
+    input  gk_pkt_t                                    deq_rsp_i,
+    output logic                                       push_valid_o,
+    output logic      [   SLICE_W-1:0]                 push_slice_o,
+    output gk_slot_t                                   push_data_o,
+    output logic                                       debit_valid_o,
+    output gk_tag_t                                    debit_tag_o,
+    output logic      [     LEN_W-1:0]                 debit_len_o,
+    output logic                                       cap_take_valid_o,
+    output gk_tag_t                                    cap_take_o
 );
 
   `include "gk_assert.svh"
@@ -189,15 +186,15 @@ module gk_sched_req
         part_w_q  <= part_mul(deq_rsp_i.info.len, force_inv_i[rsp_tag.slice].inv_weight);
         part_l_q  <= part_mul(deq_rsp_i.info.len, force_link_inv_i);
         part_c_q  <= part_mul(deq_rsp_i.info.len, force_inv_i[rsp_tag.slice].commit_inv_rate);
-        next_w_q  <= part_mul(deq_rsp_i.info.len, slice_cfg_i[rsp_tag.slice].inv_weight);
-        next_l_q  <= part_mul(deq_rsp_i.info.len, global_cfg_i.link_inv);
-        next_c_q  <= part_mul(deq_rsp_i.info.len, slice_cfg_i[rsp_tag.slice].commit_inv_rate);
+        next_w_q  <= part_mul(deq_rsp_i.info.len, pend_inv_i[rsp_tag.slice].inv_weight);
+        next_l_q  <= part_mul(deq_rsp_i.info.len, pend_link_inv_i);
+        next_c_q  <= part_mul(deq_rsp_i.info.len, pend_inv_i[rsp_tag.slice].commit_inv_rate);
       end
     end
   end
 
-  // Add the halves on the way into the head FIFO, costed with the set in force and with the
-  // newest set
+  // Add the halves on the way into the head FIFO, costed with the set in force and with the set
+  // being recomputed
   assign push_valid_o = rsp_valid_q;
   assign push_slice_o = rsp_tag_q.slice;
   assign push_data_o = '{

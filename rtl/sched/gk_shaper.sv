@@ -7,7 +7,7 @@ module gk_shaper
     input  logic                                         rst_ni,
     input  logic                                         commit_i,
     input  gk_slice_cfg_t [NUM_SLICES-1:0]               slice_cfg_i,
-    input  logic                                         set_load_i,
+    input  gk_tier_cfg_t  [NUM_SLICES-1:0]               tier_cfg_i,
     input  logic                                         deq_valid_i,
     input  logic                                         deq_commit_i,
     input  logic          [   SLICE_W-1:0]               deq_slice_i,
@@ -32,21 +32,6 @@ module gk_shaper
   logic [PERIOD_W-1:0] period_q;
   logic [1:0] fill_q, settle_q;
   logic refill, fill, due, settling, pending_q;
-
-  // Tier settings in force, switched by the scheduler
-  logic [NUM_SLICES-1:0] rate_set_q, peak_unlimited_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rate_set_q       <= '0;
-      peak_unlimited_q <= '0;
-    end else if (set_load_i) begin
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        rate_set_q[s]       <= slice_cfg_i[s].commit.rate != '0;
-        peak_unlimited_q[s] <= slice_cfg_i[s].peak_unlimited;
-      end
-    end
-  end
 
   // Refill every bucket once per period, fill them after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,7 +103,7 @@ module gk_shaper
         .clk_i,
         .rst_ni,
         .cfg_i      (slice_cfg_i[s].peak),
-        .unlimited_i(peak_unlimited_q[s]),
+        .unlimited_i(tier_cfg_i[s].peak_unlimited),
         .fill_i     (fill),
         .refill_i   (refill),
         .take_i     (deq_take),
@@ -153,7 +138,7 @@ module gk_shaper
     /* verilator lint_on PINCONNECTEMPTY */
 
     // A zero committed rate in force keeps the slice out of the committed tier
-    assign tier_o[s] = '{commit: rate_set_q[s] ? commit_level : '0, peak: peak_level};
+    assign tier_o[s] = '{commit: tier_cfg_i[s].rate_set ? commit_level : '0, peak: peak_level};
   end
 
   `GK_ASSERT_STATIC(period_pow2_a, (1 << PERIOD_W) == SHAPER_PERIOD)

@@ -153,7 +153,7 @@ module gk_tm
   logic shp_cap_fix_valid;
   gk_sched_pkg::gk_tag_t shp_cap_fix;
   logic [LEN_W-1:0] shp_cap_fix_len;
-  logic shp_set_load;
+  gk_sched_pkg::gk_tier_cfg_t [NUM_SLICES-1:0] shp_tier_cfg;
   logic [31:0] commit_decisions;
 
   // Flow cap window
@@ -364,7 +364,7 @@ module gk_tm
       .shp_cap_fix_valid_o (shp_cap_fix_valid),
       .shp_cap_fix_o       (shp_cap_fix),
       .shp_cap_fix_len_o   (shp_cap_fix_len),
-      .shp_set_load_o      (shp_set_load),
+      .shp_tier_cfg_o      (shp_tier_cfg),
       .commit_decisions_o  (commit_decisions)
   );
 
@@ -373,7 +373,7 @@ module gk_tm
       .rst_ni          (rst_ni),
       .commit_i        (commit),
       .slice_cfg_i     (slice_cfg),
-      .set_load_i      (shp_set_load),
+      .tier_cfg_i      (shp_tier_cfg),
       .deq_valid_i     (shp_deq_valid),
       .deq_commit_i    (shp_deq_commit),
       .deq_slice_i     (shp_deq_slice),

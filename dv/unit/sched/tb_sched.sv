@@ -91,12 +91,12 @@ module tb_sched;
       .shp_cap_fix_valid_o (shp_cap_fix_valid),
       .shp_cap_fix_o       (shp_cap_fix),
       .shp_cap_fix_len_o   (shp_cap_fix_len),
-      .shp_set_load_o      (shp_set_load),
+      .shp_tier_cfg_o      (shp_tier_cfg),
       .commit_decisions_o  (commit_decisions)
   );
 
   logic commit;
-  logic shp_set_load;
+  gk_tier_cfg_t [N-1:0] shp_tier_cfg;
   logic [31:0] commit_decisions;
   logic sent_valid;
   logic [PKT_CELLS_W-1:0] sent_cells;
@@ -108,7 +108,7 @@ module tb_sched;
       .rst_ni          (rst_n),
       .commit_i        (commit),
       .slice_cfg_i     (slice_cfg),
-      .set_load_i      (shp_set_load),
+      .tier_cfg_i      (shp_tier_cfg),
       .deq_valid_i     (shp_deq_valid),
       .deq_commit_i    (shp_deq_commit),
       .deq_slice_i     (shp_deq_slice),
@@ -126,7 +126,8 @@ module tb_sched;
   gk_slice_cfg_t [N-1:0] shadow_cfg, force_cfg, pending_cfg;
   gk_global_cfg_t shadow_global;
   logic [INV_W-1:0] force_link_inv, pending_link_inv;
-  longint commit_cycle, switch_due, last_switch, switches, cancelled;
+  longint commit_cycle, switch_due, last_switch, switches, queued;
+  bit again;
   longint model_decisions, expect_commit_decisions, recompute_decisions;
   bit check_count_pending;
   longint switch_next_wins;
@@ -273,7 +274,8 @@ module tb_sched;
     switch_due = -1;
     last_switch = -1;
     switches = 0;
-    cancelled = 0;
+    queued = 0;
+    again = 1'b0;
     model_decisions = 0;
     expect_commit_decisions = 0;
     check_count_pending = 1'b0;
@@ -315,10 +317,10 @@ module tb_sched;
   endfunction
 
   // Commit the shadow settings. Decisions go on with the set in force while the scheduler
-  // recomputes its costs, and every slice switches to the newest set in the first odd cycle at or
-  // after a + 10 x NUM_SLICES + 5, where a is the COMMIT access cycle, one cycle before the
-  // commit pulse. A commit whose pulse comes before the switch cycle cancels that switch.
-  localparam int unsigned SWITCH_DELAY = 10 * N + 4;
+  // recomputes its costs. A recompute that starts in cycle s ends with the switch to its set in
+  // the first odd cycle at or after s + NUM_SLICES + 4. A commit pulse starts one when none
+  // runs, and commits during one start another, with the newest set, in its switch cycle.
+  localparam int unsigned SWITCH_DELAY = N + 4;
 
 
   function automatic longint switch_cycle_for(longint pulse);
@@ -342,6 +344,12 @@ module tb_sched;
     last_switch = switch_due;
     switch_due = -1;
     switches++;
+    if (again) begin
+      pending_cfg = slice_cfg;
+      pending_link_inv = global_cfg.link_inv;
+      switch_due = switch_cycle_for(cycle);
+      again = 1'b0;
+    end
   endfunction
 
   always @(negedge clk) begin
@@ -351,14 +359,19 @@ module tb_sched;
   task automatic do_commit();
     @(negedge clk);
     if (switch_due == cycle) apply_switch();
-    if (switch_due >= 0) cancelled++;
     slice_cfg = shadow_cfg;
     global_cfg = shadow_global;
-    pending_cfg = shadow_cfg;
-    pending_link_inv = shadow_global.link_inv;
     commit = 1'b1;
     commit_cycle = cycle;
-    switch_due = switch_cycle_for(cycle);
+    if (switch_due < 0 || last_switch == cycle) begin
+      pending_cfg = shadow_cfg;
+      pending_link_inv = shadow_global.link_inv;
+      switch_due = switch_cycle_for(cycle);
+      again = 1'b0;
+    end else begin
+      again = 1'b1;
+      queued++;
+    end
     @(negedge clk);
     commit = 1'b0;
   endtask
@@ -1423,8 +1436,59 @@ module tb_sched;
     finish_test(ok);
   endtask
 
-  // Commits closer than the recompute: cancelled, at the last cycle that cancels, and at the
-  // switch cycle itself, which does not cancel
+  // A committed slice of small packets near the link rate against a flood, with commits that
+  // leave its rate alone every 640 cycles, must still get its committed bytes in every window
+  task automatic test_switch_guarantee();
+    bit ok;
+    real rate;
+    longint quarter[$];
+    longint last, least;
+    start_test("switch_guarantee");
+    set_defaults();
+    use_link();
+    rate = 23.5;
+    slice_cfg[0].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
+    slice_cfg[0].commit.depth = '0;
+    slice_cfg[0].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+    len_min[0] = 64;
+    len_max[0] = 64;
+    backlog_target[0][2] = 10;
+    for (int s = 1; s < N; s++) begin
+      len_min[s] = 256;
+      len_max[s] = MAX_PKT_BYTES;
+      backlog_target[s][2] = 4;
+    end
+    set_link_inv();
+    reset_all();
+    run_cycles(16384);
+    last = served_bytes[0];
+    for (int k = 0; k < 12; k++) begin
+      longint quarter_end;
+      quarter_end = cycle + 65536 / 4;
+      while (cycle + 640 < quarter_end) begin
+        run_cycles(639);
+        do_commit();
+      end
+      run_cycles(int'(quarter_end - cycle));
+      quarter.push_back(served_bytes[0] - last);
+      last = served_bytes[0];
+    end
+    least = -1;
+    for (int k = 0; k + 4 <= quarter.size(); k++) begin
+      longint sum;
+      sum = quarter[k] + quarter[k+1] + quarter[k+2] + quarter[k+3];
+      if (least < 0 || sum < least) least = sum;
+    end
+    $display("[%0d] %0d switches; slice 0 at %0.1f bytes per cycle: least bytes in a 65,536-cycle window %0d, owed %0.0f",
+             cycle, switches, rate, least, rate * 65536.0 - MAX_BYTES);
+    ok = real'(least) >= rate * 65536.0 - MAX_BYTES;
+    if (!ok) fail("slice 0 short of its committed bytes with commits every 640 cycles");
+    drain();
+    finish_test(ok);
+  endtask
+
+  // Commits closer than the recompute: halfway through one, in the cycle before its switch and
+  // in the switch cycle itself. Each queues one more recompute with the newest set.
   task automatic test_switch_close();
     bit ok;
     longint w;
@@ -1443,30 +1507,37 @@ module tb_sched;
     run_cycles(warmup_cycles + 2000);
     ok = 1'b1;
 
-    // A commit halfway through the recompute of another cancels its switch
+    // A commit halfway through a recompute switches after the next one
     shuffle_shadow(N);
     do_commit();
-    commit_at(commit_cycle + SWITCH_DELAY / 2);
     w = switch_due;
-    if (cancelled != 1) fail("second commit did not cancel the first switch");
+    shuffle_shadow(N);
+    commit_at(commit_cycle + SWITCH_DELAY / 2);
+    if (queued != 1 || switch_due != w) fail("a commit during a recompute moved its switch");
+    while (switches < 1) @(negedge clk);
+    w = switch_due;
+    if (w != last_switch + SWITCH_DELAY) fail("the queued recompute did not start at the switch");
 
-    // A commit pulse in the cycle before the switch still cancels it
+    // A commit pulse in the cycle before the switch queues one more recompute
     shuffle_shadow(N);
     commit_at(w - 1);
+    if (queued != 2) fail("a commit pulse one cycle before the switch was not queued");
+    while (switches < 2) @(negedge clk);
     w = switch_due;
-    if (cancelled != 2) fail("a commit pulse one cycle before the switch did not cancel it");
 
-    // A commit pulse in the switch cycle leaves the switch in place
+    // A commit pulse in the switch cycle starts the next recompute there
     shuffle_shadow(N);
     commit_at(w);
-    if (switches != 1 || last_switch != w) fail("a commit pulse in the switch cycle cancelled it");
+    if (switches != 3 || last_switch != w || switch_due != w + SWITCH_DELAY) begin
+      fail("a commit pulse in the switch cycle did not start a recompute there");
+    end
     $display("[%0d] switch in cycle %0d with COMMIT_DECISIONS %0d, next switch due in cycle %0d",
              cycle, last_switch, commit_decisions, switch_due);
     while (switch_due >= 0) @(negedge clk);
     run_cycles(10000);
-    if (switches != 2) begin
+    if (switches != 4) begin
       ok = 1'b0;
-      fail($sformatf("%0d switches, expected 2", switches));
+      fail($sformatf("%0d switches, expected 4", switches));
     end
     $display("[%0d] worst distance from fluid GPS %0.0f bytes across the switches", cycle,
              gps_worst);
@@ -1559,6 +1630,7 @@ module tb_sched;
       test_switch_full_heads();
       test_switch_close();
       test_switch_rate();
+      test_switch_guarantee();
     end
     if (only == "" || only == "commit_floor") begin
       test_commit_floor(1);

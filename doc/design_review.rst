@@ -243,11 +243,13 @@ issues.
        short, against an allowance of 9,216.
      - Serious
      - Fixed. Decisions never stop for a commit. The new costs are computed into a second field
-       of every head slot while decisions use the set in force, and every slice switches to the
-       new set in one cycle, from the first decision that starts after it (Changes at a commit
-       in the interface specification).
+       of every head slot, one slice per cycle, while decisions use the set in force, and every
+       slice switches to the new set in one cycle, at most NUM_SLICES + 6 cycles after the COMMIT
+       access. A commit during a recompute starts one more in the switch cycle instead of
+       restarting it (Changes at a commit in the interface specification).
      - ``make unit-sched`` (``switch_under_load``, ``switch_full_heads``,
-       ``switch_close_commits``, ``switch_commit_rate``); assertion ``decision_rate_a``
+       ``switch_close_commits``, ``switch_commit_rate``, ``switch_guarantee`` with commits 640
+       cycles apart); assertion ``decision_rate_a``
    * - R18
      - The committed depth floor of rate + 4 × 9,216 bytes assumes that a slice waits only on
        the link time queued ahead of it. Commits that hold decisions let tokens grow past it, so

@@ -828,19 +828,20 @@ Changes at a commit
 ~~~~~~~~~~~~~~~~~~~
 
 The scheduler orders the slices by the departure settings: INV_WEIGHT, LINK_INV,
-COMMIT_INV_RATE, whether COMMIT_RATE is zero, and PEAK_RATE.UNLIMITED. It keeps two copies of
-them: the set in force, which every decision uses, and the newest committed set. After a commit it
-recomputes the costs of every fetched head packet with the newest set while decisions go on at
-the full rate with the set in force. When the recompute ends, every slice switches to the newest
-set in one cycle, the switch cycle w, between two decisions. Decisions never stop for a commit.
+COMMIT_INV_RATE, whether COMMIT_RATE is zero, and PEAK_RATE.UNLIMITED. It keeps its own copy of
+them, the set in force, which every decision uses. After a commit it recomputes the costs of
+every fetched head packet with the committed set while decisions go on at the full rate with the
+set in force. When the recompute ends, every slice switches to the committed set in one cycle,
+the switch cycle w, between two decisions. Decisions never stop for a commit.
 
 A decision starts in its first cycle, which is even, and ends in its second cycle, which is odd.
 A recompute that starts in cycle s takes the active set of cycle s and ends with the switch to it
-in cycle w, the first odd cycle at or after s + NUM_SLICES + 4. A COMMIT write with access cycle a
-starts a recompute in cycle s = a + 1 when none is running, so that w is the first odd cycle at or
-after a + NUM_SLICES + 5 (a + 69 in the default build, a + 13 in the small build). Every decision that starts in cycle w − 1 or earlier uses the old set, and every decision
-that starts in cycle w + 1 or later uses the new set for every packet it compares or serves,
-including the packets fetched before the commit.
+in cycle w, the first odd cycle at or after s + NUM_SLICES + 4. A COMMIT write with access cycle
+a starts a recompute in cycle s = a + 1 when none is running, so that w is the first odd cycle at
+or after a + NUM_SLICES + 5 (a + 69 in the default build, a + 13 in the small build). Every
+decision that starts in cycle w − 1 or earlier uses the old set, and every decision that starts
+in cycle w + 1 or later uses the new set for every packet it compares or serves, including the
+packets fetched before the commit.
 
 The switch changes the slice state as follows:
 

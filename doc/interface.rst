@@ -795,8 +795,10 @@ or without peak tokens) keeps its S, so a committed visit neither earns nor lose
 except that S is raised to V − C whenever it falls further behind V. D is set to now whenever now
 has reached it while the slice is outside the committed tier. The D of a slice that stays in the
 committed tier is not limited from below, so the committed rates you set must add up to no more
-than the link rate. A newly fetched head at an empty slice competes from the decision after the
-next one.
+than the link rate in packet bytes. Because the MAC spends 20 bytes of preamble and gap on every
+packet, that is the line rate times L / (L + 20), where L is the length of the shortest packet that
+a committed slice sends. The committed guarantee is given for rates within that sum. A newly
+fetched head at an empty slice competes from the decision after the next one.
 
 Every live S stays within [V − C, V + C] and every live F within [V − C, V + 2C].
 

@@ -259,7 +259,7 @@ issues.
      - Fixed. With R17 fixed the slice waits only on the link time queued ahead of it. The
        derivation now counts up to 143 cells (36,608 bytes), which the floor of four maximum
        packets (36,864 bytes) covers, so the floor is unchanged.
-     - ``make unit-sched`` (``commit_floor_1``, ``switch_commit_rate``)
+     - ``make unit-sched`` (``commit_floor_1``, ``switch_commit_rate``); ``make tb-uc2_guarantee``
    * - R19
      - The bound on live S and F can be exceeded for a cycle or two between a V update and the
        raise of a slice held outside the excess set to V − C, because V can move by about C per

@@ -11,13 +11,15 @@ TB_SOURCES := dv/tb/gk_txn_pkg.sv dv/tb/gk_tm_if.sv dv/tb/gk_tb_pkg.sv dv/model/
               formal/reorder/gk_reorder_order_props.sv formal/cells/gk_cells_props.sv formal/gk_tm_bind.sv \
               $(wildcard dv/cover/*.sv)
 TB_DEPS := $(wildcard dv/tb/*.sv dv/cover/*.sv dv/model/*.sv dv/model/*.svh dv/tests/*.sv dv/tests/*.svh rtl/*/*.sv \
-           rtl/*/*.f)
+           rtl/*/*.f) include/gk_tm_regs.h
+# Read COMMIT_DECISIONS in the bench once the register header declares it
+TB_REG_DEFS := $(if $(shell grep -s 'define GK_COMMIT_DECISIONS ' include/gk_tm_regs.h),+define+GK_HAS_COMMIT_DECISIONS)
 TB_VFLAGS := $(VFLAGS) --timescale 1ps/1ps +incdir+dv/model +incdir+dv/tests -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
-             -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module tb_top -o Vtb_top
+             -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM $(TB_REG_DEFS) --top-module tb_top -o Vtb_top
 
 TB_TESTS := uc1_78 regs drops jumbo backpressure credit_single credit_burst reset_mid reset_first \
             overlong_reserve raise_reserve full_reserve long_short reorder_slow regress uc2_guarantee \
-            uc3_share uc4_reorder uc5_reconfig corner_weight_drop corner_reset_traffic guarantee_full_2 \
+            uc3_share uc4_reorder uc5_reconfig uc5_commit_spacing corner_weight_drop corner_reset_traffic guarantee_full_2 \
             guarantee_full_8
 TB_LONG_TESTS := uc1_imix uc1_dup
 TB_REDUCED_TESTS := regs drops regress

@@ -12,14 +12,39 @@ class gk_gps_event;
 endclass
 
 // Settings that the GPS checker applies from one decision on. A commit names its decision as
-// the first one after the first beats up to a cycle, plus a number of decisions still waiting.
+// the first one after the first beats up to a cycle, plus a number of decisions still waiting,
+// or by the value of COMMIT_DECISIONS read after its switch.
 class gk_gps_settings;
   longint decision;
   longint after_cycle;
   longint waiting;
   longint named;
+  int id = -1;
+  bit needs_name;
+  bit keep_weights;
   real weight[];
   bit shaped;
+endclass
+
+// Switch cycle of a commit with access cycle a: the first odd cycle at or after
+// a + 10 x NUM_SLICES + 5
+function automatic longint switch_cycle_of(longint access);
+  longint w;
+  w = access + 10 * longint'(NUM_SLICES) + 5;
+  return w % 2 == 1 ? w : w + 1;
+endfunction
+
+// Departure switch of one commit and the COMMIT_DECISIONS value read after it
+class gk_commit_switch;
+  int id;
+  longint access;
+  longint cycle;
+  bit cancelled;
+  bit named;
+  longint value;
+  longint read_cycle;
+  longint lower;
+  longint upper;
 endclass
 
 // Fluid GPS reference for the weighted share of excess
@@ -45,10 +70,12 @@ class gk_gps_checker;
   longint committed;
   longint settings_applied;
   longint commits_named;
-  // Every commit must be named by the boundary register, and at most this many decisions wait
-  // behind m_axis: 2 in the scheduler's output FIFO and 5 in the egress
+  // Every switch must be named by COMMIT_DECISIONS. No decision starts while the decided packets
+  // hold 72 cells and each holds one or more, so at most 72 decisions wait behind m_axis.
   bit require_named;
-  int unsigned waiting_max = 7;
+  int unsigned waiting_max = 72;
+  // Set for the last pass, which runs past switches that were never named
+  bit finishing;
   int unsigned errors;
   bit verbose;
 
@@ -72,6 +99,7 @@ class gk_gps_checker;
     end
     pending.delete();
     changes.delete();
+    finishing = 1'b0;
     shaped = 1'b0;
     decisions = 0;
     worst = 0.0;
@@ -112,6 +140,46 @@ class gk_gps_checker;
     changes.push_back(c);
   endfunction
 
+  // Settings of a commit's switch, applied from the decision that COMMIT_DECISIONS names
+  function void settle_switch(int id, longint switch_cycle, int unsigned inv_weight[], bit shaped);
+    settle_after(switch_cycle, 0, inv_weight, shaped);
+    changes[$].id = id;
+    changes[$].needs_name = 1'b1;
+  endfunction
+
+  // Leave the check out from the first beat after a cycle on, weights unchanged. Buckets and
+  // class caps take a commit's rates from a + 1, ahead of its switch.
+  function void shaped_from(longint after_cycle);
+    gk_gps_settings c;
+    c = new();
+    c.decision = -1;
+    c.after_cycle = after_cycle;
+    c.named = -1;
+    c.keep_weights = 1'b1;
+    c.shaped = 1'b1;
+    changes.push_back(c);
+  endfunction
+
+  // A later commit cancelled the switch, so its set is never used
+  function void cancel_switch(int id);
+    foreach (changes[i]) begin
+      if (changes[i].id == id && changes[i].decision < 0) begin
+        changes.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function void name_switch(int id, longint value);
+    foreach (changes[i]) begin
+      if (changes[i].id == id) begin
+        changes[i].named = value;
+        commits_named++;
+        return;
+      end
+    end
+  endfunction
+
   // Name the first decision of the latest commit's settings from the boundary register, which
   // counts the decisions that started in the commit's access cycle or earlier
   function void name_commit(longint decisions_before);
@@ -125,31 +193,50 @@ class gk_gps_checker;
     commits_named++;
   endfunction
 
+  // A first beat after a switch waits until the switch is named
+  function bit awaits_name(longint cycle);
+    if (!require_named || finishing) return 1'b0;
+    foreach (changes[i])
+      if (changes[i].needs_name && changes[i].named < 0 && changes[i].decision < 0 &&
+          cycle > changes[i].after_cycle)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void apply_settings(longint decision, longint cycle);
+    int k;
     // name the decision of each commit once a first beat comes after its cycle
     foreach (changes[i]) begin
       if (changes[i].decision >= 0 || cycle <= changes[i].after_cycle) continue;
       if (changes[i].named >= 0) begin
-        // the decisions started by the commit cover the first beats up to it and a few waiting
+        // the decisions made by the switch cover the first beats up to it and a few waiting
         if (changes[i].named < decision || changes[i].named > decision + waiting_max) begin
           errors++;
-          $display("GPS ERROR: commit at %0d names decision %0d, %0d first beats were made by then and at most %0d decisions wait",
+          $display("GPS ERROR: switch after cycle %0d names decision %0d, %0d first beats were made by then and at most %0d decisions wait",
                    changes[i].after_cycle, changes[i].named, decision, waiting_max);
         end
         changes[i].decision = changes[i].named;
       end else begin
-        if (require_named && changes[i].after_cycle >= 0) begin
+        if (require_named && changes[i].needs_name) begin
           errors++;
-          $display("GPS ERROR: commit at %0d has no named boundary decision",
+          $display("GPS ERROR: switch after cycle %0d has no named boundary decision",
                    changes[i].after_cycle);
         end
         changes[i].decision = decision + changes[i].waiting;
       end
     end
-    while (changes.size() > 0 && changes[0].decision >= 0 && changes[0].decision <= decision) begin
+
+    // apply every change that is due, in commit order
+    k = 0;
+    while (k < changes.size()) begin
       gk_gps_settings c;
-      c = changes.pop_front();
-      foreach (weight[s]) weight[s] = c.weight[s];
+      c = changes[k];
+      if (c.decision < 0 || c.decision > decision) begin
+        k++;
+        continue;
+      end
+      changes.delete(k);
+      if (!c.keep_weights) foreach (weight[s]) weight[s] = c.weight[s];
       // the reference restarts when shaping ends, every slice joining afresh
       if (shaped && !c.shaped) foreach (fluid[s]) fluid[s] = served[s];
       shaped = c.shaped;
@@ -196,6 +283,7 @@ class gk_gps_checker;
   function void advance(longint cycle);
     while (pending.size() > 0 && pending[0].cycle < cycle) begin
       gk_gps_event ev;
+      if (pending[0].dequeue && awaits_name(pending[0].cycle)) break;
       ev = pending.pop_front();
       if (!ev.dequeue) arrived[ev.slice] += ev.bytes;
       else begin
@@ -288,6 +376,14 @@ class gk_tx_record;
   int unsigned bytes;
 endclass
 
+// One checked guarantee window
+class gk_window_record;
+  int unsigned slice;
+  longint start;
+  longint unsigned bytes;
+  real need;
+endclass
+
 // Committed bytes per window while backlogged
 class gk_guarantee_checker;
   int unsigned num;
@@ -303,6 +399,9 @@ class gk_guarantee_checker;
   longint unsigned least_bytes[int unsigned];
   real least_need[int unsigned];
   longint least_cycle[int unsigned];
+  // Every checked window, for tests that split the figures by phase
+  bit keep_windows;
+  gk_window_record kept[$];
 
   function new(int unsigned num);
     this.num = num;
@@ -400,6 +499,15 @@ class gk_guarantee_checker;
         if (window_rate == 0.0) continue;
         need = window_rate * real'(window) - real'(MAX_PKT_BYTES);
         windows++;
+        if (keep_windows) begin
+          gk_window_record k;
+          k = new();
+          k.slice = s;
+          k.start = w;
+          k.bytes = bytes;
+          k.need = need;
+          kept.push_back(k);
+        end
         if (!least_margin.exists(s) || real'(bytes) - need < least_margin[s]) begin
           least_margin[s] = real'(bytes) - need;
           least_bytes[s] = bytes;
@@ -421,6 +529,7 @@ class gk_guarantee_checker;
     windows = 0;
     skipped = 0;
     least_margin.delete();
+    kept.delete();
     for (int unsigned s = 0; s < num; s++) check_slice(s);
   endfunction
 endclass

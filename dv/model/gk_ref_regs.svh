@@ -6,6 +6,7 @@
   localparam int unsigned REG_STATUS = 32'h0010;
   localparam int unsigned REG_COMMIT = 32'h0014;
   localparam int unsigned REG_SCRATCH = 32'h0018;
+  localparam int unsigned REG_COMMIT_DECISIONS = 32'h001c;
   localparam int unsigned REG_INT_STATUS = 32'h0020;
   localparam int unsigned REG_INT_ENABLE = 32'h0024;
   localparam int unsigned REG_CREDIT_OVERFLOWS = 32'h0028;
@@ -190,6 +191,9 @@
   endfunction
 
   function bit is_readonly(int unsigned a);
+`ifdef GK_HAS_COMMIT_DECISIONS
+    if (a == REG_COMMIT_DECISIONS) return 1'b1;
+`endif
     return a == REG_ID || a == REG_VERSION || a == REG_BUILD0 || a == REG_BUILD1 ||
         a == REG_STATUS || a == REG_CREDIT_OVERFLOWS;
   endfunction
@@ -269,7 +273,8 @@
         REG_BUILD1: expect_read(a, t.rdata, {16'(NUM_CELLS), 16'(NUM_CONTEXTS)});
         REG_COMMIT: expect_read(a, t.rdata, 0);
         REG_INT_STATUS: check_int_status(t);
-        REG_STATUS, REG_CREDIT_OVERFLOWS: ;
+        // the scoreboard checks COMMIT_DECISIONS against the decisions seen on m_axis
+        REG_STATUS, REG_CREDIT_OVERFLOWS, REG_COMMIT_DECISIONS: ;
         REG_CAP_CMD: if (!t.rdata[0]) cap_idle(t);
         REG_CAP_VALUE: cap_value_read(t);
         default: expect_read(a, t.rdata, regs[a]);

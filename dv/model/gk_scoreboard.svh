@@ -17,6 +17,14 @@ class gk_scoreboard;
   longint last_ingress_end;
   bit order_failed[int unsigned];
 
+  // Departure switches of the commits, and the first beat, last beat and cells of every packet
+  // sent, in egress order, to bound the COMMIT_DECISIONS values
+  gk_commit_switch switches[$];
+  longint egress_first[$];
+  longint egress_last[$];
+  int unsigned egress_cells[$];
+  int unsigned switch_errors;
+
   // Statistics
   int unsigned ingress_count;
   int unsigned egress_count;
@@ -44,6 +52,10 @@ class gk_scoreboard;
     last_egress_end = -1;
     last_ingress_end = -1;
     order_failed.delete();
+    switches.delete();
+    egress_first.delete();
+    egress_last.delete();
+    egress_cells.delete();
     gps.reset();
     guarantee.reset();
     reconfig.reset();
@@ -55,7 +67,8 @@ class gk_scoreboard;
     if (errors <= 50) $display("SCOREBOARD ERROR at %0d: %s", last_seen, msg);
   endfunction
 
-  // Checker settings follow the latest commit
+  // Checker settings follow the latest commit, on the departure side from its switch where the
+  // block shows the switch in COMMIT_DECISIONS
   function void configure_checkers();
     gk_cfg_snapshot cfg;
     int unsigned inv[];
@@ -73,7 +86,121 @@ class gk_scoreboard;
           !cfg.slice[s].cap0_unlimited || !cfg.slice[s].cap1_unlimited)
         shaped = 1'b1;
     end
+`ifdef GK_HAS_COMMIT_DECISIONS
+    if (switches.size() > 0 && cfg.effective >= 0) begin
+      if (shaped) gps.shaped_from(cfg.effective - 1);
+      gps.settle_switch(switches[$].id, switches[$].cycle, inv, shaped);
+      return;
+    end
+`endif
     gps.settle_after(cfg.effective - 1, 0, inv, shaped);
+  endfunction
+
+  // A commit cancels the switch of the one before when its access cycle is w - 2 or earlier
+  function void note_switch(longint access);
+    gk_commit_switch sw;
+    if (switches.size() > 0 && !switches[$].cancelled && access <= switches[$].cycle - 2) begin
+      switches[$].cancelled = 1'b1;
+      gps.cancel_switch(switches[$].id);
+    end
+    sw = new();
+    sw.id = switches.size();
+    sw.access = access;
+    sw.cycle = switch_cycle_of(access);
+    sw.value = -1;
+    switches.push_back(sw);
+  endfunction
+
+  // A read whose setup cycle is w + 1 or later returns the value of that switch, and a read
+  // before the first switch returns 0
+  function void commit_decisions_read(gk_apb_txn t);
+    longint setup;
+    gk_commit_switch sw;
+    setup = t.cycle - 1 - t.wait_states;
+    sw = null;
+    for (int i = switches.size() - 1; i >= 0; i--) begin
+      if (!switches[i].cancelled && switches[i].cycle + 1 <= setup) begin
+        sw = switches[i];
+        break;
+      end
+    end
+    if (sw == null) begin
+      if (t.rdata != 0) begin
+        switch_errors++;
+        error($sformatf("COMMIT_DECISIONS reads %0d before the first switch, expected 0", t.rdata));
+      end
+      return;
+    end
+    if (sw.named) begin
+      if (t.rdata != sw.value) begin
+        switch_errors++;
+        error($sformatf("COMMIT_DECISIONS reads %0d in cycle %0d, and %0d in cycle %0d after the same switch in cycle %0d",
+                        t.rdata, t.cycle, sw.value, sw.read_cycle, sw.cycle));
+      end
+      return;
+    end
+    sw.named = 1'b1;
+    sw.value = t.rdata;
+    sw.read_cycle = t.cycle;
+    gps.name_switch(sw.id, t.rdata);
+  endfunction
+
+  // Packets whose first beat was in cycle t or earlier, by binary search in egress order
+  function longint started_by(longint t);
+    int lo;
+    int hi;
+    lo = 0;
+    hi = egress_first.size();
+    while (lo < hi) begin
+      int mid;
+      mid = (lo + hi) / 2;
+      if (egress_first[mid] <= t) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo;
+  endfunction
+
+  function longint finished_by(longint t);
+    int lo;
+    int hi;
+    lo = 0;
+    hi = egress_last.size();
+    while (lo < hi) begin
+      int mid;
+      mid = (lo + hi) / 2;
+      if (egress_last[mid] <= t) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo;
+  endfunction
+
+  // Bound each named switch from the ports. Every packet that started on m_axis by cycle w was
+  // decided by then. The decision that ends in w started in w - 1, when packets whose last beat
+  // came in w - 3 or earlier no longer counted, and it started only because the packets decided
+  // before it and not yet finished held fewer than 72 cells.
+  function void check_switches();
+    foreach (switches[i]) begin
+      gk_commit_switch sw;
+      longint upper;
+      longint held;
+      sw = switches[i];
+      if (!sw.named) continue;
+      sw.lower = started_by(sw.cycle);
+      upper = finished_by(sw.cycle - 3) + 1;
+      held = 0;
+      while (upper - 1 < egress_cells.size() && held + egress_cells[upper-1] <= 71) begin
+        held += egress_cells[upper-1];
+        upper++;
+      end
+      // packets never sent count one cell each
+      if (upper - 1 >= egress_cells.size()) upper += 71 - held;
+      sw.upper = upper;
+      if (sw.value < sw.lower || sw.value > sw.upper) begin
+        switch_errors++;
+        error($sformatf("COMMIT_DECISIONS %0d after the switch in cycle %0d (commit in cycle %0d) is outside [%0d, %0d] from m_axis",
+                        sw.value, sw.cycle, sw.access, sw.lower, sw.upper));
+      end
+    end
   endfunction
 
   // Run the model up to a cycle and collect its results. Classification trails the bench by the
@@ -208,6 +335,9 @@ class gk_scoreboard;
     if (taken_open) model.count_tx(mp, p);
     else model.egress(mp, p);
     sent.push_back(mp);
+    egress_first.push_back(p.first_cycle);
+    egress_last.push_back(p.last_cycle);
+    egress_cells.push_back(cells_for_len(p.length));
     // every arrival before the first beat is known, later ones queue behind it
     gps.dequeue(p.first_cycle, mp.slice, p.length, taken_open);
     gps.advance(p.first_cycle);
@@ -283,6 +413,19 @@ class gk_scoreboard;
     end
   endfunction
 
+  function string switch_summary();
+    int unsigned cancelled;
+    int unsigned named;
+    cancelled = 0;
+    named = 0;
+    foreach (switches[i]) begin
+      if (switches[i].cancelled) cancelled++;
+      if (switches[i].named) named++;
+    end
+    return $sformatf("%0d commit switches, %0d cancelled by a later commit, %0d named by COMMIT_DECISIONS and checked against m_axis, %0d errors",
+                     switches.size(), cancelled, named, switch_errors);
+  endfunction
+
   function int unsigned queued_total();
     int unsigned n;
     n = 0;
@@ -320,8 +463,14 @@ class gk_scoreboard;
       int unsigned flows[$];
       foreach (flow_queue[f]) if (flow_queue[f].size() > 0) flows.push_back(f);
       reconfig.commit(t.cycle, flows);
+`ifdef GK_HAS_COMMIT_DECISIONS
+      note_switch(t.cycle);
+`endif
       configure_checkers();
     end
+`ifdef GK_HAS_COMMIT_DECISIONS
+    if (!t.write && !t.slverr && t.addr[15:2] == 14'(16'h001C >> 2)) commit_decisions_read(t);
+`endif
   endfunction
 
   function void on_credit(gk_credit_txn t);
@@ -331,6 +480,7 @@ class gk_scoreboard;
   function void final_check();
     int unsigned missing;
     advance(last_seen + 1, 1'b1);
+    gps.finishing = 1'b1;
     gps.advance(last_seen + 2);
 
     // packets released to the queues that never left
@@ -347,6 +497,7 @@ class gk_scoreboard;
     if (model.errors > model.reg_errors) errors += model.errors - model.reg_errors;
 
     check_boundaries();
+    check_switches();
 
     // use-case checkers
     guarantee.final_check();
@@ -364,6 +515,7 @@ class gk_scoreboard;
              guarantee.windows, latency.compared, latency.samples);
     $display("SCOREBOARD: %0d commits checked for loss, duplication and flow order",
              reconfig.commit_cycles.size());
+    $display("SCOREBOARD: %s", switch_summary());
     $display("SCOREBOARD: counters %0d reads, %0d exact", model.counter_checks,
              model.counter_exact);
     $display("SCOREBOARD: %0d timeouts, %0d open outcomes, %0d sent, %0d not sent, %0d packets ahead of a timer release in its window",

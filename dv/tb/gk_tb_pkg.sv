@@ -1064,9 +1064,11 @@ package gk_tb_pkg;
     longint ingress_last[$];
     longint min_transit;
 
-    // Results of evaluate()
+    // Results of evaluate(), with the cycle of every idle beat counted
     longint unsigned idle_with_credit;
     longint unsigned credit_cycles;
+    longint idle_cycles[$];
+    longint mid_idle_cycles[$];
 
     // Cycles from a credit transfer to the first start it can pay for
     int unsigned credit_delay = 1;
@@ -1137,7 +1139,10 @@ package gk_tb_pkg;
         if (idle_run > max_idle_run && open_window) max_idle_run = idle_run;
         idle_run = 0;
       end else if (in_packet) begin
-        if (vif.m_tready && open_window) idle_mid_packet++;
+        if (vif.m_tready && open_window) begin
+          idle_mid_packet++;
+          mid_idle_cycles.push_back(vif.cycle);
+        end
         idle_run++;
       end else begin
         if (vif.m_tready && open_window) begin
@@ -1164,6 +1169,7 @@ package gk_tb_pkg;
       starts = 0;
       idle_run = 0;
       max_idle_run = 0;
+      mid_idle_cycles.delete();
       candidates.delete();
       gap_cycle.delete();
       gap_credit.delete();
@@ -1186,6 +1192,7 @@ package gk_tb_pkg;
       ai = 0;
       si = 0;
       idle_with_credit = 0;
+      idle_cycles.delete();
       foreach (candidates[i]) begin
         longint c;
         c = candidates[i];
@@ -1193,6 +1200,7 @@ package gk_tb_pkg;
         while (si < start_cycles.size() && start_cycles[si] < c) si++;
         if (ai > si) begin
           idle_with_credit++;
+          idle_cycles.push_back(c);
           gk_log::debug($sformatf("idle cycle %0d with %0d packets ready", c, ai - si));
         end
       end

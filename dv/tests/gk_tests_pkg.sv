@@ -14,6 +14,7 @@ package gk_tests_pkg;
   localparam bit [15:0] REG_STATUS = 16'h0010;
   localparam bit [15:0] REG_COMMIT = 16'h0014;
   localparam bit [15:0] REG_SCRATCH = 16'h0018;
+  localparam bit [15:0] REG_COMMIT_DECISIONS = 16'h001C;
   localparam bit [15:0] REG_INT_STATUS = 16'h0020;
   localparam bit [15:0] REG_INT_ENABLE = 16'h0024;
   localparam bit [15:0] REG_CREDIT_OVERFLOWS = 16'h0028;
@@ -139,9 +140,50 @@ package gk_tests_pkg;
       poll(REG_STATUS, STATUS_INIT_DONE, 1);
     endtask
 
+    // Write COMMIT and give back its access cycle. Where the block has COMMIT_DECISIONS, a
+    // reader started here reads it once the scheduler has switched, so the scoreboard can name
+    // the decision of the switch.
+    task commit_write(output longint access);
+      gk_apb_txn t;
+      t = apb.post(1, REG_COMMIT, 1);
+      wait (t.done);
+      access = t.cycle;
+      if (t.slverr) begin
+        gk_log::error($sformatf("COMMIT write in cycle %0d refused", t.cycle));
+        access = -1;
+      end
+`ifdef GK_HAS_COMMIT_DECISIONS
+      else read_after_switch(t.cycle);
+`endif
+    endtask
+
     task commit();
-      write(REG_COMMIT, 1);
+      longint access;
+      commit_write(access);
       poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
+    endtask
+
+    // Switch cycle of a commit: the first odd cycle at or after a + 10 x NUM_SLICES + 5
+    static function longint switch_cycle(longint access);
+      longint w;
+      w = access + 10 * longint'(NUM_SLICES) + 5;
+      return w % 2 == 1 ? w : w + 1;
+    endfunction
+
+    // Read COMMIT_DECISIONS with its setup cycle after the switch, skipped across a reset
+    task read_after_switch(longint access);
+      longint target;
+      longint resets_at;
+      target = switch_cycle(access) + 1;
+      resets_at = apb.vif.total_cycles - apb.vif.cycle;
+      fork
+        begin
+          bit [31:0] value;
+          while (apb.vif.cycle < target && apb.vif.total_cycles - apb.vif.cycle == resets_at)
+            @(posedge apb.vif.clk);
+          if (apb.vif.total_cycles - apb.vif.cycle == resets_at) read(REG_COMMIT_DECISIONS, value);
+        end
+      join_none
     endtask
 
     task read_counter(bit [15:0] addr, output longint unsigned value);
@@ -673,7 +715,10 @@ package gk_tests_pkg;
         end
         expected[6][DROP_UDP] += 6;
         while (env.in_monitor.packets < seen + 3) env.wait_cycles(1);
-        regs.write(REG_COMMIT, 1);
+        begin
+          longint access;
+          regs.commit_write(access);
+        end
         env.wait_cycles(trial);
         for (int unsigned k = 0; k < 5; k++) begin
           bit [31:0] value;
@@ -773,7 +818,12 @@ package gk_tests_pkg;
       end
       regs.check(REG_SCRATCH, 32'h11EE_33CC, "SCRATCH after a strobed write");
       regs.write(REG_ID, 0, 1);
+`ifdef GK_HAS_COMMIT_DECISIONS
+      regs.write(REG_COMMIT_DECISIONS, 32'h1234, 1);
+      regs.check(REG_COMMIT_DECISIONS, 0, "COMMIT_DECISIONS before the first commit");
+`else
       regs.read(16'h001C, data, 1);
+`endif
       regs.write(regs.slice_addr(0, S_INV_WEIGHT), 0, 1);
       regs.write(REG_FLOW_QUANTUM, 9215, 1);
       regs.write(regs.slice_addr(1, S_CLASS_QUANTUM), 1500, 1);

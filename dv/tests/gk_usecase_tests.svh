@@ -738,7 +738,7 @@
       c = $urandom_range(1);
       if (!ctx_seq.exists(c)) ctx_seq[c] = 40000;
       ctx_seq[c]++;
-      return sequenced(uc_flow(2, 8 + c), 2, 160 + c, ctx_seq[c], $urandom_range(400, 80));
+      return sequenced(uc_flow(2, 8 + c), 2, 32 + c, ctx_seq[c], $urandom_range(400, 80));
     endfunction
 
     task feed(longint cycles);
@@ -761,12 +761,97 @@
     // Commit once a packet has been requested at admission and before its descriptor reaches the
     // reorder engine, so it keeps the old settings while it waits for classification
     task commit_behind(gk_packet marker, int unsigned delay = 8);
+      longint access;
       wait (probe.received.exists(marker.id));
       env.wait_cycles(delay);
-      regs.write(REG_COMMIT, 1);
+      regs.commit_write(access);
       progress($sformatf("commit %0d cycles after the tlast of packet %0d",
                          env.vif.cycle - probe.received[marker.id].last_cycle, marker.id));
       regs.poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
+    endtask
+
+    // Cut the peak rate of slice 3 to 1 Gb/s while 72 one-cell packets of it are decided behind a
+    // stalled link. The 72-cell limit makes the switch name exactly the packets started before
+    // the commit plus 72, and from that decision on the slice may send no more than the new
+    // bucket holds plus its refills and one packet.
+    task peak_cut();
+      int unsigned slice;
+      int unsigned flow;
+      longint access;
+      longint opened;
+      longint started;
+      gk_commit_switch sw;
+      real depth;
+      real rate;
+      longint bytes;
+      int unsigned after;
+      int unsigned over;
+      slice = 3;
+      flow = uc_flow(slice, 12);
+      progress("peak rate of slice 3 cut with 72 cells decided behind a stalled link");
+      regs.slice_write(slice, S_PEAK_RATE, 32'h8000_0000);
+      regs.slice_write(slice, S_PEAK_DEPTH, 0);
+      quiet_commit();
+      quiet_drain();
+
+      // Queue 160 packets of 256 bytes on a stalled link
+      env.sink.ready_pct = 0;
+      env.source.rate = 0.0;
+      for (int unsigned i = 0; i < 160; i++) env.source.push(plain(flow, slice, 256));
+      wait_source_idle();
+      env.wait_cycles(600);
+
+      // Commit the cut, let its switch pass, then open the link
+      rate = real'(rate_field(1.0)) / 4096.0;
+      depth = rate + real'(MAX_PKT_BYTES);
+      regs.slice_write(slice, S_PEAK_RATE, rate_field(1.0));
+      regs.commit_write(access);
+      regs.poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
+      while (env.vif.cycle < switch_cycle_of(access) + 60) env.wait_cycles(1);
+      env.sink.ready_pct = 100;
+      opened = env.vif.cycle;
+      env.wait_cycles(8000);
+
+      // Find the named switch of the commit
+      sw = null;
+      foreach (sb.switches[i]) if (sb.switches[i].access == access) sw = sb.switches[i];
+      if (sw == null || !sw.named) begin
+        gk_log::error("the switch of the peak rate cut was not named by COMMIT_DECISIONS");
+      end else begin
+        started = sb.started_by(access);
+        if (sw.value != started + 72)
+          gk_log::error($sformatf("peak cut: COMMIT_DECISIONS = %0d, expected %0d started plus 72 decided one-cell packets",
+                                  sw.value, started));
+
+        // Bytes of the slice from the named decision on against the new bucket
+        bytes = 0;
+        after = 0;
+        over = 0;
+        for (longint j = sw.value; j < probe.sent.size(); j++) begin
+          real allowed;
+          if (probe.sent[j].first_cycle > opened + 8000) break;
+          if (probe.sent[j].slice != slice) continue;
+          bytes += probe.sent[j].length;
+          after++;
+          allowed = depth + rate * real'((probe.sent[j].first_cycle - sw.cycle) / 8 + 1) + 256.0;
+          if (real'(bytes) > allowed) over++;
+        end
+        figure($sformatf("peak cut under a stalled link: COMMIT_DECISIONS = %0d (%0d started before the commit plus 72 decided), %0d packets of 256 bytes before it and %0d (%0d bytes) after it in 8,000 cycles, %0d over the new bucket (target 0)",
+                         sw.value, started, sw.value - started, after, bytes, over));
+        if (sw.value - started != 72 || after == 0)
+          gk_log::error("peak cut: the old set did not cover the 72 decided packets");
+        if (over != 0)
+          gk_log::error($sformatf("peak cut: slice %0d sent more than its new peak bucket allows on %0d first beats",
+                                  slice, over));
+        if (after >= 160 - 72)
+          gk_log::error("peak cut: every queued packet left, so the new peak rate never held the slice");
+      end
+
+      // Lift the cut and let the queue drain
+      regs.slice_write(slice, S_PEAK_RATE, 32'h8000_0000);
+      regs.commit();
+      env.source.rate = 1.2;
+      quiet_drain();
     endtask
 
     // Slice 4 changes alpha from 1/8 to 1 and turns reordering off in one commit, in the middle of
@@ -783,7 +868,7 @@
       filler = 5;
       flow_big = uc_flow(slice, 13);
       flow_seq = uc_flow(slice, 14);
-      ctx = 180;
+      ctx = 52;
       progress("alpha and reordering of slice 4 change together in mid-stream");
 
       // Start from an empty buffer with no reservations
@@ -867,7 +952,7 @@
       gk_packet marker;
       slice = 3;
       flow = uc_flow(slice, 14);
-      ctx = 190;
+      ctx = 62;
       progress("commit while descriptors wait behind timer events");
       regs.write(REG_TICK_FACTOR, 1);
       regs.write(REG_TIMEOUT_TICKS, 2);
@@ -877,8 +962,8 @@
 
       // Arm the contexts, each holding 2 with 1 missing
       for (int unsigned c = 0; c < 24; c++) begin
-        env.source.push(sequenced(uc_flow(7, c), 7, 400 + c, 0, 60));
-        env.source.push(sequenced(uc_flow(7, c), 7, 400 + c, 2, 60));
+        env.source.push(sequenced(uc_flow(7, c), 7, 8 + c, 0, 60));
+        env.source.push(sequenced(uc_flow(7, c), 7, 8 + c, 2, 60));
       end
       wait_source_idle();
       armed = env.vif.cycle;
@@ -916,14 +1001,14 @@
       quiet_commit();
       regs.slice_write(6, S_REORDER_EN, 1);
       for (int unsigned i = 0; i < 6; i++) env.source.push(reorder_or_mixed());
-      first = sequenced(flow, 6, 171, 600, 200);
+      first = sequenced(flow, 6, 43, 600, 200);
       env.source.push(first);
       for (int unsigned i = 0; i < 3; i++) env.source.push(reorder_or_mixed());
       commit_behind(first, 10);
-      env.source.push(sequenced(flow, 6, 171, 602, 200));
+      env.source.push(sequenced(flow, 6, 43, 602, 200));
       env.source.push(reorder_or_mixed());
-      env.source.push(sequenced(flow, 6, 171, 601, 200));
-      env.source.push(sequenced(flow, 6, 171, 603, 200));
+      env.source.push(sequenced(flow, 6, 43, 601, 200));
+      env.source.push(sequenced(flow, 6, 43, 603, 200));
       feed(5000);
       quiet_drain();
       flow_order(flow, out);
@@ -940,6 +1025,10 @@
       expect_all_delivered = 0;
       env.source.rate = 1.2;
       start_test();
+`ifdef GK_HAS_COMMIT_DECISIONS
+      // Every switch is read from COMMIT_DECISIONS, so the GPS check takes weights at the decision
+      sb.gps.require_named = 1;
+`endif
 
       mix.clear();
       for (int unsigned s = 0; s < 8; s++) mix.add(s, 1.0, 78, 1518, 4);
@@ -985,13 +1074,13 @@
       swap_flow = uc_flow(6, 12);
       regs.slice_write(6, S_REORDER_EN, 0);
       quiet_commit();
-      env.source.push(sequenced(swap_flow, 6, 170, 500, 200));
+      env.source.push(sequenced(swap_flow, 6, 42, 500, 200));
       regs.slice_write(6, S_REORDER_EN, 1);
       quiet_commit();
-      env.source.push(sequenced(swap_flow, 6, 170, 502, 200));
-      overtaken = sequenced(swap_flow, 6, 170, 501, 200);
+      env.source.push(sequenced(swap_flow, 6, 42, 502, 200));
+      overtaken = sequenced(swap_flow, 6, 42, 501, 200);
       env.source.push(overtaken);
-      env.source.push(sequenced(swap_flow, 6, 170, 503, 200));
+      env.source.push(sequenced(swap_flow, 6, 42, 503, 200));
       feed(20000);
       quiet_drain();
       begin
@@ -1007,9 +1096,13 @@
       threshold_and_enable();
       enable_across_boundary();
       commit_with_backlog();
+`ifdef GK_HAS_COMMIT_DECISIONS
+      peak_cut();
+`endif
 
       // Report the commits the reconfiguration checker saw
       figure($sformatf("GPS: %s", sb.gps.summary()));
+      figure($sformatf("departure side: %s", sb.switch_summary()));
       sb.reconfig.final_check();
       begin
         int unsigned flows;
@@ -1019,6 +1112,188 @@
                          sb.reconfig.commit_cycles.size(), flows, sb.reconfig.errors));
       end
       sb.reconfig.reset();
+    endtask
+  endclass
+
+  // A committed slice of 64-byte packets against an excess flood, with commits that leave its
+  // rate alone, first every 640 cycles and then every 100 cycles
+  class gk_test_uc5_commit_spacing extends gk_uc_test;
+    localparam int unsigned COMMITTED = 1;
+    localparam int unsigned FIRST_FLOOD = 2;
+    localparam longint PHASE_CYCLES = 120000;
+    // 188 bytes per 8-cycle period is 23.5 bytes per cycle, 98.7% of what the link carries in
+    // 64-byte packets with 20 bytes of wire overhead each
+    localparam int unsigned RATE_FIELD = 188 * 4096;
+    longint commit_access[$];
+    int unsigned flood_slices;
+
+    // Cycles after a commit in which the specification lets the link idle, from a + 1 on. Where
+    // the block has COMMIT_DECISIONS, decisions never stop for a commit. Before it, no decision
+    // started in a + 1 to a + 10 x NUM_SLICES + 4.
+    static function longint hold_cycles();
+`ifdef GK_HAS_COMMIT_DECISIONS
+      return 0;
+`else
+      return 10 * longint'(NUM_SLICES) + 4;
+`endif
+    endfunction
+
+    // Change the weight of the first flood slice and commit with the COMMIT access near target
+    task commit_at(longint target, int unsigned index);
+      longint access;
+      while (env.vif.cycle < target - 12) env.wait_cycles(1);
+      regs.slice_write(FIRST_FLOOD, S_INV_WEIGHT, index % 2 ? 128 : 256);
+      while (env.vif.cycle < target - 2) env.wait_cycles(1);
+      regs.commit_write(access);
+      if (access >= 0) commit_access.push_back(access);
+      regs.poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
+    endtask
+
+    task commit_every(longint spacing, longint phase_end);
+      longint target;
+      int unsigned index;
+      target = env.vif.cycle + spacing;
+      index = 0;
+      while (target < phase_end) begin
+        commit_at(target, index);
+        index++;
+        target += spacing;
+      end
+      progress($sformatf("%0d commits written %0d cycles apart", index, spacing));
+    endtask
+
+    // Pause cycles of the commits inside [from, upto), a commit in a pause extending it
+    function longint allowance(longint from, longint upto);
+      longint total;
+      longint covered;
+      total = 0;
+      covered = from;
+      foreach (commit_access[i]) begin
+        longint lo;
+        longint hi;
+        lo = commit_access[i] + 1;
+        hi = commit_access[i] + hold_cycles() + 1;
+        if (lo < covered) lo = covered;
+        if (hi > upto) hi = upto;
+        if (hi > lo) begin
+          total += hi - lo;
+          covered = hi;
+        end
+      end
+      return total;
+    endfunction
+
+    function longint idle_between(longint from, longint upto);
+      longint n;
+      n = 0;
+      foreach (env.meter.idle_cycles[i])
+        if (env.meter.idle_cycles[i] >= from && env.meter.idle_cycles[i] < upto) n++;
+      foreach (env.meter.mid_idle_cycles[i])
+        if (env.meter.mid_idle_cycles[i] >= from && env.meter.mid_idle_cycles[i] < upto) n++;
+      return n;
+    endfunction
+
+    // Least committed bytes of the windows that lie inside one phase
+    function void phase_figures(string phase, longint from, longint upto);
+      longint unsigned least;
+      real need;
+      longint at;
+      int unsigned count;
+      int unsigned short;
+      longint idle;
+      longint allowed;
+      count = 0;
+      short = 0;
+      least = 0;
+      need = 0.0;
+      at = -1;
+      foreach (sb.guarantee.kept[i]) begin
+        gk_window_record k;
+        k = sb.guarantee.kept[i];
+        if (k.slice != COMMITTED || k.start < from || k.start + sb.guarantee.window > upto)
+          continue;
+        count++;
+        if (real'(k.bytes) < k.need) short++;
+        if (at < 0 || k.bytes < least) begin
+          least = k.bytes;
+          need = k.need;
+          at = k.start;
+        end
+      end
+      if (count == 0) gk_log::error($sformatf("%s: no 65,536-cycle window of slice %0d inside its backlog",
+                                               phase, COMMITTED));
+      else
+        figure($sformatf("%s: least bytes of the 23.5 B/cycle committed slice in a 65,536-cycle window = %0d at cycle %0d, committed less one packet = %0.0f, %0d windows, %0d short (target 0)",
+                         phase, least, at, need, count, short));
+      idle = idle_between(from, upto);
+      allowed = allowance(from, upto);
+      figure($sformatf("%s: idle egress beats while credits allow = %0d, commit pause cycles the specification allows = %0d",
+                       phase, idle, allowed));
+      if (idle > allowed)
+        gk_log::error($sformatf("%s: link idle for %0d beats while credits allowed, beyond the %0d cycles of commit pause",
+                                phase, idle, allowed));
+    endfunction
+
+    virtual task body();
+      longint warm_end;
+      longint first_end;
+      longint second_end;
+      max_cycles = 1200000;
+      expect_all_delivered = 0;
+      env.source.rate = 1.2;
+      start_test();
+`ifdef GK_HAS_COMMIT_DECISIONS
+      sb.gps.require_named = 1;
+`endif
+
+      // Configure the committed slice at depth 0 with its own reservation, the rest flood
+      flood_slices = NUM_SLICES - FIRST_FLOOD < 16 ? NUM_SLICES - FIRST_FLOOD : 16;
+      regs.slice_write(COMMITTED, S_COMMIT_RATE, RATE_FIELD);
+      regs.slice_write(COMMITTED, S_COMMIT_INV_RATE, ((1 << 23) + RATE_FIELD / 2) / RATE_FIELD);
+      regs.slice_write(COMMITTED, S_COMMIT_DEPTH, 0);
+      regs.slice_write(COMMITTED, S_RESERVED_CELLS, NUM_CELLS / 4);
+      regs.commit();
+      progress($sformatf("slice %0d committed 23.5 bytes per cycle in 64-byte packets, %0d slices flood",
+                         COMMITTED, flood_slices));
+
+      // Offer the committed slice about 24.6 bytes per cycle and the flood about 5
+      mix.clear();
+      mix.add(COMMITTED, 0.86, 64, 64, 4);
+      for (int unsigned s = FIRST_FLOOD; s < FIRST_FLOOD + flood_slices; s++)
+        mix.add(s, 0.14 / real'(flood_slices), 78, 1518, 2);
+      sb.guarantee.keep_windows = 1;
+      warm_end = env.vif.cycle + 30000;
+      feed_until(warm_end);
+
+      // Write commits 640 cycles apart, then 100 cycles apart
+      env.meter.start_window();
+      first_end = env.vif.cycle + PHASE_CYCLES;
+      progress("commits every 640 cycles");
+      fork
+        feed_until(first_end);
+        commit_every(640, first_end);
+      join
+      second_end = env.vif.cycle + PHASE_CYCLES;
+      progress("commits every 100 cycles");
+      fork
+        feed_until(second_end);
+        commit_every(100, second_end);
+      join
+      env.meter.stop_window();
+      quiet_drain();
+
+      // Take the guarantee and idle figures of each phase
+      env.meter.evaluate();
+      sb.guarantee.final_check();
+      phase_figures("commits every 640 cycles", warm_end, first_end);
+      phase_figures("commits every 100 cycles", first_end, second_end);
+      figure($sformatf("whole run: %0d guarantee windows, %0d short (target 0), %0d skipped across a change, %0d commits",
+                       sb.guarantee.windows, sb.guarantee.errors, sb.guarantee.skipped,
+                       commit_access.size()));
+      figure($sformatf("departure side: %s", sb.switch_summary()));
+
+      // The scoreboard counts the short windows again at the end
+      sb.guarantee.errors = 0;
     endtask
   endclass
 
@@ -1101,6 +1376,7 @@
       "uc3_share": begin gk_test_uc3_share t = new(); return t; end
       "uc4_reorder": begin gk_test_uc4_reorder t = new(); return t; end
       "uc5_reconfig": begin gk_test_uc5_reconfig t = new(); return t; end
+      "uc5_commit_spacing": begin gk_test_uc5_commit_spacing t = new(); return t; end
       "corner_weight_drop": begin gk_test_corner_weight_drop t = new(); return t; end
       "corner_reset_traffic": begin gk_test_corner_reset_traffic t = new(); return t; end
       default: return null;

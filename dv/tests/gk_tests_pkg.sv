@@ -163,18 +163,11 @@ package gk_tests_pkg;
       poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
     endtask
 
-    // Switch cycle of a commit: the first odd cycle at or after a + 10 x NUM_SLICES + 5
-    static function longint switch_cycle(longint access);
-      longint w;
-      w = access + 10 * longint'(NUM_SLICES) + 5;
-      return w % 2 == 1 ? w : w + 1;
-    endfunction
-
     // Read COMMIT_DECISIONS with its setup cycle after the switch, skipped across a reset
     task read_after_switch(longint access);
       longint target;
       longint resets_at;
-      target = switch_cycle(access) + 1;
+      target = switch_cycle_of(access) + 1;
       resets_at = apb.vif.total_cycles - apb.vif.cycle;
       fork
         begin

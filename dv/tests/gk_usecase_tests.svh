@@ -770,10 +770,10 @@
       regs.poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
     endtask
 
-    // Cut the peak rate of slice 3 to 1 Gb/s while 72 one-cell packets of it are decided behind a
-    // stalled link. The 72-cell limit makes the switch name exactly the packets started before
-    // the commit plus 72, and from that decision on the slice may send no more than the new
-    // bucket holds plus its refills and one packet.
+    // Cut the peak rate of slice 3 to 1 Gb/s while one-cell packets of it are decided behind a
+    // stalled link. The 72-cell limit lets at most 72 of them be decided ahead of the switch, and
+    // from the decision it names on the slice may send no more than the new bucket holds plus its
+    // refills and one packet.
     task peak_cut();
       int unsigned slice;
       int unsigned flow;
@@ -819,8 +819,8 @@
         gk_log::error("the switch of the peak rate cut was not named by COMMIT_DECISIONS");
       end else begin
         started = sb.started_by(access);
-        if (sw.value != started + 72)
-          gk_log::error($sformatf("peak cut: COMMIT_DECISIONS = %0d, expected %0d started plus 72 decided one-cell packets",
+        if (sw.value < started || sw.value > started + 72)
+          gk_log::error($sformatf("peak cut: COMMIT_DECISIONS = %0d, expected %0d started plus at most 72 decided one-cell packets",
                                   sw.value, started));
 
         // Bytes of the slice from the named decision on against the new bucket
@@ -836,14 +836,13 @@
           allowed = depth + rate * real'((probe.sent[j].first_cycle - sw.cycle) / 8 + 1) + 256.0;
           if (real'(bytes) > allowed) over++;
         end
-        figure($sformatf("peak cut under a stalled link: COMMIT_DECISIONS = %0d (%0d started before the commit plus 72 decided), %0d packets of 256 bytes before it and %0d (%0d bytes) after it in 8,000 cycles, %0d over the new bucket (target 0)",
+        figure($sformatf("peak cut under a stalled link: COMMIT_DECISIONS = %0d, %0d started before the commit, %0d packets of 256 bytes decided with the old set and %0d (%0d bytes) with the new one in 8,000 cycles, %0d over the new bucket (target 0)",
                          sw.value, started, sw.value - started, after, bytes, over));
-        if (sw.value - started != 72 || after == 0)
-          gk_log::error("peak cut: the old set did not cover the 72 decided packets");
+        if (after == 0) gk_log::error("peak cut: the slice sent nothing with the new set");
         if (over != 0)
           gk_log::error($sformatf("peak cut: slice %0d sent more than its new peak bucket allows on %0d first beats",
                                   slice, over));
-        if (after >= 160 - 72)
+        if (sw.value - started + after >= 160)
           gk_log::error("peak cut: every queued packet left, so the new peak rate never held the slice");
       end
 

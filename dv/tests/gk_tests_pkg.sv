@@ -817,6 +817,7 @@ package gk_tests_pkg;
 `else
       regs.read(16'h001C, data, 1);
 `endif
+      regs.read(16'h0030, data, 1);
       regs.write(regs.slice_addr(0, S_INV_WEIGHT), 0, 1);
       regs.write(REG_FLOW_QUANTUM, 9215, 1);
       regs.write(regs.slice_addr(1, S_CLASS_QUANTUM), 1500, 1);

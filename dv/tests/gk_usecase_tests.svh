@@ -1219,8 +1219,9 @@
           at = k.start;
         end
       end
-      if (count == 0) gk_log::error($sformatf("%s: no 65,536-cycle window of slice %0d inside its backlog",
-                                               phase, COMMITTED));
+      if (count == 0)
+        gk_log::error($sformatf("%s: no 65,536-cycle window of slice %0d opens inside the phase, so it started no packet in it or was not backlogged",
+                                phase, COMMITTED));
       else
         figure($sformatf("%s: least bytes of the 23.5 B/cycle committed slice in a 65,536-cycle window = %0d at cycle %0d, committed less one packet = %0.0f, %0d windows, %0d short (target 0)",
                          phase, least, at, need, count, short));

@@ -1291,6 +1291,21 @@
                        sb.guarantee.windows, sb.guarantee.errors, sb.guarantee.skipped,
                        commit_access.size()));
       figure($sformatf("departure side: %s", sb.switch_summary()));
+      if (sb.switches.size() > 0) begin
+        longint longest;
+        longest = 0;
+        // a cancelled commit's departure settings wait for the next switch that is made
+        foreach (sb.switches[i]) begin
+          for (int j = i; j < sb.switches.size(); j++) begin
+            if (sb.switches[j].cancelled) continue;
+            if (sb.switches[j].cycle - sb.switches[i].access > longest)
+              longest = sb.switches[j].cycle - sb.switches[i].access;
+            break;
+          end
+        end
+        figure($sformatf("longest wait from a COMMIT access to the switch that applies its departure settings or a later set = %0d cycles",
+                         longest));
+      end
 
       // The scoreboard counts the short windows again at the end
       sb.guarantee.errors = 0;

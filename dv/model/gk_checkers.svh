@@ -26,20 +26,21 @@ class gk_gps_settings;
   bit shaped;
 endclass
 
-// Switch cycle of a commit with access cycle a: the first odd cycle at or after
-// a + 10 x NUM_SLICES + 5
-function automatic longint switch_cycle_of(longint access);
+// Switch cycle of a recompute that starts in cycle s: the first odd cycle at or after
+// s + NUM_SLICES + 4. A commit with access cycle a starts one in a + 1 when none is running.
+function automatic longint switch_cycle_of(longint start);
   longint w;
-  w = access + 10 * longint'(NUM_SLICES) + 5;
+  w = start + longint'(NUM_SLICES) + 4;
   return w % 2 == 1 ? w : w + 1;
 endfunction
 
-// Departure switch of one commit and the COMMIT_DECISIONS value read after it
+// Departure switch of one recompute and the COMMIT_DECISIONS value read after it
 class gk_commit_switch;
   int id;
   longint access;
+  longint start;
   longint cycle;
-  bit cancelled;
+  int unsigned commits;
   bit named;
   longint value;
   longint read_cycle;
@@ -160,11 +161,12 @@ class gk_gps_checker;
     changes.push_back(c);
   endfunction
 
-  // A later commit cancelled the switch, so its set is never used
-  function void cancel_switch(int id);
+  // A commit during a recompute joins the one queued behind it, which takes the newest set
+  function void update_switch(int id, int unsigned inv_weight[], bit shaped);
     foreach (changes[i]) begin
       if (changes[i].id == id && changes[i].decision < 0) begin
-        changes.delete(i);
+        foreach (changes[i].weight[s]) changes[i].weight[s] = 1.0 / real'(inv_weight[s]);
+        changes[i].shaped = shaped;
         return;
       end
     end

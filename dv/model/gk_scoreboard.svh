@@ -87,28 +87,40 @@ class gk_scoreboard;
         shaped = 1'b1;
     end
 `ifdef GK_HAS_COMMIT_DECISIONS
-    if (switches.size() > 0 && cfg.effective >= 0) begin
+    if (cfg.effective >= 0) begin
       if (shaped) gps.shaped_from(cfg.effective - 1);
-      gps.settle_switch(switches[$].id, switches[$].cycle, inv, shaped);
+      if (note_switch(cfg.effective - 1)) gps.update_switch(switches[$].id, inv, shaped);
+      else gps.settle_switch(switches[$].id, switches[$].cycle, inv, shaped);
       return;
     end
 `endif
     gps.settle_after(cfg.effective - 1, 0, inv, shaped);
   endfunction
 
-  // A commit cancels the switch of the one before when its access cycle is w - 2 or earlier
-  function void note_switch(longint access);
+  // A commit starts a recompute in a + 1 when none is running. A commit whose a + 1 falls in a
+  // running recompute queues one that starts at its switch with the set active then, and later
+  // commits before that start join it. Returns 1 when the commit joined a queued recompute.
+  function bit note_switch(longint access);
     gk_commit_switch sw;
-    if (switches.size() > 0 && !switches[$].cancelled && access <= switches[$].cycle - 2) begin
-      switches[$].cancelled = 1'b1;
-      gps.cancel_switch(switches[$].id);
+    longint start;
+    start = access + 1;
+    if (switches.size() > 0) begin
+      if (start <= switches[$].start) begin
+        switches[$].commits++;
+        switches[$].access = access;
+        return 1'b1;
+      end
+      if (start <= switches[$].cycle) start = switches[$].cycle;
     end
     sw = new();
     sw.id = switches.size();
     sw.access = access;
-    sw.cycle = switch_cycle_of(access);
+    sw.start = start;
+    sw.cycle = switch_cycle_of(start);
+    sw.commits = 1;
     sw.value = -1;
     switches.push_back(sw);
+    return 1'b0;
   endfunction
 
   // A read whose setup cycle is w + 1 or later returns the value of that switch, and a read
@@ -119,7 +131,7 @@ class gk_scoreboard;
     setup = t.cycle - 1 - t.wait_states;
     sw = null;
     for (int i = switches.size() - 1; i >= 0; i--) begin
-      if (!switches[i].cancelled && switches[i].cycle + 1 <= setup) begin
+      if (switches[i].cycle + 1 <= setup) begin
         sw = switches[i];
         break;
       end
@@ -414,16 +426,19 @@ class gk_scoreboard;
   endfunction
 
   function string switch_summary();
-    int unsigned cancelled;
+    int unsigned queued;
     int unsigned named;
-    cancelled = 0;
+    int unsigned commits;
+    queued = 0;
     named = 0;
+    commits = 0;
     foreach (switches[i]) begin
-      if (switches[i].cancelled) cancelled++;
+      if (switches[i].start > switches[i].access + 1 || switches[i].commits > 1) queued++;
       if (switches[i].named) named++;
+      commits += switches[i].commits;
     end
-    return $sformatf("%0d commit switches, %0d cancelled by a later commit, %0d named by COMMIT_DECISIONS and checked against m_axis, %0d errors",
-                     switches.size(), cancelled, named, switch_errors);
+    return $sformatf("%0d commits, %0d switches, %0d of them queued behind a running recompute, %0d named by COMMIT_DECISIONS and checked against m_axis, %0d errors",
+                     commits, switches.size(), queued, named, switch_errors);
   endfunction
 
   function int unsigned queued_total();
@@ -463,9 +478,6 @@ class gk_scoreboard;
       int unsigned flows[$];
       foreach (flow_queue[f]) if (flow_queue[f].size() > 0) flows.push_back(f);
       reconfig.commit(t.cycle, flows);
-`ifdef GK_HAS_COMMIT_DECISIONS
-      note_switch(t.cycle);
-`endif
       configure_checkers();
     end
 `ifdef GK_HAS_COMMIT_DECISIONS

@@ -141,8 +141,9 @@ package gk_tests_pkg;
     endtask
 
     // Write COMMIT and give back its access cycle. Where the block has COMMIT_DECISIONS, a
-    // reader started here reads it once the scheduler has switched, so the scoreboard can name
-    // the decision of the switch.
+    // reader started here reads it after the switch of a recompute started by the commit, and
+    // again after the latest switch the commit's set can wait for, so the scoreboard can name the
+    // decision of every switch.
     task commit_write(output longint access);
       gk_apb_txn t;
       t = apb.post(1, REG_COMMIT, 1);
@@ -153,7 +154,10 @@ package gk_tests_pkg;
         access = -1;
       end
 `ifdef GK_HAS_COMMIT_DECISIONS
-      else read_after_switch(t.cycle);
+      else begin
+        read_after(switch_cycle_of(t.cycle + 1) + 1);
+        read_after(t.cycle + 2 * longint'(NUM_SLICES) + 10);
+      end
 `endif
     endtask
 
@@ -163,11 +167,9 @@ package gk_tests_pkg;
       poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
     endtask
 
-    // Read COMMIT_DECISIONS with its setup cycle after the switch, skipped across a reset
-    task read_after_switch(longint access);
-      longint target;
+    // Read COMMIT_DECISIONS once the cycle is reached, skipped across a reset
+    task read_after(longint target);
       longint resets_at;
-      target = switch_cycle_of(access) + 1;
       resets_at = apb.vif.total_cycles - apb.vif.cycle;
       fork
         begin

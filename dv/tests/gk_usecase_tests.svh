@@ -807,7 +807,7 @@
       regs.slice_write(slice, S_PEAK_RATE, rate_field(1.0));
       regs.commit_write(access);
       regs.poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
-      while (env.vif.cycle < switch_cycle_of(access) + 60) env.wait_cycles(1);
+      while (env.vif.cycle < switch_cycle_of(access + 1) + 60) env.wait_cycles(1);
       env.sink.ready_pct = 100;
       opened = env.vif.cycle;
       env.wait_cycles(8000);
@@ -1293,18 +1293,23 @@
       figure($sformatf("departure side: %s", sb.switch_summary()));
       if (sb.switches.size() > 0) begin
         longint longest;
+        int j;
         longest = 0;
-        // a cancelled commit's departure settings wait for the next switch that is made
-        foreach (sb.switches[i]) begin
-          for (int j = i; j < sb.switches.size(); j++) begin
-            if (sb.switches[j].cancelled) continue;
-            if (sb.switches[j].cycle - sb.switches[i].access > longest)
-              longest = sb.switches[j].cycle - sb.switches[i].access;
+        j = 0;
+        // a commit's departure settings apply at the first switch whose recompute starts after it
+        foreach (commit_access[i]) begin
+          while (j < sb.switches.size() && sb.switches[j].start < commit_access[i] + 1) j++;
+          if (j == sb.switches.size()) begin
+            gk_log::error($sformatf("the commit in cycle %0d never switched", commit_access[i]));
             break;
           end
+          if (sb.switches[j].cycle - commit_access[i] > longest)
+            longest = sb.switches[j].cycle - commit_access[i];
         end
-        figure($sformatf("longest wait from a COMMIT access to the switch that applies its departure settings or a later set = %0d cycles",
-                         longest));
+        figure($sformatf("longest wait from a COMMIT access to the switch to its set = %0d cycles, bound a + 2 x NUM_SLICES + 9 = %0d",
+                         longest, 2 * NUM_SLICES + 9));
+        if (longest > 2 * NUM_SLICES + 9)
+          gk_log::error($sformatf("a commit waited %0d cycles for its switch", longest));
       end
 
       // The scoreboard counts the short windows again at the end

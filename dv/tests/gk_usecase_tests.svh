@@ -1115,7 +1115,8 @@
   endclass
 
   // A committed slice of 64-byte packets against an excess flood, with commits that leave its
-  // rate alone, first every 640 cycles and then every 100 cycles
+  // rate alone, every 640 cycles, then every 100 cycles, then every 40 cycles, which is inside
+  // the recompute of the default build
   class gk_test_uc5_commit_spacing extends gk_uc_test;
     localparam int unsigned COMMITTED = 1;
     localparam int unsigned FIRST_FLOOD = 2;
@@ -1238,6 +1239,7 @@
       longint warm_end;
       longint first_end;
       longint second_end;
+      longint third_end;
       max_cycles = 1200000;
       expect_all_delivered = 0;
       env.source.rate = 1.2;
@@ -1265,7 +1267,7 @@
       warm_end = env.vif.cycle + 30000;
       feed_until(warm_end);
 
-      // Write commits 640 cycles apart, then 100 cycles apart
+      // Write commits 640, then 100, then 40 cycles apart
       env.meter.start_window();
       first_end = env.vif.cycle + PHASE_CYCLES;
       progress("commits every 640 cycles");
@@ -1279,6 +1281,12 @@
         feed_until(second_end);
         commit_every(100, second_end);
       join
+      third_end = env.vif.cycle + 80000;
+      progress("commits every 40 cycles");
+      fork
+        feed_until(third_end);
+        commit_every(40, third_end);
+      join
       env.meter.stop_window();
       quiet_drain();
 
@@ -1287,6 +1295,7 @@
       sb.guarantee.final_check();
       phase_figures("commits every 640 cycles", warm_end, first_end);
       phase_figures("commits every 100 cycles", first_end, second_end);
+      phase_figures("commits every 40 cycles", second_end, third_end);
       figure($sformatf("whole run: %0d guarantee windows, %0d short (target 0), %0d skipped across a change, %0d commits",
                        sb.guarantee.windows, sb.guarantee.errors, sb.guarantee.skipped,
                        commit_access.size()));

@@ -51,6 +51,13 @@ class gk_gps_checker;
   int unsigned waiting_max = 7;
   int unsigned errors;
   bit verbose;
+  // Checks kept for a trace while keep_checks is set
+  bit keep_checks;
+  longint kept_cycle[$];
+  int unsigned kept_slice[$];
+  real kept_served[$];
+  real kept_fluid[$];
+  real kept_arrived[$];
 
   function new(int unsigned num);
     this.num = num;
@@ -269,6 +276,25 @@ class gk_gps_checker;
       if (verbose)
         $display("GPS %0d slice %0d served %0.0f fluid %0.0f arrived %0.0f", ev.cycle, s,
                  served[s], fluid[s], arrived[s]);
+      if (keep_checks) keep(ev.cycle, s);
+    end
+  endfunction
+
+  function void keep(longint cycle, int unsigned s);
+    kept_cycle.push_back(cycle);
+    kept_slice.push_back(s);
+    kept_served.push_back(served[s]);
+    kept_fluid.push_back(fluid[s]);
+    kept_arrived.push_back(arrived[s]);
+  endfunction
+
+  // Kept checks of one slice in the given cycles
+  function void print_kept(int unsigned s, longint from, longint upto, string prefix);
+    foreach (kept_cycle[i]) begin
+      if (kept_slice[i] != s || kept_cycle[i] < from || kept_cycle[i] > upto) continue;
+      $display("%s check at %0d slice %0d: served %0.0f fluid %0.0f (%0.0f ahead) arrived %0.0f",
+               prefix, kept_cycle[i], s, kept_served[i], kept_fluid[i],
+               kept_served[i] - kept_fluid[i], kept_arrived[i]);
     end
   endfunction
 
@@ -303,6 +329,7 @@ class gk_guarantee_checker;
   longint unsigned least_bytes[int unsigned];
   real least_need[int unsigned];
   longint least_cycle[int unsigned];
+  longint short_windows[int unsigned][$];
 
   function new(int unsigned num);
     this.num = num;
@@ -407,6 +434,7 @@ class gk_guarantee_checker;
           least_cycle[s] = w;
         end
         if (real'(bytes) < need) begin
+          short_windows[s].push_back(w);
           errors++;
           if (errors <= 10)
             $display("GUARANTEE ERROR slice %0d window at %0d: %0d bytes, committed %0.0f", s, w,
@@ -421,6 +449,7 @@ class gk_guarantee_checker;
     windows = 0;
     skipped = 0;
     least_margin.delete();
+    short_windows.delete();
     for (int unsigned s = 0; s < num; s++) check_slice(s);
   endfunction
 endclass

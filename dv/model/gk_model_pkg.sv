@@ -8,6 +8,7 @@ package gk_model_pkg;
   `include "gk_ref_model.svh"
   `include "gk_sched_model.svh"
   `include "gk_checkers.svh"
+  `include "gk_sched_trace.svh"
   `include "gk_scoreboard.svh"
 
 endpackage

@@ -311,7 +311,7 @@ class gk_sched_model;
     return p;
   endfunction
 
-  function longint cost_link(int unsigned bytes);
+  virtual function longint cost_link(int unsigned bytes);
     return longint'(bytes) * longint'(cfg.global_cfg.link_inv);
   endfunction
 endclass

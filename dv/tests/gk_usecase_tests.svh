@@ -13,16 +13,21 @@
     int unsigned flow;
     int unsigned length;
     longint first_cycle;
+    longint last_cycle;
   endclass
 
   // Port records kept for the use-case figures
   class gk_uc_probe extends gk_observer;
     gk_uc_beat sent[$];
     gk_packet received[int unsigned];
+    longint credit_cycle[$];
+    int unsigned credit_units[$];
 
     function void on_reset(longint cycle);
       sent.delete();
       received.delete();
+      credit_cycle.delete();
+      credit_units.delete();
     endfunction
 
     function void on_ingress(gk_packet p);
@@ -38,6 +43,7 @@
       b.flow = p.flow;
       b.length = p.length;
       b.first_cycle = p.first_cycle;
+      b.last_cycle = p.last_cycle;
       sent.push_back(b);
     endfunction
 
@@ -45,6 +51,8 @@
     endfunction
 
     function void on_credit(gk_credit_txn t);
+      credit_cycle.push_back(t.cycle);
+      credit_units.push_back(t.units);
     endfunction
 
     function void final_check();
@@ -54,6 +62,132 @@
       return 0;
     endfunction
   endclass
+
+  // Replay the scheduler rules over the packets sent from one cycle on, from port records
+  function automatic gk_sched_replay sched_replay(gk_uc_probe probe, gk_scoreboard sb,
+                                                  gk_cfg_snapshot cfg, longint from,
+                                                  int watch = -1);
+    gk_sched_replay replay;
+    longint release_at[int unsigned];
+    replay = new(NUM_SLICES, cfg);
+    replay.watch = watch;
+    replay.line_bytes_per_cycle = real'(LINE_QBYTES_PER_CYCLE) / 4.0;
+    replay.wire_overhead = WIRE_OVERHEAD_BYTES;
+    foreach (sb.sent[i]) release_at[sb.sent[i].id] = sb.sent[i].release_cycle;
+    foreach (probe.sent[i]) begin
+      gk_uc_beat b;
+      b = probe.sent[i];
+      replay.add(b.id, b.slice, b.length,
+                 release_at.exists(b.id) ? release_at[b.id] : b.first_cycle - 1, b.first_cycle,
+                 b.last_cycle);
+    end
+    foreach (probe.credit_cycle[i]) replay.add_credit(probe.credit_cycle[i], probe.credit_units[i]);
+    replay.run(from);
+    return replay;
+  endfunction
+
+  // Scheduler rules with V advanced at the rate of fluid GPS: the link cost of a packet uses the
+  // weights of the slices that hold packets instead of LINK_INV
+  class gk_sched_model_backlog_clock extends gk_sched_model;
+    function new(gk_cfg_snapshot cfg);
+      super.new(cfg);
+    endfunction
+
+    virtual function longint cost_link(int unsigned bytes);
+      real total;
+      total = 0.0;
+      foreach (slices[s]) if (slices[s].size() > 0) total += 65536.0 / real'(cfg.slice[s].inv_weight);
+      if (total == 0.0) return super.cost_link(bytes);
+      return longint'(real'(bytes) * 65536.0 / total);
+    endfunction
+  endclass
+
+  // Serve the packets the block sent, at their release cycles, with the scheduler rules of the
+  // reference model alone and measure the lag from fluid GPS. A decision starts when fewer than
+  // lead_cells are decided ahead of the link, at most one every two cycles, and its packet starts
+  // when the link has sent the ones before it at the given rate.
+  function automatic gk_gps_checker rules_alone(gk_scoreboard sb, gk_cfg_snapshot cfg,
+                                                int unsigned lead_cells, real bytes_per_cycle,
+                                                int unsigned overhead, bit backlog_clock,
+                                                output int unsigned over);
+    gk_sched_model sched;
+    gk_gps_checker gps;
+    gk_model_pkt order[$];
+    real ends[$];
+    int unsigned cells[$];
+    int unsigned queued;
+    int oldest;
+    int next;
+    real decided;
+    real link_free;
+    gk_sched_model_backlog_clock clocked;
+    if (backlog_clock) begin
+      clocked = new(cfg);
+      sched = clocked;
+    end else sched = new(cfg);
+    gps = new(NUM_SLICES);
+    for (int unsigned s = 0; s < NUM_SLICES; s++) gps.set_inv_weight(s, cfg.slice[s].inv_weight);
+    // count the checks over the bound here, so the diagnostic prints no checker errors
+    gps.bound = 1.0e18;
+    gps.keep_checks = 1;
+    order = sb.sent;
+    order.sort(p) with (p.release_cycle);
+    next = 0;
+    oldest = 0;
+    queued = 0;
+    decided = -2.0;
+    link_free = 0.0;
+    while (next < order.size() || queued > 0) begin
+      real t;
+      int unsigned held;
+      gk_sched_pkt p;
+      real begin_at;
+
+      // wait for the spacing and for the decided cells to fall below the limit
+      t = decided + 2.0;
+      while (oldest < ends.size() && ends[oldest] <= t) oldest++;
+      held = 0;
+      for (int j = oldest; j < ends.size(); j++) held += cells[j];
+      while (held >= lead_cells && oldest < ends.size()) begin
+        t = ends[oldest];
+        held -= cells[oldest];
+        oldest++;
+      end
+      if (queued == 0 && real'(order[next].release_cycle) > t) t = real'(order[next].release_cycle);
+
+      // take every release up to the decision
+      while (next < order.size() && real'(order[next].release_cycle) <= t) begin
+        gk_sched_pkt q;
+        q = new();
+        q.slice = order[next].slice;
+        q.cls = order[next].pkt.cls;
+        q.flow = order[next].flow;
+        q.bytes = order[next].pkt.length;
+        sched.enqueue(q);
+        gps.arrive(order[next].release_cycle, q.slice, q.bytes);
+        queued++;
+        next++;
+      end
+      gps.advance(longint'(t));
+      p = sched.decide(longint'(t));
+      decided = t;
+      if (p == null && next >= order.size()) break;
+      if (p == null) continue;
+      queued--;
+      begin_at = link_free > t + 1.0 ? link_free : t + 1.0;
+      link_free = begin_at + real'(p.bytes + overhead) / bytes_per_cycle;
+      ends.push_back(link_free);
+      cells.push_back(cells_for_len(LEN_W'(p.bytes)));
+      gps.dequeue(longint'(begin_at), p.slice, p.bytes);
+    end
+    gps.advance(longint'(link_free) + 2);
+    over = 0;
+    foreach (gps.kept_cycle[i])
+      if (gps.kept_served[i] - gps.kept_fluid[i] > 2.0 * MAX_PKT_BYTES ||
+          gps.kept_fluid[i] - gps.kept_served[i] > 2.0 * MAX_PKT_BYTES)
+        over++;
+    return gps;
+  endfunction
 
   // Offered traffic as byte shares per slice
   class gk_uc_mix;
@@ -381,8 +515,10 @@
       mix.clear();
       for (int unsigned s = 0; s < NUM_SLICES; s++) mix.add(s, 1.0, 78, MAX_PKT_BYTES, 2);
       sb.gps.worst = 0.0;
+      sb.gps.keep_checks = 1;
       feed_until(env.vif.cycle + 150000);
       quiet_drain();
+      trace_worst();
       figure($sformatf("weights 1 to 4,095: worst lag from fluid GPS = %0.0f bytes on slice %0d at cycle %0d (%0.0f ahead), bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open",
                        sb.gps.worst, sb.gps.worst_slice, sb.gps.worst_cycle, sb.gps.worst_ahead,
                        2 * MAX_PKT_BYTES, sb.gps.checks, sb.gps.errors, sb.gps.skipped_shaped,
@@ -415,6 +551,36 @@
       end
       tier_handover();
     endtask
+
+    // Print the decisions and the checks of the worst slice before its worst check
+    function void trace_worst();
+      gk_sched_replay replay;
+      longint from;
+      int unsigned lead[2] = '{1, 72};
+      from = sb.gps.worst_cycle - 4000;
+      replay = sched_replay(probe, sb, sb.model.history[$], 0, sb.gps.worst_slice);
+      progress($sformatf("replay of the scheduler rules: %s", replay.kind_summary()));
+      replay.print_mismatches(20, "TRACE");
+      replay.print_trace(from, sb.gps.worst_cycle, "TRACE");
+      sb.gps.print_kept(sb.gps.worst_slice, from, sb.gps.worst_cycle, "TRACE");
+      sb.gps.keep_checks = 0;
+
+      // Serve the same releases by the rules alone, without and with the 72-cell lead, and with
+      // V advanced by the weights of the slices that hold packets
+      for (int mode = 0; mode < 2; mode++) begin
+        foreach (lead[i]) begin
+          gk_gps_checker alone;
+          int unsigned over;
+          alone = rules_alone(sb, sb.model.history[$], lead[i],
+                              real'(LINE_QBYTES_PER_CYCLE) / 4.0, WIRE_OVERHEAD_BYTES, mode[0],
+                              over);
+          progress($sformatf("scheduler rules alone on the same releases, %0d cells decided ahead, V by %s: worst lag %0.0f bytes on slice %0d at %0d (%0.0f ahead), %0d of %0d checks over %0d",
+                             lead[i], mode ? "backlogged weights" : "LINK_INV", alone.worst,
+                             alone.worst_slice, alone.worst_cycle, alone.worst_ahead, over,
+                             alone.checks, 2 * MAX_PKT_BYTES));
+        end
+      end
+    endfunction
 
     // A committed slice moves between the tiers while all four slices stay backlogged.
     // The scoreboard leaves GPS out once a committed rate is set, so the excess share is

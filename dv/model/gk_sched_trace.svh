@@ -1,0 +1,450 @@
+// Scheduler replay from port events
+
+// Packet on m_axis as the replay sees it, with its decision as the rules place it
+class gk_trace_pkt;
+  int unsigned id;
+  int unsigned slice;
+  int unsigned bytes;
+  longint release_cycle;
+  longint first_cycle;
+  longint last_cycle;
+  longint decision_cycle;
+  // C committed (rule 1), E eligible with the least F (rule 2), S least S (rule 3), X none
+  byte kind;
+  int rule_slice;
+  bit late_head;
+  bit [63:0] committed_mask;
+  bit [63:0] backlog_mask;
+  longint tokens;
+  // Committed keys and start times of the chosen slice and the rules' slice, relative to now
+  longint key_chosen;
+  longint key_rule;
+  // State of the watched slice when the decision started
+  bit watch_head;
+  bit watch_eligible;
+  longint watch_start;
+  longint watch_finish;
+  longint vtime;
+endclass
+
+// Replay of the Selection, Tiers and Shaper rules over the decisions seen on m_axis.
+//
+// Decision k is the k-th packet on m_axis. Its start cycle is not seen at the ports, so it is
+// placed at the earliest cycle that the 72-cell limit and the two-cycle spacing allow, and never
+// before the packet's release. The head of a slice is the next packet that the slice sends, and
+// it is fetched fetch_delay cycles after its release. The replay follows the design's choice and
+// marks each decision with the rule that gives it, or X when no rule does.
+class gk_sched_replay;
+  int unsigned num;
+  gk_cfg_snapshot cfg;
+  gk_trace_pkt pkts[$];
+  longint credit_cycle[$];
+  int unsigned credit_units[$];
+  // Cycles from the release to the fetch of a head: the flow queue takes it 10 or 11 cycles
+  // after the release, and the class picker fetches it about one cycle later
+  int fetch_delay = 12;
+  int credit_delay = 3;
+  int unsigned decided_cells_max = 72;
+  int watch = -1;
+  real line_bytes_per_cycle = 31.25;
+  int unsigned wire_overhead = 20;
+
+  // Counts of the replay
+  longint kinds[byte];
+  longint late_heads;
+  longint excess_over_committed;
+
+  // Replay state
+  longint start[];
+  longint finish[];
+  longint deadline[];
+  longint tokens[];
+  bit head[];
+  longint vtime;
+  longint v_lag;
+  longint last_refill;
+  longint max_cost;
+
+  function new(int unsigned num, gk_cfg_snapshot cfg);
+    this.num = num;
+    this.cfg = cfg;
+    max_cost = longint'(MAX_PKT_BYTES) << 16;
+  endfunction
+
+  function void add(int unsigned id, int unsigned slice, int unsigned bytes, longint release_cycle,
+                    longint first_cycle, longint last_cycle);
+    gk_trace_pkt p;
+    p = new();
+    p.id = id;
+    p.slice = slice;
+    p.bytes = bytes;
+    p.release_cycle = release_cycle;
+    p.first_cycle = first_cycle;
+    p.last_cycle = last_cycle;
+    pkts.push_back(p);
+  endfunction
+
+  function void add_credit(longint cycle, int unsigned units);
+    credit_cycle.push_back(cycle);
+    credit_units.push_back(units);
+  endfunction
+
+  // Committed depth in 1/4096 bytes, with the floor of rate plus four maximum packets
+  function longint commit_depth(int unsigned s);
+    longint depth;
+    longint floor_depth;
+    depth = longint'(cfg.slice[s].commit.depth) << RATE_FRAC_W;
+    floor_depth = longint'(cfg.slice[s].commit.rate) +
+                  (longint'(4 * MAX_PKT_BYTES) << RATE_FRAC_W);
+    return depth > floor_depth ? depth : floor_depth;
+  endfunction
+
+  // Place each decision at the earliest cycle the 72-cell limit and the spacing allow
+  function void place_decisions();
+    longint t;
+    int unsigned held;
+    int oldest;
+    t = -2;
+    held = 0;
+    oldest = 0;
+    foreach (pkts[k]) begin
+      t += 2;
+      if (t < pkts[k].release_cycle) t = pkts[k].release_cycle;
+      // packets decided earlier count until their last beat
+      held = 0;
+      while (oldest < k && pkts[oldest].last_cycle < t) oldest++;
+      for (int j = oldest; j < k; j++) held += cells_for_len(LEN_W'(pkts[j].bytes));
+      for (int j = oldest; j < k && held >= decided_cells_max; j++) begin
+        held -= cells_for_len(LEN_W'(pkts[j].bytes));
+        if (pkts[j].last_cycle + 1 > t) t = pkts[j].last_cycle + 1;
+      end
+      if (t >= pkts[k].first_cycle) t = pkts[k].first_cycle - 1;
+      pkts[k].decision_cycle = t;
+    end
+  endfunction
+
+  function longint cost(int unsigned s, int unsigned bytes);
+    return longint'(bytes) * longint'(cfg.slice[s].inv_weight);
+  endfunction
+
+  function longint commit_cost(int unsigned s, int unsigned bytes);
+    return longint'(bytes) * longint'(cfg.slice[s].commit_inv_rate);
+  endfunction
+
+  // Refill every bucket for each multiple of 8 up to the given cycle
+  function void refill(longint upto);
+    while (last_refill + SHAPER_PERIOD <= upto) begin
+      last_refill += SHAPER_PERIOD;
+      for (int unsigned s = 0; s < num; s++) begin
+        longint depth;
+        depth = commit_depth(s);
+        if (tokens[s] < depth) begin
+          tokens[s] += cfg.slice[s].commit.rate;
+          if (tokens[s] > depth) tokens[s] = depth;
+        end
+      end
+    end
+  endfunction
+
+  // Replay every decision from the first packet sent at or after from_cycle. Buckets start with
+  // the given tokens in bytes, virtual times at zero.
+  function void run(longint from_cycle, real start_tokens = 4.0 * MAX_PKT_BYTES);
+    int next[];
+    int order[int unsigned][$];
+    bit was_head[];
+    start = new[num];
+    finish = new[num];
+    deadline = new[num];
+    tokens = new[num];
+    head = new[num];
+    was_head = new[num];
+    next = new[num];
+    vtime = 0;
+    v_lag = 0;
+    kinds.delete();
+    late_heads = 0;
+    excess_over_committed = 0;
+    place_decisions();
+    foreach (pkts[k]) if (pkts[k].first_cycle >= from_cycle) order[pkts[k].slice].push_back(k);
+    for (int unsigned s = 0; s < num; s++) begin
+      tokens[s] = longint'(start_tokens * 4096.0);
+      next[s] = 0;
+    end
+    last_refill = -1;
+    foreach (pkts[k]) begin
+      if (pkts[k].first_cycle < from_cycle) continue;
+      if (last_refill < 0) last_refill = (pkts[k].decision_cycle / SHAPER_PERIOD) * SHAPER_PERIOD;
+      decide(k, order, next, was_head);
+    end
+  endfunction
+
+  // A head fetched in cycle f competes from the second decision that starts after f
+  function bit head_at(int unsigned s, int k, ref int order[int unsigned][$], ref int next[]);
+    int j;
+    if (!order.exists(s) || next[s] >= order[s].size()) return 1'b0;
+    j = order[s][next[s]];
+    if (k == 0) return pkts[j].release_cycle + fetch_delay < pkts[k].decision_cycle;
+    return pkts[j].release_cycle + fetch_delay < pkts[k-1].decision_cycle;
+  endfunction
+
+  function int unsigned head_bytes(int unsigned s, ref int order[int unsigned][$],
+                                   ref int next[]);
+    return pkts[order[s][next[s]]].bytes;
+  endfunction
+
+  function void decide(int k, ref int order[int unsigned][$], ref int next[], ref bit was_head[]);
+    gk_trace_pkt p;
+    longint now_fine;
+    longint min_start;
+    bit in_commit[];
+    bit in_excess[];
+    int best_commit;
+    int best_eligible;
+    int best_start;
+    int a;
+    longint key;
+    longint best_key;
+    p = pkts[k];
+    a = p.slice;
+    in_commit = new[num];
+    in_excess = new[num];
+    now_fine = p.decision_cycle * 256;
+    // contents at the start of the decision's first cycle, refills up to the cycle before
+    refill(p.decision_cycle - 1);
+
+    // heads, tiers and the catch-up of S and D
+    for (int unsigned s = 0; s < num; s++) begin
+      head[s] = head_at(s, k, order, next);
+      if (s == a && !head[s]) begin
+        head[s] = 1'b1;
+        p.late_head = 1'b1;
+        late_heads++;
+      end
+      if (!head[s] || !was_head[s]) if (start[s] < vtime) start[s] = vtime;
+      in_commit[s] = head[s] && cfg.slice[s].commit.rate != 0 && tokens[s] > 0;
+      in_excess[s] = head[s] && !in_commit[s];
+      if (!in_commit[s] && deadline[s] < now_fine) deadline[s] = now_fine;
+      if (head[s] && !in_excess[s] && start[s] < vtime - max_cost) start[s] = vtime - max_cost;
+      if (head[s]) finish[s] = start[s] + cost(s, head_bytes(s, order, next));
+      was_head[s] = head[s];
+      if (in_commit[s]) p.committed_mask[s] = 1'b1;
+      if (head[s]) p.backlog_mask[s] = 1'b1;
+    end
+
+    // winners of the three rules, ties to the lower slice
+    min_start = 0;
+    best_commit = -1;
+    best_eligible = -1;
+    best_start = -1;
+    best_key = 0;
+    for (int unsigned s = 0; s < num; s++) begin
+      if (in_commit[s]) begin
+        key = deadline[s] + commit_cost(s, head_bytes(s, order, next));
+        if (best_commit < 0 || key < best_key) begin
+          best_commit = s;
+          best_key = key;
+        end
+      end
+      if (!in_excess[s]) continue;
+      if (best_start < 0 || start[s] < min_start ||
+          (start[s] == min_start && finish[s] < finish[best_start])) begin
+        best_start = s;
+        min_start = start[s];
+      end
+      if (start[s] <= v_lag && (best_eligible < 0 || finish[s] < finish[best_eligible]))
+        best_eligible = s;
+    end
+    if (in_commit[a]) p.key_chosen = deadline[a] + commit_cost(a, head_bytes(a, order, next)) -
+                                     now_fine;
+    if (best_commit >= 0) p.key_rule = best_key - now_fine;
+    if (best_commit >= 0) p.rule_slice = best_commit;
+    else if (best_eligible >= 0) p.rule_slice = best_eligible;
+    else p.rule_slice = best_start;
+    if (p.rule_slice != a) p.kind = "X";
+    else if (best_commit >= 0) p.kind = "C";
+    else if (best_eligible >= 0) p.kind = "E";
+    else p.kind = "S";
+    if (!in_commit[a] && best_commit >= 0) excess_over_committed++;
+    if (kinds.exists(p.kind)) kinds[p.kind]++;
+    else kinds[p.kind] = 1;
+    p.tokens = tokens[a];
+    p.vtime = vtime;
+    if (watch >= 0) begin
+      p.watch_head = head[watch];
+      p.watch_eligible = in_excess[watch] && start[watch] <= v_lag;
+      p.watch_start = start[watch];
+      p.watch_finish = finish[watch];
+    end
+
+    // follow the design's choice, in the tier the replay gives it. The next decision tests
+    // eligibility against V as it was before this one.
+    v_lag = vtime;
+    if (in_commit[a]) begin
+      tokens[a] -= longint'(p.bytes) << RATE_FRAC_W;
+      deadline[a] = (deadline[a] <= now_fine ? deadline[a] : now_fine) + commit_cost(a, p.bytes);
+    end else begin
+      longint t;
+      start[a] = finish[a];
+      t = vtime + longint'(p.bytes) * longint'(cfg.global_cfg.link_inv);
+      if (t < min_start) t = min_start;
+      if (t > min_start + max_cost) t = min_start + max_cost;
+      if (t > vtime) vtime = t;
+    end
+    next[a]++;
+    if (head_at(a, k, order, next)) finish[a] = start[a] + cost(a, head_bytes(a, order, next));
+  endfunction
+
+  function string kind_summary();
+    string text;
+    text = "";
+    foreach (kinds[c]) text = {text, $sformatf(" %s %0d", string'(c), kinds[c])};
+    return $sformatf("decisions by rule:%s, %0d with the head not yet released at the placed cycle, %0d excess while a slice held committed credit",
+                     text, late_heads, excess_over_committed);
+  endfunction
+
+  // Credits returned that a first beat in the given cycle can use, for rising cycles
+  function longint returned_by(longint cycle, ref int index, ref longint sum);
+    while (index < credit_cycle.size() && credit_cycle[index] + credit_delay <= cycle) begin
+      sum += credit_units[index];
+      index++;
+    end
+    return sum;
+  endfunction
+
+  // Account of one window of a committed slice: its bytes, the link, the decisions others won
+  // while it held committed credit, and the cycles its starts waited for credit
+  function string account(int unsigned s, longint from, longint window);
+    longint upto;
+    longint bytes;
+    longint wire_bytes;
+    longint busy_until;
+    longint idle;
+    longint idle_committed;
+    longint won_committed;
+    longint won_excess;
+    longint won_committed_bytes;
+    longint won_excess_bytes;
+    longint own;
+    longint credit_wait;
+    longint other_wait;
+    longint debits;
+    longint tokens_min;
+    longint tokens_first;
+    int ci;
+    longint ret;
+    real busy;
+    upto = from + window;
+    bytes = 0;
+    wire_bytes = 0;
+    own = 0;
+    won_committed = 0;
+    won_excess = 0;
+    won_committed_bytes = 0;
+    won_excess_bytes = 0;
+    credit_wait = 0;
+    other_wait = 0;
+    tokens_min = -1;
+    tokens_first = 0;
+    idle = 0;
+    idle_committed = 0;
+    busy = 0.0;
+    debits = 0;
+    ci = 0;
+    ret = 0;
+
+    // link time from a MAC that drains wire bytes at line rate
+    foreach (pkts[k]) begin
+      gk_trace_pkt p;
+      real begin_at;
+      real end_at;
+      p = pkts[k];
+      if (p.first_cycle >= upto) break;
+      begin_at = real'(p.first_cycle) > busy ? real'(p.first_cycle) : busy;
+      end_at = begin_at + real'(p.bytes + wire_overhead) / line_bytes_per_cycle;
+      // idle link before this packet, with the committed tier of its decision
+      if (begin_at > busy && begin_at > real'(from)) begin
+        real gap;
+        gap = begin_at - (busy > real'(from) ? busy : real'(from));
+        if (gap > 0.0) begin
+          idle += longint'(gap);
+          if (k > 0 && pkts[k-1].committed_mask != 0) idle_committed += longint'(gap);
+        end
+      end
+      busy = end_at;
+      if (p.first_cycle < from) continue;
+      wire_bytes += p.bytes + wire_overhead;
+      if (p.slice == s) begin
+        bytes += p.bytes;
+        own++;
+        if (tokens_min < 0 || p.tokens < tokens_min) tokens_min = p.tokens;
+        if (own == 1) tokens_first = p.tokens;
+      end else if (p.committed_mask[s]) begin
+        if (p.kind == "C" || p.committed_mask[p.slice]) begin
+          won_committed++;
+          won_committed_bytes += p.bytes;
+        end else begin
+          won_excess++;
+          won_excess_bytes += p.bytes;
+        end
+      end
+    end
+
+    // waits of each start in the window for credit after the link could take it
+    foreach (pkts[k]) begin
+      gk_trace_pkt p;
+      longint ready_at;
+      longint need;
+      longint paid_at;
+      p = pkts[k];
+      if (p.first_cycle >= upto) break;
+      need = debits + beats_for_len(LEN_W'(p.bytes));
+      if (p.first_cycle >= from) begin
+        ready_at = k > 0 ? pkts[k-1].last_cycle + 1 : p.first_cycle;
+        if (p.decision_cycle + 1 > ready_at) ready_at = p.decision_cycle + 1;
+        if (ready_at < p.first_cycle) begin
+          paid_at = ready_at;
+          while (paid_at < p.first_cycle && returned_by(paid_at, ci, ret) < need) paid_at++;
+          credit_wait += paid_at - ready_at;
+          other_wait += p.first_cycle - paid_at;
+        end
+      end
+      debits = need;
+    end
+
+    return $sformatf("slice %0d window %0d to %0d: %0d bytes in %0d packets; link %0d wire bytes (%0d cycles of line rate), %0d idle cycles, %0d of them after a decision made while some slice held committed credit; while slice %0d held committed credit others won %0d committed decisions (%0d bytes) and %0d excess decisions (%0d bytes); starts waited %0d cycles for credit and %0d cycles for other reasons; slice %0d tokens at its decisions: first %0d, least %0d bytes",
+                     s, from, upto, bytes, own, wire_bytes, longint'(real'(wire_bytes) / line_bytes_per_cycle),
+                     idle, idle_committed, s, won_committed, won_committed_bytes, won_excess,
+                     won_excess_bytes, credit_wait, other_wait, s, tokens_first >>> RATE_FRAC_W,
+                     tokens_min >>> RATE_FRAC_W);
+  endfunction
+
+  // First decisions that no rule gives, with the committed keys in 1/256 cycle from now
+  function void print_mismatches(int unsigned limit, string prefix);
+    int unsigned n;
+    n = 0;
+    foreach (pkts[k]) begin
+      gk_trace_pkt p;
+      p = pkts[k];
+      if (p.kind != "X") continue;
+      if (n++ >= limit) break;
+      $display("%s decision %0d first beat %0d decision ~%0d: slice %0d (%0d bytes, committed %0d, key %0d) where the rules give slice %0d (committed %0d, key %0d), committed mask %h, heads %h",
+               prefix, k, p.first_cycle, p.decision_cycle, p.slice, p.bytes,
+               p.committed_mask[p.slice], p.key_chosen, p.rule_slice,
+               p.committed_mask[p.rule_slice], p.key_rule, p.committed_mask, p.backlog_mask);
+    end
+  endfunction
+
+  // Decisions whose first beat lies in the given cycles, with the watched slice's state
+  function void print_trace(longint from, longint upto, string prefix);
+    foreach (pkts[k]) begin
+      gk_trace_pkt p;
+      p = pkts[k];
+      if (p.first_cycle < from || p.first_cycle > upto) continue;
+      $display("%s first beat %0d decision ~%0d slice %0d %0d bytes kind %s%s%s watched slice %0d: head %0d eligible %0d S-V %0.0f F-V %0.0f (bytes at weight 1)",
+               prefix, p.first_cycle, p.decision_cycle, p.slice, p.bytes, string'(p.kind),
+               p.kind == "X" ? $sformatf(" (rules give slice %0d)", p.rule_slice) : "",
+               p.late_head ? " late head" : "", watch, p.watch_head, p.watch_eligible,
+               real'(p.watch_start - p.vtime) / 65536.0, real'(p.watch_finish - p.vtime) / 65536.0);
+    end
+  endfunction
+endclass

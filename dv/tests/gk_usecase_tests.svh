@@ -519,8 +519,9 @@
       feed_until(env.vif.cycle + 150000);
       quiet_drain();
       trace_worst();
-      figure($sformatf("weights 1 to 4,095: worst lag from fluid GPS = %0.0f bytes on slice %0d at cycle %0d (%0.0f ahead), bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open",
-                       sb.gps.worst, sb.gps.worst_slice, sb.gps.worst_cycle, sb.gps.worst_ahead,
+      figure($sformatf("weights 1 to 4,095: worst lag from fluid GPS = %0.0f bytes on slice %0d at cycle %0d (%s fluid), bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open",
+                       sb.gps.worst, sb.gps.worst_slice, sb.gps.worst_cycle,
+                       sb.gps.worst_ahead > 0.0 ? "ahead of" : "behind",
                        2 * MAX_PKT_BYTES, sb.gps.checks, sb.gps.errors, sb.gps.skipped_shaped,
                        sb.gps.skipped_open));
 
@@ -574,9 +575,10 @@
           alone = rules_alone(sb, sb.model.history[$], lead[i],
                               real'(LINE_QBYTES_PER_CYCLE) / 4.0, WIRE_OVERHEAD_BYTES, mode[0],
                               over);
-          progress($sformatf("scheduler rules alone on the same releases, %0d cells decided ahead, V by %s: worst lag %0.0f bytes on slice %0d at %0d (%0.0f ahead), %0d of %0d checks over %0d",
+          progress($sformatf("scheduler rules alone on the same releases, %0d cells decided ahead, V by %s: worst lag %0.0f bytes on slice %0d at %0d (%s fluid), %0d of %0d checks over %0d",
                              lead[i], mode ? "backlogged weights" : "LINK_INV", alone.worst,
-                             alone.worst_slice, alone.worst_cycle, alone.worst_ahead, over,
+                             alone.worst_slice, alone.worst_cycle,
+                             alone.worst_ahead > 0.0 ? "ahead of" : "behind", over,
                              alone.checks, 2 * MAX_PKT_BYTES));
         end
       end

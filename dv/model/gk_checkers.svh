@@ -51,13 +51,6 @@ class gk_gps_checker;
   int unsigned waiting_max = 7;
   int unsigned errors;
   bit verbose;
-  // Checks kept for a trace while keep_checks is set
-  bit keep_checks;
-  longint kept_cycle[$];
-  int unsigned kept_slice[$];
-  real kept_served[$];
-  real kept_fluid[$];
-  real kept_arrived[$];
 
   function new(int unsigned num);
     this.num = num;
@@ -280,6 +273,14 @@ class gk_gps_checker;
     end
   endfunction
 
+  // Checks kept for a trace while keep_checks is set
+  bit keep_checks;
+  longint kept_cycle[$];
+  int unsigned kept_slice[$];
+  real kept_served[$];
+  real kept_fluid[$];
+  real kept_arrived[$];
+
   function void keep(longint cycle, int unsigned s);
     kept_cycle.push_back(cycle);
     kept_slice.push_back(s);
@@ -322,6 +323,8 @@ class gk_guarantee_checker;
   real rate[];
   longint rate_cycles[int unsigned][$];
   real rate_values[int unsigned][$];
+  // Start of every short window of each slice
+  longint short_windows[int unsigned][$];
   longint windows;
   longint skipped;
   int unsigned errors;
@@ -329,7 +332,6 @@ class gk_guarantee_checker;
   longint unsigned least_bytes[int unsigned];
   real least_need[int unsigned];
   longint least_cycle[int unsigned];
-  longint short_windows[int unsigned][$];
 
   function new(int unsigned num);
     this.num = num;
@@ -446,10 +448,10 @@ class gk_guarantee_checker;
   endfunction
 
   function void final_check();
+    short_windows.delete();
     windows = 0;
     skipped = 0;
     least_margin.delete();
-    short_windows.delete();
     for (int unsigned s = 0; s < num; s++) check_slice(s);
   endfunction
 endclass

@@ -19,6 +19,9 @@ class gk_trace_pkt;
   // Committed keys and start times of the chosen slice and the rules' slice, relative to now
   longint key_chosen;
   longint key_rule;
+  // Committed slice passed over by an excess decision, with its replayed tokens
+  int held_slice;
+  longint held_tokens;
   // State of the watched slice when the decision started
   bit watch_head;
   bit watch_eligible;
@@ -264,7 +267,12 @@ class gk_sched_replay;
     else if (best_commit >= 0) p.kind = "C";
     else if (best_eligible >= 0) p.kind = "E";
     else p.kind = "S";
-    if (!in_commit[a] && best_commit >= 0) excess_over_committed++;
+    p.held_slice = -1;
+    if (!in_commit[a] && best_commit >= 0) begin
+      excess_over_committed++;
+      p.held_slice = best_commit;
+      p.held_tokens = tokens[best_commit];
+    end
     if (kinds.exists(p.kind)) kinds[p.kind]++;
     else kinds[p.kind] = 1;
     p.tokens = tokens[a];
@@ -431,6 +439,22 @@ class gk_sched_replay;
                prefix, k, p.first_cycle, p.decision_cycle, p.slice, p.bytes,
                p.committed_mask[p.slice], p.key_chosen, p.rule_slice,
                p.committed_mask[p.rule_slice], p.key_rule, p.committed_mask, p.backlog_mask);
+    end
+  endfunction
+
+  // Excess decisions made while the replay finds a slice in the committed tier. The replay
+  // places each decision at its earliest cycle, so the tokens are those at that cycle.
+  function void print_excess_over_committed(int unsigned limit, string prefix);
+    int unsigned n;
+    n = 0;
+    foreach (pkts[k]) begin
+      gk_trace_pkt p;
+      p = pkts[k];
+      if (p.held_slice < 0) continue;
+      if (n++ >= limit) break;
+      $display("%s decision %0d first beat %0d decision ~%0d: slice %0d (%0d bytes) by rule %s while slice %0d held %0d bytes of committed tokens, committed mask %h",
+               prefix, k, p.first_cycle, p.decision_cycle, p.slice, p.bytes, string'(p.kind),
+               p.held_slice, p.held_tokens >>> RATE_FRAC_W, p.committed_mask);
     end
   endfunction
 

@@ -65,6 +65,7 @@
       progress($sformatf("replay of the scheduler rules from the commit: %s",
                          replay.kind_summary()));
       replay.print_mismatches(20, "TRACE");
+      replay.print_excess_over_committed(20, "TRACE");
       for (int unsigned k = 0; k < committed; k++) begin
         int unsigned s;
         s = 1 + k;

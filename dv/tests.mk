@@ -18,7 +18,8 @@ TB_VFLAGS := $(VFLAGS) --timescale 1ps/1ps +incdir+dv/model +incdir+dv/tests -Wn
 TB_TESTS := uc1_78 regs drops jumbo backpressure credit_single credit_burst reset_mid reset_first \
             overlong_reserve raise_reserve full_reserve long_short reorder_slow regress uc2_guarantee \
             uc3_share uc4_reorder uc5_reconfig corner_weight_drop corner_reset_traffic guarantee_full_2 \
-            guarantee_full_8 guarantee_fit_2 guarantee_fit_8
+            guarantee_full_8
+TB_TESTS += guarantee_fit_2 guarantee_fit_8
 TB_LONG_TESTS := uc1_imix uc1_dup
 TB_REDUCED_TESTS := regs drops regress
 TB_LOOP_TESTS := gen_check loop_traffic loop_corpora loop_reset loop_meter loop_meter_stall

@@ -359,6 +359,33 @@ class gk_gps_checker;
       if (verbose)
         $display("GPS %0d slice %0d served %0.0f fluid %0.0f arrived %0.0f", ev.cycle, s,
                  served[s], fluid[s], arrived[s]);
+      if (keep_checks) keep(ev.cycle, s);
+    end
+  endfunction
+
+  // Checks kept for a trace while keep_checks is set
+  bit keep_checks;
+  longint kept_cycle[$];
+  int unsigned kept_slice[$];
+  real kept_served[$];
+  real kept_fluid[$];
+  real kept_arrived[$];
+
+  function void keep(longint cycle, int unsigned s);
+    kept_cycle.push_back(cycle);
+    kept_slice.push_back(s);
+    kept_served.push_back(served[s]);
+    kept_fluid.push_back(fluid[s]);
+    kept_arrived.push_back(arrived[s]);
+  endfunction
+
+  // Kept checks of one slice in the given cycles
+  function void print_kept(int unsigned s, longint from, longint upto, string prefix);
+    foreach (kept_cycle[i]) begin
+      if (kept_slice[i] != s || kept_cycle[i] < from || kept_cycle[i] > upto) continue;
+      $display("%s check at %0d slice %0d: served %0.0f fluid %0.0f (%0.0f ahead) arrived %0.0f",
+               prefix, kept_cycle[i], s, kept_served[i], kept_fluid[i],
+               kept_served[i] - kept_fluid[i], kept_arrived[i]);
     end
   endfunction
 
@@ -394,6 +421,8 @@ class gk_guarantee_checker;
   real rate[];
   longint rate_cycles[int unsigned][$];
   real rate_values[int unsigned][$];
+  // Start of every short window of each slice
+  longint short_windows[int unsigned][$];
   longint windows;
   longint skipped;
   int unsigned errors;
@@ -517,6 +546,7 @@ class gk_guarantee_checker;
           least_cycle[s] = w;
         end
         if (real'(bytes) < need) begin
+          short_windows[s].push_back(w);
           errors++;
           if (errors <= 10)
             $display("GUARANTEE ERROR slice %0d window at %0d: %0d bytes, committed %0.0f", s, w,
@@ -528,6 +558,7 @@ class gk_guarantee_checker;
   endfunction
 
   function void final_check();
+    short_windows.delete();
     windows = 0;
     skipped = 0;
     least_margin.delete();

@@ -14,6 +14,7 @@ package gk_tests_pkg;
   localparam bit [15:0] REG_STATUS = 16'h0010;
   localparam bit [15:0] REG_COMMIT = 16'h0014;
   localparam bit [15:0] REG_SCRATCH = 16'h0018;
+  localparam bit [15:0] REG_COMMIT_DECISIONS = 16'h001C;
   localparam bit [15:0] REG_INT_STATUS = 16'h0020;
   localparam bit [15:0] REG_INT_ENABLE = 16'h0024;
   localparam bit [15:0] REG_CREDIT_OVERFLOWS = 16'h0028;
@@ -139,9 +140,45 @@ package gk_tests_pkg;
       poll(REG_STATUS, STATUS_INIT_DONE, 1);
     endtask
 
+    // Write COMMIT and give back its access cycle. Where the block has COMMIT_DECISIONS, a
+    // reader started here reads it after the switch of a recompute started by the commit, and
+    // again after the latest switch the commit's set can wait for, so the scoreboard can name the
+    // decision of every switch.
+    task commit_write(output longint access);
+      gk_apb_txn t;
+      t = apb.post(1, REG_COMMIT, 1);
+      wait (t.done);
+      access = t.cycle;
+      if (t.slverr) begin
+        gk_log::error($sformatf("COMMIT write in cycle %0d refused", t.cycle));
+        access = -1;
+      end
+`ifdef GK_HAS_COMMIT_DECISIONS
+      else begin
+        read_after(switch_cycle_of(t.cycle + 1) + 1);
+        read_after(t.cycle + 2 * longint'(NUM_SLICES) + 10);
+      end
+`endif
+    endtask
+
     task commit();
-      write(REG_COMMIT, 1);
+      longint access;
+      commit_write(access);
       poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
+    endtask
+
+    // Read COMMIT_DECISIONS once the cycle is reached, skipped across a reset
+    task read_after(longint target);
+      longint resets_at;
+      resets_at = apb.vif.total_cycles - apb.vif.cycle;
+      fork
+        begin
+          bit [31:0] value;
+          while (apb.vif.cycle < target && apb.vif.total_cycles - apb.vif.cycle == resets_at)
+            @(posedge apb.vif.clk);
+          if (apb.vif.total_cycles - apb.vif.cycle == resets_at) read(REG_COMMIT_DECISIONS, value);
+        end
+      join_none
     endtask
 
     task read_counter(bit [15:0] addr, output longint unsigned value);
@@ -673,7 +710,10 @@ package gk_tests_pkg;
         end
         expected[6][DROP_UDP] += 6;
         while (env.in_monitor.packets < seen + 3) env.wait_cycles(1);
-        regs.write(REG_COMMIT, 1);
+        begin
+          longint access;
+          regs.commit_write(access);
+        end
         env.wait_cycles(trial);
         for (int unsigned k = 0; k < 5; k++) begin
           bit [31:0] value;
@@ -773,7 +813,13 @@ package gk_tests_pkg;
       end
       regs.check(REG_SCRATCH, 32'h11EE_33CC, "SCRATCH after a strobed write");
       regs.write(REG_ID, 0, 1);
+`ifdef GK_HAS_COMMIT_DECISIONS
+      regs.write(REG_COMMIT_DECISIONS, 32'h1234, 1);
+      regs.check(REG_COMMIT_DECISIONS, 0, "COMMIT_DECISIONS before the first commit");
+`else
       regs.read(16'h001C, data, 1);
+`endif
+      regs.read(16'h0030, data, 1);
       regs.write(regs.slice_addr(0, S_INV_WEIGHT), 0, 1);
       regs.write(REG_FLOW_QUANTUM, 9215, 1);
       regs.write(regs.slice_addr(1, S_CLASS_QUANTUM), 1500, 1);

@@ -85,8 +85,8 @@ installs scapy from PyPI into `build/venv`.
 | `make mutant-eqy ID=<id>` | The eqy equivalence proof of one row |
 | `make model` | The Murphi models (needs the Debian package rumur), outside CI |
 | `make synth UNIT=<unit>` | Logic synthesis and pre-placement timing of one unit with the OpenROAD flow on ASAP7 (`SYN_HIERARCHICAL=1` keeps the hierarchy) |
-| `make pnr` | Layout of gk_tm at the small build with the OpenROAD flow on ASAP7, timed at WC and BC, ending with its figures (`make pnr-report` prints them again) |
-| `make gate` | The layout's netlist on the `regress` test in Verilator, and a reset from unknown state in Icarus |
+| `make pnr UNIT=<unit>` | Layout of one unit (gk_tm by default) at the small build with the OpenROAD flow on ASAP7, timed at WC and BC, ending with its figures (`make pnr-report UNIT=<unit>` prints them again) |
+| `make gate` | The gk_tm layout's netlist on the `regress` test in Verilator, and a reset from unknown state in Icarus (`GATE_NETLIST=<file>` names another netlist, such as the synthesized `1_2_yosys.v`) |
 
 Select a build with `BUILD=small`, `BUILD=mid` or `BUILD=default` (the default).
 
@@ -156,18 +156,48 @@ data path.
 
 ### Layout
 
-`make pnr` runs the stock OpenROAD flow on ASAP7 at 400 MHz from one configuration
+`make pnr UNIT=<unit>` runs the stock OpenROAD flow on ASAP7 at 400 MHz from one configuration
 (syn/config.mk) and one constraints file (syn/constraints.sdc), to a routed design timed at the
-slow (WC) and fast (BC) corners, and `syn/pnr_summary.py` prints cells, macros, area, unrouted
-nets, router DRC violations and the setup and hold slack at each corner. It lays out gk_tm whole
-at the small build (8 slices, 1,024 flows, 64 contexts, 1,024 cells), because the default build
-is far above the 40,000 cells that the flow routes in reasonable time and memory here, while the
-small build keeps every unit and path of the default build at reduced array sizes. RAM arrays
-over 4,096 bits are tiled from the PDK's fakeram (one-port) and fakeregfile (1R1W) macros by
-gk_ram_1rw and gk_ram_1r1w (141 macros at the small build), and smaller arrays stay as
-flip-flops. Every bench simulates the same tiling with the models in dv/macros, and
-`make unit-ram` checks each tiling against a plain array. No layout has finished yet (see Known
-issues).
+slow (WC) and fast (BC) corners. `syn/pnr_summary.py` then prints cells, macros, area, routed and
+unrouted nets, router DRC violations and the setup and hold slack at each corner, and fails on a
+missing report or figure. Every run is at the small build (8 slices, 1,024 flows, 64 contexts,
+1,024 cells). RAM arrays over 4,096 bits are tiled from the PDK's fakeram (one-port) and
+fakeregfile (1R1W) macros by gk_ram_1rw and gk_ram_1r1w, and smaller arrays stay as flip-flops.
+Every bench simulates the same tiling with the models in dv/macros, and `make unit-ram` checks
+each tiling against a plain array.
+
+gk_tm at the small build synthesizes to 524,942 cells, among them 71,996 flip-flops and 142
+macros, on 180,270 µm² (`make pnr` on commit 3960dfa). That is 13 times the 40,000 cells past
+which the requirements allow a layout unit by unit, and far more than the flow places and routes
+in the memory of this machine, so that run was stopped at the floorplan and the layout is made
+unit by unit with `make pnr UNIT=<unit>`. Most flip-flops of the flat netlist sit in gk_reorder
+(22,908) and in gk_sched with gk_shaper (21,008).
+
+No unit layout has finished. Both unit runs stopped in clock tree synthesis, where the hold
+repair reached the flow's limit on inserted buffers.
+
+| Unit | Cells after synthesis | Macros | Result | Make target |
+|---|---|---|---|---|
+| gk_bufmgr | 16,452 | 32 fakeram7_256x256, 8 fakeregfile_128x64 | Stopped in clock tree synthesis after 9,900 hold buffers, worst hold slack −1,030.7 ps at the buffer macros' write data, worst setup slack −746.2 ps on the read data outputs | `make pnr UNIT=gk_bufmgr` on commit 0b34801 |
+| gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Stopped in clock tree synthesis after 4,258 hold buffers, worst hold slack −272.1 ps, no setup violation | `make pnr UNIT=gk_qmgr` on commit 0b34801 |
+
+The port delays in syn/constraints.sdc are relative to the ideal edge of core_clock, while after
+clock tree synthesis every register and macro is clocked through the tree. A repeat of the
+flow's clock tree step on the placed gk_qmgr gave 229 to 355 ps of insertion delay, and in
+gk_bufmgr the macro clock sinks average 817 µm of clock wire, because its 32 large macros spread
+over the die. A port path with the 50 ps minimum input delay therefore
+misses hold by about the insertion delay, on thousands of endpoints. At the top level the
+neighbouring unit's flip-flops sit on the same tree, so the ports should be timed against a
+virtual clock that carries the insertion delay, with both minimum and maximum delays kept. That
+change has not been made or run.
+
+The gate-level checks (`make gate`) ran on the synthesized gk_tm netlist, because no routed
+netlist exists.
+
+| Check | Netlist | Result | Make target |
+|---|---|---|---|
+| Reset from unknown state in Icarus: 16 cycles in reset, then 2,000 cycles, with tvalid, tready, pready, pslverr, irq and the egress credit counter checked every cycle | gk_tm small, 1_2_yosys.v of `make pnr` on commit 3960dfa | Passes, with every checked output and all 16 credit counter bits known from the last reset cycle on (0 errors) | `make gate-reset GATE_NETLIST=<file>` |
+| The `regress` top-level test in Verilator | Same | No result. Verilator was still reading the netlist after 60 minutes on a loaded machine, with no C++ written, and was stopped | `make gate-test GATE_NETLIST=<file>` |
 
 ### Formal
 
@@ -233,8 +263,8 @@ doc/design_review.rst.
 | Departure-side commit boundary not visible (R21) | The scheduler applies a commit from the first decision that starts after it, but no port or register shows which packet that decision sent. The GPS check of `tb-uc5_reconfig` applies new weights from the first packet that starts on `m_axis` after the commit, which can be up to 7 packets early, so the departure side is not checked at an exact boundary |
 | Specification gaps (R19, R20, R22 to R24) | The S and F bound around the V − C raise, the start of the first hole-timer tick at the small and mid builds, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
 | Timing not closed for every unit | gk_admit misses 400 MHz by 243 ps at the default build: its occupancy update reads a slice's count and reservation through a 64-to-1 multiplexer, takes the larger and adds the changes of every source in one cycle (52 logic levels). gk_qmgr, gk_ingress, gk_reorder with gk_rtimer and gk_sched with gk_shaper have no figure at the default build. Flat runs of gk_qmgr, gk_reorder and gk_sched spent 45 to 80 minutes in ABC's technology mapping on a loaded machine and were stopped without a report, and gk_ingress has not been run. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
-| `make pnr` has no result | One layout of gk_tm at the small build has been started. It was still in synthesis, in ABC's technology mapping of the flat design, when it was stopped after 75 minutes, so no cell count, slack, DRC or routing figure exists yet, and no second attempt has been made |
-| Gate-level checks not run | `make gate` has been tried only on single cells, because no layout netlist of gk_tm exists yet |
+| No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis, because the port delays are not referred to the clock tree's insertion delay and the hold repair ran out of buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
+| Gate-level test not run | The `regress` test on the gk_tm netlist in Verilator did not finish building in 60 minutes and was stopped, and no routed netlist exists to check |
 | `make coverage` not in CI | Three tier transitions (committed to blocked, excess to blocked, blocked to committed) are never hit, because no unit or top-level test at the small build runs a slice out of peak tokens. The top-level tests uc2_guarantee, uc3_share, backpressure, uc4_reorder and uc5_reconfig are left out of coverage, because they failed at the small build or address contexts and slices beyond it, and the two guarantee tests of rates that fill the link fail their checks, so their data is not merged |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Induction (abc pdr) did not close the release order. No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |
 | Drop event FIFO bound not reached | The specification bounds the wait of a drop event in a full FIFO at 65 cycles plus counter reads, but `tb-drops` reaches waits of 14 cycles only, because ingress backpressure keeps the FIFO from filling from the ports |

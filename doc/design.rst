@@ -614,5 +614,6 @@ form and such a read-modify-write against a plain array.
 
 A test can preset a row in either form with the wrapper's ``load`` function (for example
 ``u_ram.load(address, data)``), which reaches the flip-flops or the macro models. At the small
-build the design contains 141 macros: 32 fakeram7_256x256 in the packet buffer, 49
-fakeregfile_128x64, 36 fakeregfile_64x64 and 24 fakeregfile_32x46.
+build the design contains 142 macros: 32 fakeram7_256x256 in the packet buffer, one
+fakeram7_256x32 for the shadow slice registers of gk_csr, 49 fakeregfile_128x64, 36
+fakeregfile_64x64 and 24 fakeregfile_32x46.

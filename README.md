@@ -185,18 +185,18 @@ The port delays in syn/constraints.sdc are relative to the ideal edge of core_cl
 clock tree synthesis every register and macro is clocked through the tree. A repeat of the
 flow's clock tree step on the placed gk_qmgr gave 229 to 355 ps of insertion delay, and in
 gk_bufmgr the macro clock sinks average 817 µm of clock wire, because its 32 large macros spread
-over the die. A port path with the 50 ps minimum input delay therefore
-misses hold by about the insertion delay, on thousands of endpoints. At the top level the
-neighbouring unit's flip-flops sit on the same tree, so the ports should be timed against a
-virtual clock that carries the insertion delay, with both minimum and maximum delays kept. That
-change has not been made or run.
+over the die. A port path with the 50 ps minimum input delay therefore misses hold by about the
+insertion delay, on thousands of endpoints. At the top level the neighbouring unit's flip-flops
+sit on the same tree, so the ports should be timed against a virtual clock that carries the
+insertion delay, with both minimum and maximum delays kept. That change has not been made or
+run.
 
 The gate-level checks (`make gate`) ran on the synthesized gk_tm netlist, because no routed
 netlist exists.
 
 | Check | Netlist | Result | Make target |
 |---|---|---|---|
-| Reset from unknown state in Icarus: 16 cycles in reset, then 2,000 cycles, with tvalid, tready, pready, pslverr, irq and the egress credit counter checked every cycle | gk_tm small, 1_2_yosys.v of `make pnr` on commit 3960dfa | Passes, with every checked output and all 16 credit counter bits known from the last reset cycle on (0 errors) | `make gate-reset GATE_NETLIST=<file>` |
+| Reset from unknown state in Icarus: 16 cycles in reset, then 2,000 cycles, with tvalid, tready, pready, pslverr, irq and the egress credit counter checked every cycle | gk_tm small, 1_2_yosys.v of `make pnr` on commit 3960dfa | Passes, with every checked output and all 16 credit counter bits known from the last reset cycle on (0 errors) | `make gate-reset GATE_NETLIST=<file>`, bench on commit 1ce1925 |
 | The `regress` top-level test in Verilator | Same | No result. Verilator was still reading the netlist after 60 minutes on a loaded machine, with no C++ written, and was stopped | `make gate-test GATE_NETLIST=<file>` |
 
 ### Formal

@@ -412,22 +412,21 @@ The costs of a fetched packet are kept in its head FIFO slot, in two fields: the
 set in force, which the leaves read, and the costs under the set being recomputed. A response is
 multiplied with both sets on its way in (six half multiplies instead of three), so a packet
 fetched during a recompute needs no rewrite. gk_sched keeps both sets of departure settings in
-flops: the set being recomputed (``pend_inv_q``, ``pend_link_inv_q``, ``pend_tier_q``), which
-follows the active set until a recompute starts and then holds, and the set in force
-(``force_inv_q``, ``force_link_inv_q``, ``force_tier_q``), which follows it while no recompute is
-pending. gk_shaper takes the tier settings in force through ``tier_cfg_i``. Neither set needs a
-reset value of its own.
+flops. The set being recomputed (``pend_inv_q``, ``pend_link_inv_q``, ``pend_tier_q``) follows
+the active set until a recompute starts and then holds. The set in force (``force_inv_q``,
+``force_link_inv_q``, ``force_tier_q``) follows the active set while no recompute is pending.
+Both are reset to zero and load the active set at the end of cycle 0. gk_shaper takes the tier
+settings in force through ``tier_cfg_i``.
 
 ``gk_sched_sweep`` starts a recompute on a commit pulse when none runs, and walks the slices, all
 10 slots of one slice per cycle. It reads the lengths, multiplies them in the same two
 half-multiply stages as a response (30 half multiplies side by side), and writes the second
-fields two cycles later. Decisions go on
-during the walk, so a slot can be popped and refilled between the read and the write. The write
-is therefore made only when the slot still holds a packet of the length that was read, because a
-packet of the same length has the same costs. A walk by physical slot sees every packet that
-stays in its FIFO, because slots do not move when the head leaves. A commit during a walk only
-sets ``again_q``, and the next walk starts in the switch cycle with the newest set, so a commit
-never cancels or delays a switch.
+fields two cycles later. Decisions go on during the walk, so a slot can be popped and refilled
+between the read and the write. The write is therefore made only when the slot still holds a
+packet of the length that was read, because a packet of the same length has the same costs. A
+walk by physical slot sees every packet that stays in its FIFO, because slots do not move when
+the head leaves. A commit during a walk only sets ``again_q``, and the next walk starts in the
+switch cycle with the newest set, so a commit never cancels or delays a switch.
 
 After the last write the sweep waits for a first cycle (``soon``). In that cycle the set in force
 loads the recomputed set, and the head FIFOs show the new costs of the next packet, so that the
@@ -438,9 +437,9 @@ no recompute is pending, both fields of every held slot agree (assertion ``costs
 
 The walk covers NUM_SLICES slices from the cycle after its start, and the last write lands 2
 cycles after its read. The switch is therefore in the first odd cycle at or after
-s + NUM_SLICES + 4 for a start in cycle s, as the interface specification states. ``decisions_q`` counts
-decisions, and ``commit_decisions_q`` takes the count including the decision of the switch cycle,
-which gk_csr shows as COMMIT_DECISIONS.
+s + NUM_SLICES + 4 for a start in cycle s, as the interface specification states.
+``decisions_q`` counts decisions, and ``commit_decisions_q`` takes the count including the
+decision of the switch cycle, which gk_csr shows as COMMIT_DECISIONS.
 
 The second field costs 90 flops per slot, 57,600 flops at the default build, which is the price
 of never stopping the decisions. A recompute by head and next packet only would need a multiplier

@@ -413,7 +413,9 @@ set in force, which the leaves read, and the costs under the set being recompute
 multiplied with both sets on its way in (six half multiplies instead of three), so a packet
 fetched during a recompute needs no rewrite. gk_sched keeps both sets of departure settings in
 flops. The set being recomputed (``pend_inv_q``, ``pend_link_inv_q``, ``pend_tier_q``) follows
-the active set until a recompute starts and then holds. The set in force (``force_inv_q``,
+the active set until a recompute starts and then holds. A response costed in the start cycle
+takes the new set from ``pend_inv_d``, because the walk reads slice 0 in the next cycle, before
+that response is in its FIFO. The set in force (``force_inv_q``,
 ``force_link_inv_q``, ``force_tier_q``) follows the active set while no recompute is pending.
 Both are reset to zero and load the active set at the end of cycle 0. gk_shaper takes the tier
 settings in force through ``tier_cfg_i``.

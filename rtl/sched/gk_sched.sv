@@ -73,9 +73,9 @@ module gk_sched
   logic fix_valid, soon, switch_set, pend_load, set_idle;
   logic [SLICE_W-1:0] fix_slice;
   gk_cost_t [HEAD_DEPTH-1:0] fix_cost;
-  gk_inv_t [NUM_SLICES-1:0] force_inv_q, pend_inv_q;
-  logic [INV_W-1:0] force_link_inv_q, pend_link_inv_q;
-  gk_tier_cfg_t [NUM_SLICES-1:0] force_tier_q, pend_tier_q;
+  gk_inv_t [NUM_SLICES-1:0] force_inv_q, pend_inv_q, pend_inv_d;
+  logic [INV_W-1:0] force_link_inv_q, pend_link_inv_q, pend_link_inv_d;
+  gk_tier_cfg_t [NUM_SLICES-1:0] force_tier_q, pend_tier_q, pend_tier_d;
 
   // Decisions made since reset, and the first one of the set in force
   logic [31:0] decisions_q, decisions_next, commit_decisions_q;
@@ -142,8 +142,8 @@ module gk_sched
       .rst_ni,
       .force_inv_i     (force_inv_q),
       .force_link_inv_i(force_link_inv_q),
-      .pend_inv_i      (pend_inv_q),
-      .pend_link_inv_i (pend_link_inv_q),
+      .pend_inv_i      (pend_inv_d),
+      .pend_link_inv_i (pend_link_inv_d),
       .want_i          (want),
       .cls_i           (pick_cls),
       .head_count_i    (head_count),
@@ -188,24 +188,36 @@ module gk_sched
   );
 
   // Take the departure settings being recomputed from the active set when a recompute starts,
-  // and follow it while none runs
+  // and follow it while none runs. A response costed in the start cycle takes the new set too,
+  // because the walk reads slice 0 before that response is pushed.
+  always_comb begin
+    pend_inv_d      = pend_inv_q;
+    pend_link_inv_d = pend_link_inv_q;
+    pend_tier_d     = pend_tier_q;
+    if (pend_load) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        pend_inv_d[s] = '{
+            inv_weight: slice_cfg_i[s].inv_weight,
+            commit_inv_rate: slice_cfg_i[s].commit_inv_rate
+        };
+        pend_tier_d[s] = '{
+            rate_set: slice_cfg_i[s].commit.rate != '0,
+            peak_unlimited: slice_cfg_i[s].peak_unlimited
+        };
+      end
+      pend_link_inv_d = global_cfg_i.link_inv;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_inv_q      <= '0;
       pend_link_inv_q <= '0;
       pend_tier_q     <= '0;
-    end else if (pend_load) begin
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        pend_inv_q[s] <= '{
-            inv_weight: slice_cfg_i[s].inv_weight,
-            commit_inv_rate: slice_cfg_i[s].commit_inv_rate
-        };
-        pend_tier_q[s] <= '{
-            rate_set: slice_cfg_i[s].commit.rate != '0,
-            peak_unlimited: slice_cfg_i[s].peak_unlimited
-        };
-      end
-      pend_link_inv_q <= global_cfg_i.link_inv;
+    end else begin
+      pend_inv_q      <= pend_inv_d;
+      pend_link_inv_q <= pend_link_inv_d;
+      pend_tier_q     <= pend_tier_d;
     end
   end
 

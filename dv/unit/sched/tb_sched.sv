@@ -1421,7 +1421,7 @@ module tb_sched;
     gps_check = 1'b1;
     reset_all();
     run_cycles(warmup_cycles + 2000);
-    for (int k = 0; k < 12; k++) begin
+    for (int k = 0; k < 40; k++) begin
       shuffle_shadow(N / 2);
       do_commit();
       while (switch_due >= 0) @(negedge clk);
@@ -1430,7 +1430,7 @@ module tb_sched;
     run_cycles(2000);
     $display("[%0d] %0d switches, %0d with a decision by a slice with a next packet, worst distance from fluid GPS %0.0f bytes",
              cycle, switches, switch_next_wins, gps_worst);
-    ok = switches == 12 && switch_next_wins > 0;
+    ok = switches == 40 && switch_next_wins > 0;
     if (!ok) fail("no switch met a decision by a slice with a next packet");
     drain();
     finish_test(ok);
@@ -1483,6 +1483,34 @@ module tb_sched;
              cycle, switches, rate, least, rate * 65536.0 - MAX_BYTES);
     ok = real'(least) >= rate * 65536.0 - MAX_BYTES;
     if (!ok) fail("slice 0 short of its committed bytes with commits every 640 cycles");
+    drain();
+    finish_test(ok);
+  endtask
+
+  // Switches while only slice 0 is backlogged, so that its responses are often pushed in the
+  // cycle in which the walk reads slice 0, right after a recompute starts
+  task automatic test_switch_first_slice();
+    bit ok;
+    start_test("switch_first_slice");
+    set_defaults();
+    use_link();
+    len_min[0] = 64;
+    len_max[0] = 200;
+    backlog_target[0][2] = 16;
+    set_link_inv();
+    reset_all();
+    run_cycles(warmup_cycles + 500);
+    for (int k = 0; k < 30; k++) begin
+      shuffle_shadow(1);
+      do_commit();
+      run_cycles($urandom_range(2 * SWITCH_DELAY, 3));
+    end
+    while (switch_due >= 0) @(negedge clk);
+    run_cycles(2000);
+    $display("[%0d] %0d switches for 30 commits, %0d queued behind a running recompute", cycle,
+             switches, queued);
+    ok = switches > 0;
+    if (!ok) fail("no switch");
     drain();
     finish_test(ok);
   endtask
@@ -1628,6 +1656,7 @@ module tb_sched;
     if (only == "" || only == "switch") begin
       test_switch_under_load();
       test_switch_full_heads();
+      test_switch_first_slice();
       test_switch_close();
       test_switch_rate();
       test_switch_guarantee();

@@ -1,8 +1,7 @@
 # Line and branch coverage, included by the Makefile
 
 COV_OUT := $(OUT)/coverage
-COV_BUILD_JOBS ?= 3
-COV_RUN_JOBS ?= 4
+COV_JOBS ?= 4
 COV_SEED ?= 1
 COV_TARGET ?= 90
 
@@ -36,23 +35,23 @@ COV_TB := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/test
 
 .PHONY: coverage cov-build cov-run cov-report
 
-# A figure below the target or a cover point never hit fails the rule
+# A figure below the target or a cover point never hit fails the rule.
+# Builds and runs share one make, so that unit benches build and run while the top bench,
+# the longest build, compiles. The top bench is listed first so that it starts first.
 coverage:
 	@[ -n "$(COV_TESTS)" ] || { echo "coverage: no top tests, dv/tests.mk must be included first"; exit 1; }
-	@echo "coverage: build $(words $(COV_UNITS)) unit benches and the top bench at $(COV_BUILD)"
+	@echo "coverage: build and run $(words $(COV_UNITS)) unit benches and $(words $(COV_TESTS)) top tests at $(COV_BUILD), $(COV_JOBS) jobs"
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -j $(COV_BUILD_JOBS) cov-build || exit 1; \
-	echo "coverage: run $(words $(COV_UNITS)) unit benches and $(words $(COV_TESTS)) top tests"; \
-	$(MAKE) --no-print-directory -k -j $(COV_RUN_JOBS) cov-run; runs=$$?; \
+	$(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-run; runs=$$?; \
 	$(MAKE) --no-print-directory cov-report; report=$$?; \
 	echo "coverage: done in $$(( $$(date +%s) - start )) s"; \
-	if [ $$runs -ne 0 ]; then echo "coverage: FAIL, a run crashed or wrote no data"; exit 1; fi; \
+	if [ $$runs -ne 0 ]; then echo "coverage: FAIL, a bench did not build, crashed or wrote no data"; exit 1; fi; \
 	exit $$report
 
-cov-build: $(patsubst %,$(COV_OUT)/unit/%/Vtb,$(COV_UNITS)) $(COV_OUT)/top/Vtb_top
+cov-build: $(COV_OUT)/top/Vtb_top $(patsubst %,$(COV_OUT)/unit/%/Vtb,$(COV_UNITS))
 
-cov-run: $(patsubst %,$(COV_OUT)/unit/%/coverage.dat,$(COV_UNITS)) \
-         $(patsubst %,$(COV_OUT)/top/%.dat,$(COV_TESTS))
+cov-run: $(patsubst %,$(COV_OUT)/top/%.dat,$(COV_TESTS)) \
+         $(patsubst %,$(COV_OUT)/unit/%/coverage.dat,$(COV_UNITS))
 
 # Merge and report, reading only the data of benches and tests that passed
 cov-report:

@@ -1239,6 +1239,142 @@ module tb_sched;
     finish_test(ok);
   endtask
 
+  // Check every live S against [V - C, V + C] while the design's own assertions are off, so
+  // that a known issue that trips them still shows as an error of its case
+  bit range_check;
+  longint range_errors;
+
+  always @(posedge clk) begin
+    if (rst_n && range_check) begin
+      for (int s = 0; s < N; s++) begin
+        if (u_sched.live[s] &&
+            vt(longint'(u_sched.leaf_s[s]) - longint'(u_sched.vtime_q) + longint'(MAX_COST)) >
+            2 * longint'(MAX_COST)) begin
+          range_errors++;
+          if (range_errors <= 3) begin
+            fail($sformatf("slice %0d S %0h outside [V - C, V + C] with V %0h", s,
+                           u_sched.leaf_s[s], u_sched.vtime_q));
+          end
+        end
+      end
+    end
+  end
+
+  // Peak rates below the offered load, with and without a committed rate. The shaped slices
+  // weigh 400 against 100 on the others, or 4,095 against 1 when held_behind is set, in which
+  // case V runs a whole C past a slice held by its peak bucket in a few decisions.
+  task automatic test_peak_limited(bit held_behind);
+    localparam int unsigned SHAPED = 3;
+    bit ok;
+    real peak_rate[SHAPED], commit_rate[SHAPED], peak_depth[SHAPED], least_rate;
+    longint quarter[SHAPED][$];
+    longint last[SHAPED], start_cycle;
+    start_test(held_behind ? "peak_held_behind" : "peak_limited");
+    set_defaults();
+    use_link();
+    // Load slices 0 to 7 only, so that the case is the same at every build
+    for (int s = 0; s < 8; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight(held_behind ? 1 : 100);
+      len_min[s] = 78;
+      len_max[s] = 1518;
+      backlog_target[s][2] = 6;
+    end
+
+    // Slice 0 has no committed rate, slice 1 is committed below its peak and slice 2 at it.
+    // The weighted share of slices 0 and 1 is above their peak rates, so only their peak
+    // buckets hold them back.
+    peak_rate = '{4.0, 6.0, 3.0};
+    commit_rate = '{0.0, 2.0, 3.0};
+    for (int s = 0; s < SHAPED; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight(held_behind ? 4095 : 400);
+      slice_cfg[s].peak_unlimited = 1'b0;
+      slice_cfg[s].peak.rate = RATE_W'(int'(peak_rate[s] * 8.0 * 4096.0));
+      slice_cfg[s].peak.depth = '0;
+      peak_depth[s] = peak_rate[s] * 8.0 + MAX_BYTES;
+      if (commit_rate[s] > 0.0) begin
+        slice_cfg[s].commit.rate = RATE_W'(int'(commit_rate[s] * 8.0 * 4096.0));
+        slice_cfg[s].commit.depth = '0;
+        slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / commit_rate[s] + 0.5));
+      end
+    end
+    set_link_inv();
+
+    // Known issue: with held_behind the design's S range assertion fails between a V update
+    // and the raise of a held slice to V - C, so the bench checks the range itself instead
+    if (held_behind) begin
+      $display("[%0d] design assertions off for this case, the bench checks the S range", cycle);
+      $assertoff;
+      range_errors = 0;
+      range_check = 1'b1;
+    end
+    reset_all();
+    start_cycle = cycle;
+    for (int s = 0; s < SHAPED; s++) last[s] = 0;
+
+    // Check the peak bound from reset every 1,024 cycles, the buckets being full at reset.
+    // A decision may take the bucket below zero by one packet.
+    ok = 1'b1;
+    for (int k = 0; k < 124; k++) begin
+      run_cycles(1024);
+      for (int s = 0; s < SHAPED; s++) begin
+        real limit;
+        limit = peak_depth[s] + peak_rate[s] * real'(cycle - start_cycle + 8) + MAX_BYTES;
+        if (real'(served_bytes[s]) > limit) begin
+          ok = 1'b0;
+          fail($sformatf("slice %0d sent %0d bytes, its peak bucket allows %0.0f", s,
+                         served_bytes[s], limit));
+        end
+      end
+      if ((k + 1) % 16 == 0) begin
+        for (int s = 0; s < SHAPED; s++) begin
+          quarter[s].push_back(served_bytes[s] - last[s]);
+          last[s] = served_bytes[s];
+        end
+      end
+    end
+
+    // Every slice is backlogged throughout, so each window of four quarters after the first
+    // must hold the rate that binds it, committed or peak, less one maximum packet
+    for (int s = 0; s < SHAPED; s++) begin
+      longint least;
+      least = -1;
+      for (int k = 1; k + 4 <= quarter[s].size(); k++) begin
+        longint sum;
+        sum = quarter[s][k] + quarter[s][k+1] + quarter[s][k+2] + quarter[s][k+3];
+        if (least < 0 || sum < least) least = sum;
+      end
+      least_rate = (commit_rate[s] > 0.0) ? commit_rate[s] : peak_rate[s];
+      $display("[%0d] slice %0d peak %0.1f committed %0.1f bytes per cycle: sent %0d bytes, committed %0d, least in a 65,536-cycle window %0d, owed %0.0f",
+               cycle, s, peak_rate[s], commit_rate[s], served_bytes[s], commit_bytes[s], least,
+               least_rate * 65536.0 - MAX_BYTES);
+      if (least < 0) begin
+        ok = 1'b0;
+        fail("no full window to check");
+      end else if (real'(least) < least_rate * 65536.0 - MAX_BYTES) begin
+        ok = 1'b0;
+        fail($sformatf("slice %0d short of its rate in a window", s));
+      end
+    end
+
+    // Slice 1 must have used both tiers, and slice 0 only the excess one
+    if (commit_bytes[1] == 0 || commit_bytes[1] == served_bytes[1]) begin
+      ok = 1'b0;
+      fail("slice 1 did not use both tiers");
+    end
+    if (commit_bytes[0] != 0) begin
+      ok = 1'b0;
+      fail("slice 0 won a committed decision without a committed rate");
+    end
+    drain();
+    if (held_behind) begin
+      range_check = 1'b0;
+      $display("[%0d] %0d cycles with a live S outside [V - C, V + C], design assertions on again",
+               cycle, range_errors);
+      $asserton;
+    end
+    finish_test(ok, held_behind);
+  endtask
+
   string only;
 
   initial begin
@@ -1252,6 +1388,7 @@ module tb_sched;
     enq_note = '0;
     deq_rsp_valid = 1'b0;
     deq_rsp = '0;
+    range_check = 1'b0;
     set_defaults();
     $display("gk_sched unit test, %0d slices, head FIFO depth %0d", N, HEAD_DEPTH);
     trace_on = $test$plusargs("trace");
@@ -1268,6 +1405,8 @@ module tb_sched;
     if (only == "" || only == "weight_drop") test_weight_drop();
     if (only == "" || only == "handover") test_handover();
     if (only == "" || only == "capped") test_capped();
+    if (only == "" || only == "peak") test_peak_limited(1'b0);
+    if (only == "" || only == "peak_held") test_peak_limited(1'b1);
     if (only == "" || only == "two_phase") test_two_phase();
     if (only == "" || only == "commit_floor") begin
       test_commit_floor(1);

@@ -11,11 +11,13 @@ COV_TARGET ?= 90
 COV_UNITS = $(filter-out model,$(UNITS))
 COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(TB_TESTS))
 
-# Top tests left out at the small build: uc2_guarantee, uc3_share and backpressure failed there
-# when this list was made (backpressure on a reorder fault since fixed, not rerun at this build),
-# uc4_reorder uses contexts 100 to 107 and uc5_reconfig writes slice 8, past the 64 contexts and
-# 8 slices of the small build. A test that fails its checks is not merged in any case.
-COV_SKIP_TESTS ?= uc2_guarantee uc3_share backpressure uc4_reorder uc5_reconfig
+# Top tests left out at the small build (8 slices, 64 contexts), each for its stated reason:
+# uc2_guarantee writes slices 8 to 23, guarantee_full_2 and guarantee_full_8 flood slices 16 to 31,
+# uc5_reconfig writes slice 8 and uc4_reorder uses contexts 100 to 107, all beyond the small
+# build, where those register writes fail. uc3_share fails its fluid GPS checks at the small
+# build (55 errors at seed 1) and is a known issue at the default build. A test that fails its checks is not
+# merged in any case, so running it would only cost time.
+COV_SKIP_TESTS ?= uc2_guarantee guarantee_full_2 guarantee_full_8 uc3_share uc4_reorder uc5_reconfig
 COV_BUILD ?= small
 COV_DEFS := $(BUILD_DEFS_$(COV_BUILD))
 COV_TOP_JOBS ?= 4

@@ -81,12 +81,14 @@ cov-report:
 
 # Build a unit bench from its own folder, as the unit-% rule does.
 # Unit builds take one job each so that they can share the machine with the top build.
+# MAKEFLAGS is cleared because Verilator's own make would otherwise join this make's job
+# server and hold the slots that the runs need.
 # The binary is stamped after each build because Verilator leaves it untouched when
 # nothing changed, which would otherwise rebuild it on every run.
 $(COV_OUT)/unit/%/Vtb: $(COV_RTL) dv/unit/%/tb.f
 	@mkdir -p $(@D)
 	@echo "coverage: build unit-$*"
-	@cd dv/unit/$* && $(VERILATOR) $(subst -CFLAGS -O1,,$(VFLAGS)) -j 1 $(COV_VFLAGS) $(COV_DEFS) \
+	@cd dv/unit/$* && MAKEFLAGS= $(VERILATOR) $(subst -CFLAGS -O1,,$(VFLAGS)) -j 1 $(COV_VFLAGS) $(COV_DEFS) \
 	  -F tb.f $(abspath $(COV_POINTS_$*)) --top-module tb_$* -Mdir $(abspath $(@D)) -o Vtb \
 	  >$(abspath $(@D))/build.log 2>&1 \
 	  || { tail -40 $(abspath $(@D))/build.log; exit 1; }

@@ -67,8 +67,8 @@ and the review of the architecture with its covering tests is in
 ## Running
 
 The test command is `.ci/run`, which installs its Debian packages and then calls
-`make -j6 lint elab test formal mutants` (about 35 minutes on 8 cores). `make coverage` runs
-outside CI for now (see Known issues). It needs Verilator 5.052,
+`make -j6 lint elab test formal mutants` (about 35 minutes on 8 cores) and then `make coverage`
+(about 22 minutes on a shared 8-core machine). It needs Verilator 5.052,
 slang, Yosys with read_slang, SymbiYosys, eqy and Python 3 with venv. The first top-level test
 installs scapy from PyPI into `build/venv`.
 
@@ -188,20 +188,28 @@ The Murphi models (`make model`) pass at 2 contexts, 3-bit sequence numbers and 
 `make coverage` measures the RTL's lines and branches and the cover points of dv/cover over every
 unit testbench and the top-level suite, all built at the small build (8 slices, 1,024 flows,
 64 contexts, 1,024 cells), because the top-level bench at the default build did not finish
-compiling with coverage in 25 minutes. The data of a test that fails its own checks is left out.
-Every exclusion is listed with its reason in dv/coverage/exclusions.txt. The rule fails when a
-unit is below 90% of lines or of branches, or when a cover point is never hit. The cover points
-are every drop reason, the five corner cases of the requirements, each of the six transitions
-between the committed, excess and blocked tiers, a sequence wrap, single-unit credit returns and
-the queue manager's hazards. Verilator's covergroups report no figure of their own, so the report
-reads every bin from the coverage data file. `make coverage` is not in CI yet, because three
-tier transitions are never hit (see Known issues).
+compiling with coverage in 25 minutes. The benches are built and run by one `make -j 4`, which
+starts the top-level bench first because it is the longest build. The data of a test that fails
+its own checks is left out. Six top-level tests are not run, because they fail at the small build
+at seed 1: uc2_guarantee, guarantee_full_2 and guarantee_full_8 write slices beyond the eighth,
+uc4_reorder sends on contexts beyond the 64th, and uc5_reconfig and uc3_share fail their checks
+there. dv/coverage.mk gives the reason for each.
+
+The rule fails when a unit is below 90% of lines or of branches, or when a cover point is never
+hit. The cover points are every drop reason, the five corner cases of the requirements, each of
+the six transitions between the committed, excess and blocked tiers, a sequence wrap,
+single-unit credit returns and the queue manager's hazards. Verilator's covergroups report no
+figure of their own, so the report reads every bin from the coverage data file. The blocked tier
+is reached by the scheduler unit testbench's peak_limited case, where three slices offer more
+than their peak rates, one without a committed rate, one committed below its peak and one at it.
+Only the code between `` `ifndef SYNTHESIS`` and its `` `else`` or `` `endif`` is excluded
+(84 points, all simulation checkers), and dv/coverage/exclusions.txt lists no other exclusion.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL over 10 unit testbenches and the 16 top-level tests that run and pass at the small build | 90% per unit | 99.5% overall, lowest unit gk_reorder at 98.3% | `make coverage` |
-| Branch coverage, same runs | 90% per unit | 99.4% overall, lowest units gk_sched at 98.6% and gk_reorder at 98.8% | `make coverage` |
-| Cover points hit, same runs | all | all but three tier transitions (known issue) | `make coverage` |
+| Line coverage of the RTL over 10 unit testbenches and 17 top-level tests at the small build | 90% per unit | 99.5% overall (2,428 of 2,440), lowest unit gk_reorder at 98.3% | `make coverage` |
+| Branch coverage, same runs | 90% per unit | 99.4% overall (897 of 902), lowest units gk_sched at 98.6% and gk_reorder at 98.8% | `make coverage` |
+| Cover points hit, same runs | all | 32 of 32, the fewest hits 1 (a packet exactly 64 ahead in the cycle of its context's timeout) | `make coverage` |
 
 The mutant table (dv/mutants/mutants.tsv) holds 30 deliberate test bugs. `make mutants` applies
 each row to a copy of the tree and runs the row's unit testbench at the small build, alongside an
@@ -235,7 +243,7 @@ doc/design_review.rst.
 | Timing not closed for every unit | gk_admit misses 400 MHz by 243 ps at the default build: its occupancy update reads a slice's count and reservation through a 64-to-1 multiplexer, takes the larger and adds the changes of every source in one cycle (52 logic levels). gk_qmgr, gk_ingress, gk_reorder with gk_rtimer and gk_sched with gk_shaper have no figure at the default build. Flat runs of gk_qmgr, gk_reorder and gk_sched spent 45 to 80 minutes in ABC's technology mapping on a loaded machine and were stopped without a report, and gk_ingress has not been run. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
 | `make pnr` has no result | One layout of gk_tm at the small build has been started. It was still in synthesis, in ABC's technology mapping of the flat design, when it was stopped after 75 minutes, so no cell count, slack, DRC or routing figure exists yet, and no second attempt has been made |
 | Gate-level checks not run | `make gate` has been tried only on single cells, because no layout netlist of gk_tm exists yet |
-| `make coverage` not in CI | Three tier transitions (committed to blocked, excess to blocked, blocked to committed) are never hit, because no unit or top-level test at the small build runs a slice out of peak tokens. The top-level tests uc2_guarantee, uc3_share, backpressure, uc4_reorder and uc5_reconfig are left out of coverage, because they failed at the small build or address contexts and slices beyond it, and the two guarantee tests of rates that fill the link fail their checks, so their data is not merged |
+| Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,693 cycles (`make unit-sched`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Induction (abc pdr) did not close the release order. No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |
 | Drop event FIFO bound not reached | The specification bounds the wait of a drop event in a full FIFO at 65 cycles plus counter reads, but `tb-drops` reaches waits of 14 cycles only, because ingress backpressure keeps the FIFO from filling from the ports |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |

@@ -68,7 +68,7 @@ and the review of the architecture with its covering tests is in
 
 The test command is `.ci/run`, which installs its Debian packages and then calls
 `make -j6 lint elab test formal mutants` (about 35 minutes on 8 cores) and then `make coverage`
-(about 22 minutes on a shared 8-core machine). It needs Verilator 5.052,
+(16 minutes in the last run, on an 8-core machine shared with other builds). It needs Verilator 5.052,
 slang, Yosys with read_slang, SymbiYosys, eqy and Python 3 with venv. The first top-level test
 installs scapy from PyPI into `build/venv`.
 

@@ -202,7 +202,7 @@ single-unit credit returns and the queue manager's hazards. Verilator's covergro
 figure of their own, so the report reads every bin from the coverage data file. The blocked tier
 is reached by the scheduler unit testbench's peak_limited case, where three slices offer more
 than their peak rates, one without a committed rate, one committed below its peak and one at it.
-Only the code between `` `ifndef SYNTHESIS`` and its `` `else`` or `` `endif`` is excluded
+Only the code between `` `ifndef SYNTHESIS `` and its `` `else `` or `` `endif `` is excluded
 (84 points, all simulation checkers), and dv/coverage/exclusions.txt lists no other exclusion.
 
 | Figure | Target | Measured | Make target |

@@ -32,8 +32,8 @@ package gk_sched_pkg;
   localparam int unsigned AHEAD_W = $clog2(AHEAD_LIMIT_CELLS + MAX_PKT_CELLS + 1);
 
   // Depth floor of a committed bucket in maximum packets. A committed slice that holds tokens can
-  // wait behind three maximum packets of link time (the limit above and the decision made while
-  // it is reached), and one more packet is the debt of its own last decision.
+  // wait behind up to 143 cells of link time (71 below the limit above, the decision that passes
+  // it and the decision already started), 36,608 bytes, and its tokens grow by at most that.
   localparam int unsigned COMMIT_FLOOR_PACKETS = 4;
 
   // Largest committed cost and the capped classes
@@ -51,6 +51,24 @@ package gk_sched_pkg;
     gk_cost_t cost;
   } gk_head_t;
 
+  // Head FIFO slot with the costs of the set in force and of the newest committed set
+  typedef struct packed {
+    gk_head_t head;
+    gk_cost_t cost_next;
+  } gk_slot_t;
+
+  // Inverses of one slice, in force or being recomputed
+  typedef struct packed {
+    logic [INV_W-1:0] inv_weight;
+    logic [INV_W-1:0] commit_inv_rate;
+  } gk_inv_t;
+
+  // Settings of one slice that decide its tier
+  typedef struct packed {
+    logic rate_set;
+    logic peak_unlimited;
+  } gk_tier_cfg_t;
+
   // Cost multiply in two halves of the inverse
   localparam int unsigned HALF_W = INV_W / 2;
   localparam int unsigned PART_W = LEN_W + HALF_W;
@@ -60,8 +78,6 @@ package gk_sched_pkg;
     logic [PART_W-1:0] hi;
   } gk_part_t;
 
-  // Head entry counted from the head
-  localparam int unsigned HEAD_LEVEL_W = $clog2(HEAD_DEPTH);
 
   // Request in flight to the queue manager
   typedef struct packed {

@@ -12,13 +12,14 @@ COV_UNITS = $(filter-out model,$(UNITS))
 COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(TB_TESTS))
 
 # Top tests left out at the small build (8 slices, 64 contexts), each for its stated reason.
-# uc2_guarantee writes slices 8 to 23, and guarantee_full_2 and guarantee_full_8 flood slices 16
-# to 31, beyond the small build, where those register writes fail. uc4_reorder sends on contexts
-# 100 to 107, beyond the 64 contexts, and no packet of those flows is delivered. uc5_reconfig
-# fails its checks at the small build (flows delivered short, not analysed further) and uc3_share
-# fails its fluid GPS checks there (55 errors at seed 1). All six fail at seed 1 when run with
-# this rule's bench, and the data of a failing test is never merged, so running them only costs time.
-COV_SKIP_TESTS ?= uc2_guarantee guarantee_full_2 guarantee_full_8 uc3_share uc4_reorder uc5_reconfig
+# uc2_guarantee writes slices 8 to 23, and the guarantee_full and guarantee_fit tests (one test
+# class) flood slices 16 to 31, beyond the small build, where those register writes fail.
+# uc4_reorder sends on contexts 100 to 107, beyond the 64 contexts, and no packet of those flows
+# is delivered. uc3_share failed its fluid GPS checks at the small build (55 errors at seed 1)
+# and is a known issue at the default build.
+# The data of a failing test is never merged, so running them would only cost time.
+COV_SKIP_TESTS ?= uc2_guarantee guarantee_full_2 guarantee_full_8 guarantee_fit_2 guarantee_fit_8 \
+                  uc3_share uc4_reorder
 COV_BUILD ?= small
 COV_DEFS := $(BUILD_DEFS_$(COV_BUILD))
 COV_TOP_JOBS ?= 4

@@ -81,9 +81,8 @@ cov-report:
 	  --uncovered $(COV_OUT)/uncovered.txt $(COV_OUT)/merged.dat
 
 # Build a unit bench from its own folder, as the unit-% rule does.
-# Unit builds take one job each so that they can share the machine with the top build.
-# MAKEFLAGS is cleared because Verilator's own make would otherwise join this make's job
-# server and hold the slots that the runs need.
+# MAKEFLAGS is cleared so that Verilator's own make runs outside this make's job server, where
+# it would otherwise hold the slots that the runs need.
 # The binary is stamped after each build because Verilator leaves it untouched when
 # nothing changed, which would otherwise rebuild it on every run.
 $(COV_OUT)/unit/%/Vtb: $(COV_RTL) dv/unit/%/tb.f

@@ -1761,8 +1761,6 @@ module tb_sched;
     if (only == "" || only == "weight_drop") test_weight_drop();
     if (only == "" || only == "handover") test_handover();
     if (only == "" || only == "capped") test_capped();
-    if (only == "" || only == "peak") test_peak_limited(1'b0);
-    if (only == "" || only == "peak_held") test_peak_limited(1'b1);
     if (only == "" || only == "two_phase") test_two_phase();
     if (only == "" || only == "switch") begin
       test_switch_under_load();
@@ -1776,6 +1774,8 @@ module tb_sched;
       test_commit_floor(2);
       test_commit_floor(N);
     end
+    if (only == "" || only == "peak") test_peak_limited(1'b0);
+    if (only == "" || only == "peak_held") test_peak_limited(1'b1);
     if (known_issues != 0) $display("%0d known issues", known_issues);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

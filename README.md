@@ -68,7 +68,7 @@ and the review of the architecture with its covering tests is in
 
 The test command is `.ci/run`, which installs its Debian packages and then calls
 `make -j6 lint elab test formal mutants` (about 35 minutes on 8 cores) and then `make coverage`
-(16 minutes in the last run, on an 8-core machine shared with other builds). It needs Verilator 5.052,
+(22 minutes in the last run, on an 8-core machine shared with other builds). It needs Verilator 5.052,
 slang, Yosys with read_slang, SymbiYosys, eqy and Python 3 with venv. The first top-level test
 installs scapy from PyPI into `build/venv`.
 
@@ -190,10 +190,11 @@ unit testbench and the top-level suite, all built at the small build (8 slices, 
 64 contexts, 1,024 cells), because the top-level bench at the default build did not finish
 compiling with coverage in 25 minutes. The benches are built and run by one `make -j 4`, which
 starts the top-level bench first because it is the longest build. The data of a test that fails
-its own checks is left out. Six top-level tests are not run, because they fail at the small build
-at seed 1: uc2_guarantee, guarantee_full_2 and guarantee_full_8 write slices beyond the eighth,
-uc4_reorder sends on contexts beyond the 64th, and uc5_reconfig and uc3_share fail their checks
-there. dv/coverage.mk gives the reason for each.
+its own checks is left out. Seven top-level tests are not run at the small build, because
+uc2_guarantee and the four guarantee_full and guarantee_fit tests write slices beyond the eighth,
+uc4_reorder sends on contexts beyond the 64th, and uc3_share fails its fluid GPS checks there.
+dv/coverage.mk gives the reason for each. uc5_reconfig runs, but it fails at the small build (two
+packets of one flow not delivered at seed 1), so its data is not merged.
 
 The rule fails when a unit is below 90% of lines or of branches, or when a cover point is never
 hit. The cover points are every drop reason, the five corner cases of the requirements, each of
@@ -207,8 +208,8 @@ Only the code between `` `ifndef SYNTHESIS `` and its `` `else `` or `` `endif `
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL over 10 unit testbenches and 17 top-level tests at the small build | 90% per unit | 99.5% overall (2,428 of 2,440), lowest unit gk_reorder at 98.3% | `make coverage` |
-| Branch coverage, same runs | 90% per unit | 99.4% overall (897 of 902), lowest units gk_sched at 98.6% and gk_reorder at 98.8% | `make coverage` |
+| Line coverage of the RTL over 10 unit testbenches and 18 top-level tests at the small build | 90% per unit | 99.5% overall (2,488 of 2,500), lowest unit gk_reorder at 98.3% | `make coverage` |
+| Branch coverage, same runs | 90% per unit | 99.5% overall (913 of 918), lowest units gk_reorder and gk_sched at 98.8% | `make coverage` |
 | Cover points hit, same runs | all | 32 of 32, the fewest hits 1 (a packet exactly 64 ahead in the cycle of its context's timeout) | `make coverage` |
 
 The mutant table (dv/mutants/mutants.tsv) holds 30 deliberate test bugs. `make mutants` applies
@@ -243,7 +244,9 @@ doc/design_review.rst.
 | Timing not closed for every unit | gk_admit misses 400 MHz by 243 ps at the default build: its occupancy update reads a slice's count and reservation through a 64-to-1 multiplexer, takes the larger and adds the changes of every source in one cycle (52 logic levels). gk_qmgr, gk_ingress, gk_reorder with gk_rtimer and gk_sched with gk_shaper have no figure at the default build. Flat runs of gk_qmgr, gk_reorder and gk_sched spent 45 to 80 minutes in ABC's technology mapping on a loaded machine and were stopped without a report, and gk_ingress has not been run. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
 | `make pnr` has no result | One layout of gk_tm at the small build has been started. It was still in synthesis, in ABC's technology mapping of the flat design, when it was stopped after 75 minutes, so no cell count, slack, DRC or routing figure exists yet, and no second attempt has been made |
 | Gate-level checks not run | `make gate` has been tried only on single cells, because no layout netlist of gk_tm exists yet |
-| Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,693 cycles (`make unit-sched`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
+| Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
+| `tb-uc5_reconfig` fails at the small build | In the coverage run (small build, coverage flags, seed 1) flow 78 delivers 31 of 33 packets and commit 10 has no reorder witness before its boundary. `make test` runs the test at the default build only, where it passes. Not analysed further |
+| Scheduler case switch_full_heads fails at seed 7 | Run alone (`+test=switch +verilator+seed+7` on the unit-sched binary of the small build), it ends with 4 errors: after a win near a commit switch, F and the committed key are reloaded with a cost that is not the one the bench holds for that head. It passed at seeds 1 to 6 and 8 to 11 run alone, and in the unit-sched run of `make coverage`. Not analysed further |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Induction (abc pdr) did not close the release order. No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |
 | Drop event FIFO bound not reached | The specification bounds the wait of a drop event in a full FIFO at 65 cycles plus counter reads, but `tb-drops` reaches waits of 14 cycles only, because ingress backpressure keeps the FIFO from filling from the ports |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |

@@ -245,7 +245,7 @@ doc/design_review.rst.
 | `make pnr` has no result | One layout of gk_tm at the small build has been started. It was still in synthesis, in ABC's technology mapping of the flat design, when it was stopped after 75 minutes, so no cell count, slack, DRC or routing figure exists yet, and no second attempt has been made |
 | Gate-level checks not run | `make gate` has been tried only on single cells, because no layout netlist of gk_tm exists yet |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
-| `tb-uc5_reconfig` fails at the small build | In the coverage run (small build, coverage flags, seed 1) flow 78 delivers 31 of 33 packets and commit 10 has no reorder witness before its boundary. `make test` runs the test at the default build only, where it passes. Not analysed further |
+| `tb-uc5_reconfig` fails at the small build | In the coverage run (small build, coverage flags, seed 1) flow 78 delivers 31 of 33 packets and commit 10 has no reorder witness before its boundary. `make test` runs the test at the default build only, and it was not run there for this entry. Not analysed further |
 | Scheduler case switch_full_heads fails at seed 7 | Run alone (`+test=switch +verilator+seed+7` on the unit-sched binary of the small build), it ends with 4 errors: after a win near a commit switch, F and the committed key are reloaded with a cost that is not the one the bench holds for that head. It passed at seeds 1 to 6 and 8 to 11 run alone, and in the unit-sched run of `make coverage`. Not analysed further |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Induction (abc pdr) did not close the release order. No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |
 | Drop event FIFO bound not reached | The specification bounds the wait of a drop event in a full FIFO at 65 cycles plus counter reads, but `tb-drops` reaches waits of 14 cycles only, because ingress backpressure keeps the FIFO from filling from the ports |

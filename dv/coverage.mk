@@ -1,8 +1,7 @@
 # Line and branch coverage, included by the Makefile
 
 COV_OUT := $(OUT)/coverage
-COV_BUILD_JOBS ?= 3
-COV_RUN_JOBS ?= 4
+COV_JOBS ?= 4
 COV_SEED ?= 1
 COV_TARGET ?= 90
 
@@ -12,11 +11,15 @@ COV_TARGET ?= 90
 COV_UNITS = $(filter-out model,$(UNITS))
 COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(TB_TESTS))
 
-# Top tests left out at the small build: uc2_guarantee, uc3_share and backpressure failed there
-# when this list was made (backpressure on a reorder fault since fixed, not rerun at this build),
-# uc4_reorder uses contexts 100 to 107 and uc5_reconfig writes slice 8, past the 64 contexts and
-# 8 slices of the small build. A test that fails its checks is not merged in any case.
-COV_SKIP_TESTS ?= uc2_guarantee uc3_share backpressure uc4_reorder uc5_reconfig
+# Top tests left out at the small build (8 slices, 64 contexts), each for its stated reason.
+# uc2_guarantee writes slices 8 to 23, and the guarantee_full and guarantee_fit tests (one test
+# class) flood slices 16 to 31, beyond the small build, where those register writes fail.
+# uc4_reorder sends on contexts 100 to 107, beyond the 64 contexts, and no packet of those flows
+# is delivered. uc3_share failed its fluid GPS checks at the small build (55 errors at seed 1)
+# and is a known issue at the default build.
+# The data of a failing test is never merged, so running them would only cost time.
+COV_SKIP_TESTS ?= uc2_guarantee guarantee_full_2 guarantee_full_8 guarantee_fit_2 guarantee_fit_8 \
+                  uc3_share uc4_reorder
 COV_BUILD ?= small
 COV_DEFS := $(BUILD_DEFS_$(COV_BUILD))
 COV_TOP_JOBS ?= 4
@@ -36,23 +39,23 @@ COV_TB := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/test
 
 .PHONY: coverage cov-build cov-run cov-report
 
-# A figure below the target or a cover point never hit fails the rule
+# A figure below the target or a cover point never hit fails the rule.
+# Builds and runs share one make, so that unit benches build and run while the top bench,
+# the longest build, compiles. The top bench is listed first so that it starts first.
 coverage:
 	@[ -n "$(COV_TESTS)" ] || { echo "coverage: no top tests, dv/tests.mk must be included first"; exit 1; }
-	@echo "coverage: build $(words $(COV_UNITS)) unit benches and the top bench at $(COV_BUILD)"
+	@echo "coverage: build and run $(words $(COV_UNITS)) unit benches and $(words $(COV_TESTS)) top tests at $(COV_BUILD), $(COV_JOBS) jobs"
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -j $(COV_BUILD_JOBS) cov-build || exit 1; \
-	echo "coverage: run $(words $(COV_UNITS)) unit benches and $(words $(COV_TESTS)) top tests"; \
-	$(MAKE) --no-print-directory -k -j $(COV_RUN_JOBS) cov-run; runs=$$?; \
+	$(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-run; runs=$$?; \
 	$(MAKE) --no-print-directory cov-report; report=$$?; \
 	echo "coverage: done in $$(( $$(date +%s) - start )) s"; \
-	if [ $$runs -ne 0 ]; then echo "coverage: FAIL, a run crashed or wrote no data"; exit 1; fi; \
+	if [ $$runs -ne 0 ]; then echo "coverage: FAIL, a bench did not build, crashed or wrote no data"; exit 1; fi; \
 	exit $$report
 
-cov-build: $(patsubst %,$(COV_OUT)/unit/%/Vtb,$(COV_UNITS)) $(COV_OUT)/top/Vtb_top
+cov-build: $(COV_OUT)/top/Vtb_top $(patsubst %,$(COV_OUT)/unit/%/Vtb,$(COV_UNITS))
 
-cov-run: $(patsubst %,$(COV_OUT)/unit/%/coverage.dat,$(COV_UNITS)) \
-         $(patsubst %,$(COV_OUT)/top/%.dat,$(COV_TESTS))
+cov-run: $(patsubst %,$(COV_OUT)/top/%.dat,$(COV_TESTS)) \
+         $(patsubst %,$(COV_OUT)/unit/%/coverage.dat,$(COV_UNITS))
 
 # Merge and report, reading only the data of benches and tests that passed
 cov-report:
@@ -78,13 +81,14 @@ cov-report:
 	  --uncovered $(COV_OUT)/uncovered.txt $(COV_OUT)/merged.dat
 
 # Build a unit bench from its own folder, as the unit-% rule does.
-# Unit builds take one job each so that they can share the machine with the top build.
+# MAKEFLAGS is cleared so that Verilator's own make runs outside this make's job server, where
+# it would otherwise hold the slots that the runs need.
 # The binary is stamped after each build because Verilator leaves it untouched when
 # nothing changed, which would otherwise rebuild it on every run.
 $(COV_OUT)/unit/%/Vtb: $(COV_RTL) dv/unit/%/tb.f
 	@mkdir -p $(@D)
 	@echo "coverage: build unit-$*"
-	@cd dv/unit/$* && $(VERILATOR) $(subst -CFLAGS -O1,,$(VFLAGS)) -j 1 $(COV_VFLAGS) $(COV_DEFS) \
+	@cd dv/unit/$* && MAKEFLAGS= $(VERILATOR) $(subst -CFLAGS -O1,,$(VFLAGS)) -j 1 $(COV_VFLAGS) $(COV_DEFS) \
 	  -F tb.f $(abspath $(COV_POINTS_$*)) --top-module tb_$* -Mdir $(abspath $(@D)) -o Vtb \
 	  >$(abspath $(@D))/build.log 2>&1 \
 	  || { tail -40 $(abspath $(@D))/build.log; exit 1; }

@@ -323,8 +323,9 @@ class gk_guarantee_checker;
   real rate[];
   longint rate_cycles[int unsigned][$];
   real rate_values[int unsigned][$];
-  // Start of every short window of each slice
+  // Start of every short window of each slice, and no error lines for a diagnostic run
   longint short_windows[int unsigned][$];
+  bit quiet;
   longint windows;
   longint skipped;
   int unsigned errors;
@@ -438,7 +439,7 @@ class gk_guarantee_checker;
         if (real'(bytes) < need) begin
           short_windows[s].push_back(w);
           errors++;
-          if (errors <= 10)
+          if (errors <= 10 && !quiet)
             $display("GUARANTEE ERROR slice %0d window at %0d: %0d bytes, committed %0.0f", s, w,
                      bytes, need);
         end

@@ -7,6 +7,7 @@ class gk_sched_pkt;
   int unsigned flow;
   int unsigned bytes;
   bit committed;
+  longint release_cycle;
 endclass
 
 // Flow list of one class with surplus DRR

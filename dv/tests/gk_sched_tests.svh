@@ -80,6 +80,26 @@
         end
       end
 
+      // Serve the same releases by the scheduler rules of the reference model alone, with the
+      // 72-cell lead, and measure the same windows
+      begin
+        gk_guarantee_checker alone;
+        gk_gps_checker unused;
+        int unsigned over;
+        alone = new(NUM_SLICES);
+        alone.quiet = 1'b1;
+        for (int unsigned s = 0; s < NUM_SLICES; s++)
+          alone.set_rate(s, sb.model.history[$].slice[s].commit.rate);
+        unused = rules_alone(sb, sb.model.history[$], 72, real'(LINE_QBYTES_PER_CYCLE) / 4.0,
+                             WIRE_OVERHEAD_BYTES, 1'b0, over, alone);
+        alone.final_check();
+        for (int unsigned k = 0; k < committed; k++)
+          if (alone.least_margin.exists(1 + k))
+            progress($sformatf("scheduler rules alone on the same releases: slice %0d least bytes in a window = %0d at cycle %0d against %0.0f, %0d of %0d windows short in all",
+                               1 + k, alone.least_bytes[1 + k], alone.least_cycle[1 + k],
+                               alone.least_need[1 + k], alone.errors, alone.windows));
+      end
+
       // The scoreboard counts the short windows again at the end
       sb.guarantee.errors = 0;
     endtask

@@ -109,7 +109,8 @@
   function automatic gk_gps_checker rules_alone(gk_scoreboard sb, gk_cfg_snapshot cfg,
                                                 int unsigned lead_cells, real bytes_per_cycle,
                                                 int unsigned overhead, bit backlog_clock,
-                                                output int unsigned over);
+                                                output int unsigned over,
+                                                input gk_guarantee_checker guarantee = null);
     gk_sched_model sched;
     gk_gps_checker gps;
     gk_model_pkt order[$];
@@ -163,6 +164,7 @@
         q.cls = order[next].pkt.cls;
         q.flow = order[next].flow;
         q.bytes = order[next].pkt.length;
+        q.release_cycle = order[next].release_cycle;
         sched.enqueue(q);
         gps.arrive(order[next].release_cycle, q.slice, q.bytes);
         queued++;
@@ -179,6 +181,7 @@
       ends.push_back(link_free);
       cells.push_back(cells_for_len(LEN_W'(p.bytes)));
       gps.dequeue(longint'(begin_at), p.slice, p.bytes);
+      if (guarantee != null) guarantee.add(p.slice, p.release_cycle, longint'(begin_at), p.bytes);
     end
     gps.advance(longint'(link_free) + 2);
     over = 0;

@@ -49,10 +49,11 @@ module gk_admit_occ
 
   logic        [  NUM_SOURCES-1:0] src_valid;
   logic        [      SLICE_W-1:0] src_slice      [  NUM_SOURCES];
+  logic signed [       WIDE_W-1:0] src_delta      [  NUM_SOURCES];
   logic        [  NUM_SOURCES-1:0] src_first;
-  logic        [  NUM_SOURCES-1:0] src_first_q;
-  logic        [      SLICE_W-1:0] src_slice_q    [  NUM_SOURCES];
-  logic        [   CELL_CNT_W-1:0] src_before_q   [  NUM_SOURCES];
+  logic signed [       WIDE_W-1:0] src_change     [  NUM_SOURCES];
+  logic signed [       WIDE_W-1:0] src_diff       [  NUM_SOURCES];
+  logic signed [       WIDE_W-1:0] src_diff_q     [  NUM_SOURCES];
   logic signed [       DIFF_W-1:0] used_change;
 
   gk_phase_e                       phase_q;
@@ -109,33 +110,54 @@ module gk_admit_occ
     end
   end
 
-  // List the slices changed this cycle, each once
+  // List the slices changed this cycle, each once, with their net change
   always_comb begin
     src_valid[0] = charge_valid_i;
     src_slice[0] = charge_slice_i;
+    src_delta[0] = WIDE_W'(charge_ncells_i);
     for (int p = 0; p < NUM_REL_PORTS; p++) begin
       src_valid[p+1] = rel_valid_q[p];
       src_slice[p+1] = rel_q[p].slice;
+      src_delta[p+1] = -$signed(WIDE_W'(rel_q[p].ncells));
     end
     for (int i = 0; i < NUM_SOURCES; i++) begin
-      src_first[i] = src_valid[i];
-      for (int j = 0; j < i; j++) begin
+      src_first[i]  = src_valid[i];
+      src_change[i] = '0;
+      for (int j = 0; j < NUM_SOURCES; j++) begin
         if (src_valid[j] && (src_slice[j] == src_slice[i])) begin
-          src_first[i] = 1'b0;
+          src_change[i] = src_change[i] + src_delta[j];
+          if (j < i) begin
+            src_first[i] = 1'b0;
+          end
         end
       end
     end
   end
 
-  // Add the change of max(occ, reserved) one cycle after the update
+  // Work out the change of max(occ, reserved) of each slice in the cycle of its update
+  // With x = occ - reserved before and y = x + change after, the change is
+  // max(y, 0) - max(x, 0), which the signs of x and y select without a compare after the add.
   always_comb begin
-    logic [CELL_CNT_W-1:0] after;
+    logic signed [WIDE_W-1:0] x;
+    logic signed [WIDE_W-1:0] y;
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      x = $signed(WIDE_W'(occ_q[src_slice[i]])) - $signed(WIDE_W'(reserved_q[src_slice[i]]));
+      y = x + src_change[i];
+      if (!src_first[i]) begin
+        src_diff[i] = '0;
+      end else if (!x[WIDE_W-1]) begin
+        src_diff[i] = y[WIDE_W-1] ? -x : src_change[i];
+      end else begin
+        src_diff[i] = y[WIDE_W-1] ? '0 : y;
+      end
+    end
+  end
+
+  // Add the registered changes one cycle after the update
+  always_comb begin
     used_change = '0;
     for (int i = 0; i < NUM_SOURCES; i++) begin
-      after = max_cells(occ_q[src_slice_q[i]], reserved_q[src_slice_q[i]]);
-      if (src_first_q[i]) begin
-        used_change = used_change + DIFF_W'(after) - DIFF_W'(src_before_q[i]);
-      end
+      used_change = used_change + DIFF_W'(src_diff_q[i]);
     end
   end
 
@@ -166,10 +188,8 @@ module gk_admit_occ
         reserved_q[s] <= '0;
       end
       for (int i = 0; i < NUM_SOURCES; i++) begin
-        src_slice_q[i]  <= '0;
-        src_before_q[i] <= '0;
+        src_diff_q[i] <= '0;
       end
-      src_first_q <= '0;
       total_q <= '0;
       used_q <= '0;
       phase_q <= PHASE_IDLE;
@@ -182,10 +202,8 @@ module gk_admit_occ
         end
       end
       for (int i = 0; i < NUM_SOURCES; i++) begin
-        src_slice_q[i]  <= src_slice[i];
-        src_before_q[i] <= max_cells(occ_q[src_slice[i]], reserved_q[src_slice[i]]);
+        src_diff_q[i] <= src_diff[i];
       end
-      src_first_q <= src_first;
       total_q <= total_d;
       used_q <= used_d;
       phase_q <= phase_d;

@@ -120,8 +120,10 @@ Admission (gk_admit)
 Slice occupancy lives in flops (``gk_admit_occ``) and takes a charge and up to three releases in
 one cycle. Releases are registered first, so they count from the next cycle on, which gives the
 rule that a request sees releases presented in cycle q − 1 or earlier. The running sum
-U = Σ max(occ, R) is updated one cycle after each occupancy change, by adding the change of
-max(occ, R) of every slice changed in that cycle. After a commit, U is recomputed from scratch by
+U = Σ max(occ, R) is updated one cycle after each occupancy change. In the cycle of the change,
+the change of max(occ, R) of every changed slice is selected from the signs of occ − R before and
+after, and registered, so the update adds at most four registered terms and no slice multiplexer
+sits in front of that adder. After a commit, U is recomputed from scratch by
 a radix-4 adder tree of three levels over 64 leaves, which is what pauses admission for four
 cycles (COMMIT_PAUSE). An assertion compares the running sums with a full recount outside the
 pause.

@@ -10,6 +10,7 @@ FIELDS = {
     "cells": r"[0-9]+",
     "flops": r"[0-9]+",
     "area_um2": NUMBER,
+    "buffers": r"[0-9]+",
     "period_ps": NUMBER,
     "worst_slack_ps": NUMBER,
     "start": r"\S+",
@@ -75,6 +76,7 @@ def main():
     print(f"synth: cells           {values['cells']}")
     print(f"synth: flops           {values['flops']}")
     print(f"synth: area            {float(values['area_um2']):.1f} um2")
+    print(f"synth: buffers added   {values['buffers']} (repair_design before timing)")
     print(f"synth: mocked memories {mocked} ({mocked_bits} bits)")
     print(f"synth: period          {float(values['period_ps']):.0f} ps")
     print(f"synth: worst slack     {slack:.1f} ps ({values['levels']} levels)")

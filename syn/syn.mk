@@ -47,7 +47,7 @@ SYN_LOGS = $(SYN_WORK)/logs/asap7/$(syn_nick)/synth
 SYN_OBJECTS = $(SYN_WORK)/objects/asap7/$(syn_nick)/synth
 PNR_LOGS = $(SYN_WORK)/logs/asap7/$(syn_nick)/pnr
 
-.PHONY: synth synth-check pnr
+.PHONY: synth synth-check synth-timing pnr
 
 synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -66,6 +66,21 @@ synth: synth-check
 	$(call syn_flow,synth,1) synth > $(SYN_LOGS)/flow.log 2>&1 || \
 	  { tail -30 $(SYN_LOGS)/flow.log; echo "synth: FAIL in the flow"; exit 1; }; \
 	echo "synth: timing on data pins"; \
+	$(call syn_flow,synth,1) vars >/dev/null; \
+	bash -c "source $(SYN_OBJECTS)/vars.sh && export SCRIPTS_DIR=$(FLOW_HOME)/scripts && \
+	  cd $(SYN_OBJECTS) && \
+	  openroad -no_init -no_splash -exit -threads $(SYN_CORES) $(SYN_HOME)/timing.tcl" \
+	  > $(SYN_LOGS)/timing.log 2>&1 || \
+	  { tail -30 $(SYN_LOGS)/timing.log; echo "synth: FAIL in the timing run"; exit 1; }; \
+	python3 $(SYN_HOME)/summary.py $(SYN_REPORTS)
+
+# Timing run alone, on the netlist of the last synth of this unit and build
+synth-timing: synth-check
+	@test -f $(SYN_WORK)/results/asap7/$(syn_nick)/synth/1_synth.odb || \
+	  { echo "synth-timing: no netlist of $(UNIT) at build $(BUILD), run make synth first"; exit 1; }
+	@set -eo pipefail; $(syn_sources); \
+	rm -f $(SYN_REPORTS)/timing_summary.txt $(SYN_REPORTS)/timing_paths.rpt; \
+	echo "synth-timing: $(UNIT) at build $(BUILD)"; \
 	$(call syn_flow,synth,1) vars >/dev/null; \
 	bash -c "source $(SYN_OBJECTS)/vars.sh && export SCRIPTS_DIR=$(FLOW_HOME)/scripts && \
 	  cd $(SYN_OBJECTS) && \

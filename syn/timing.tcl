@@ -29,7 +29,7 @@ if { [llength $unloaded] > 0 } {
 }
 puts "timing: [llength $unloaded] input ports drive nothing"
 
-# Count cells and area
+# Count cells and area as synthesized
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
 set area 0.0
@@ -40,6 +40,15 @@ foreach inst [$block getInsts] {
 }
 set flops [llength [all_registers -edge_triggered]]
 puts "timing: $cells cells, $flops flops, [format %.1f $area] um2"
+
+# Buffer nets over the library's capacitance and slew limits
+# Synthesis leaves every net unbuffered, so an address or data net that fans out to a tiled RAM
+# (up to 256 macros at the default build) would read as several nanoseconds. The layout flow
+# buffers such nets before it times them, so the electrical repair alone is run here, with
+# placement-free gain buffering. It may also resize a driver, but it never restructures logic.
+repair_design -pre_placement
+set buffers [expr {[llength [$block getInsts]] - $cells}]
+puts "timing: repair_design added $buffers buffers"
 
 # Find the worst path
 set worst [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
@@ -112,6 +121,7 @@ puts $out "design: $::env(DESIGN_NAME)"
 puts $out "cells: $cells"
 puts $out "flops: $flops"
 puts $out "area_um2: [format %.2f $area]"
+puts $out "buffers: $buffers"
 puts $out "period_ps: [get_property [get_clocks $group] period]"
 puts $out "worst_slack_ps: [format %.1f $worst_slack]"
 puts $out "start: $start_name"

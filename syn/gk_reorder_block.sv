@@ -3,25 +3,24 @@ module gk_reorder_block
   import gk_pkg::*;
   import gk_reorder_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    output logic                            init_done_o,
-    input  gk_slice_cfg_t  [NUM_SLICES-1:0] slice_cfg_i,
-    input  gk_global_cfg_t                  global_cfg_i,
-    input  logic                            desc_valid_i,
-    input  gk_desc_t                        desc_i,
-    output logic                            desc_afull_o,
-    output logic                            enq_valid_o,
-    input  logic                            enq_ready_i,
-    output logic           [    CELL_W-1:0] enq_head_o,
-    output logic                            splice_valid_o,
-    input  logic                            splice_ready_i,
-    output gk_chain_t                       splice_o,
-    output logic                            rel_valid_o,
-    output gk_occ_t                         rel_o,
-    output logic                            drop_valid_o,
-    output gk_drop_t                        drop_o,
-    output logic                            timeout_skip_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    output logic                        init_done_o,
+    input  gk_global_cfg_t              global_cfg_i,
+    input  logic                        desc_valid_i,
+    input  gk_desc_t                    desc_i,
+    output logic                        desc_afull_o,
+    output logic                        enq_valid_o,
+    input  logic                        enq_ready_i,
+    output logic           [CELL_W-1:0] enq_head_o,
+    output logic                        splice_valid_o,
+    input  logic                        splice_ready_i,
+    output gk_chain_t                   splice_o,
+    output logic                        rel_valid_o,
+    output gk_occ_t                     rel_o,
+    output logic                        drop_valid_o,
+    output gk_drop_t                    drop_o,
+    output logic                        timeout_skip_o
 );
 
   logic [  TICK_W-1:0] now_tick;
@@ -36,8 +35,6 @@ module gk_reorder_block
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .init_done_o          (init_done_o),
-      .slice_cfg_i          (slice_cfg_i),
-      .global_cfg_i         (global_cfg_i),
       .desc_valid_i         (desc_valid_i),
       .desc_i               (desc_i),
       .desc_afull_o         (desc_afull_o),

@@ -84,7 +84,8 @@ installs scapy from PyPI into `build/venv`.
 | `make mutants` | Every row of the mutant table against its unit testbench, with the equivalence proof of each proved waiver |
 | `make mutant-eqy ID=<id>` | The eqy equivalence proof of one row |
 | `make model` | The Murphi models (needs the Debian package rumur), outside CI |
-| `make synth UNIT=<unit>` | Logic synthesis and pre-placement timing of one unit with the OpenROAD flow on ASAP7 (`SYN_HIERARCHICAL=1` keeps the hierarchy) |
+| `make synth UNIT=<unit>` | Logic synthesis and pre-placement timing of one unit with the OpenROAD flow on ASAP7 (`SYN_ABC_AREA=1` maps with ABC's area script, `SYN_HIERARCHICAL=1` keeps the hierarchy) |
+| `make synth-timing UNIT=<unit>` | The pre-placement timing step alone, on the netlist of the last `make synth` of that unit and build |
 | `make pnr` | Layout of gk_tm at the small build with the OpenROAD flow on ASAP7, timed at WC and BC, ending with its figures (`make pnr-report` prints them again) |
 | `make gate` | The layout's netlist on the `regress` test in Verilator, and a reset from unknown state in Icarus |
 
@@ -130,29 +131,41 @@ scheduler sources. The two
 ### Synthesis
 
 Each unit is synthesized on its own with `make synth UNIT=<unit> BUILD=default`: Yosys and
-OpenROAD on ASAP7, 400 MHz (2,500 ps), WC corner, data pins only before placement, and memories
-over 4,096 bits mocked as one row. Every unit port keeps 30% of the cycle for the neighbouring
-unit, so the split also covers the paths between units. gk_tm holds no logic beyond the unit
-instances and is given here unit by unit, because a flat run of gk_tm at the small build was
-stopped after 35 minutes in ABC without a report. Mocked memory bits are the bits of the
-memories before they were shrunk. The four figures below were taken
-before the RAM wrappers were mapped to macros and, for gk_admit, before the reorder settings were
-added to its request path, so they have not been repeated on the final sources.
+OpenROAD on ASAP7, 400 MHz (2,500 ps), WC corner, data pins only before placement. RAM arrays over
+4,096 bits are tiled from the PDK's macros by the RAM wrappers, as in the layout, so the macro
+timing is part of every figure. Any memory that Yosys infers above 4,096 bits would be mocked as
+one row, and the table gives the bits of such memories before they were shrunk (none in these
+runs). Before timing, nets over the library's capacitance or slew limits are buffered with
+`repair_design -pre_placement`, because one address or data net of a tiled RAM drives up to 256
+macros and reads as 3 to 16 ns unbuffered. The logic is not restructured by that step, and the
+table gives the buffers it added. `make synth-timing UNIT=<unit>` repeats the timing step alone on
+the last netlist. Every unit port keeps 30% of the cycle for the neighbouring unit, so the split
+also covers the paths between units.
 
-| Unit | Cells | Flops | Mocked memory bits | Worst setup slack | Register to register | Make target |
-|---|---|---|---|---|---|---|
-| gk_bufmgr | 10,670 | 2,423 | 16,883,712 | +565.7 ps | +1,658.0 ps | `make synth UNIT=gk_bufmgr BUILD=default` |
-| gk_egress | 32,051 | 6,363 | 70,464 | +724.8 ps | +1,572.7 ps | `make synth UNIT=gk_egress BUILD=default` |
-| gk_csr | 183,350 | 46,869 | 124,928 | +441.3 ps | +1,575.3 ps | `make synth UNIT=gk_csr BUILD=default` |
-| gk_admit | 69,953 | 4,464 | 458,752 | −243.0 ps (known issue) | −243.0 ps | `make synth UNIT=gk_admit BUILD=default` |
-| gk_qmgr, gk_ingress, gk_reorder with gk_rtimer, gk_sched with gk_shaper | no figure (known issue) | | | | | `make synth UNIT=<unit> BUILD=default` |
+gk_tm holds no logic beyond the unit instances and is given here unit by unit, because the whole
+design at the default build is far beyond what the flow finishes in an hour on this machine. The
+smaller units were mapped with the flow's default ABC speed script. gk_qmgr, gk_reorder and
+gk_ingress were mapped with ABC's area script (`SYN_ABC_AREA=1`), because earlier flat runs of
+those units with the speed script spent 45 to 80 minutes in ABC and were stopped without a report.
+No unit needed `SYN_HIERARCHICAL=1`. The scheduler's figure is given by its own section.
 
-gk_csr synthesized to about 211,000 cells and gk_egress to about 58,000 before the shadow slice
-registers were read through a RAM copy instead of a multiplexer over every slice, and the egress
-packet information moved from a 64-entry flop FIFO into a RAM FIFO. Most of what remains in gk_csr
-is the shadow and the active configuration sets (21,700 bits each at the default build), which
-the one-cycle commit and the parallel reads of the units need. gk_egress is mostly its 512-bit
-data path.
+| Unit | Make target | Cells | Flops | Buffers added | Mocked memory bits | Worst setup slack | Register to register |
+|---|---|---|---|---|---|---|---|
+| gk_admit | `make synth UNIT=gk_admit BUILD=default` | 69,076 | 4,586 | 8,158 | 0 | +713.6 ps | +954.4 ps |
+| gk_bufmgr | `make synth UNIT=gk_bufmgr BUILD=default` | 150,718 | 681 | 10,690 | 0 | +624.1 ps | +1,425.3 ps |
+| gk_qmgr | `make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1` | 122,322 | 15,941 | 19,572 | 0 | +624.1 ps | +1,157.2 ps |
+| gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,161 | 4,194 | 2,736 | 0 | +668.8 ps | +1,561.1 ps |
+| gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,922 | 46,459 | 11,049 | 0 | +423.4 ps | +1,435.2 ps |
+| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1` | no figure (known issue) | | | | | |
+| gk_ingress | `make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1` | 42,711 | 7,928 | 4,632 | 0 | +896.2 ps | +941.8 ps |
+
+Cells include the RAM macros (320 in gk_bufmgr, where the packet buffer alone takes 256). The
+worst paths of gk_bufmgr and gk_qmgr run from an input port through the buffer tree to a macro's
+write pins, and the register-to-register paths of gk_qmgr end at a flow RAM read enable. The worst
+path of gk_admit runs from `commit_i` to `cap_req_ready_o`, and of gk_csr from `pstrb_i` to
+`pslverr_o`. Most of gk_csr is the shadow and the active configuration sets (21,700 bits each at
+the default build), which the one-cycle commit and the parallel reads of the units need. gk_egress
+is mostly its 512-bit data path.
 
 ### Layout
 
@@ -232,7 +245,7 @@ doc/design_review.rst.
 | Decisions pause after a commit (R17, R18) | No decision starts for 10 × NUM_SLICES + 4 cycles after a commit, and a commit in that time starts the pause again, so commits close together can idle the link and cost a committed slice its guaranteed bytes. The committed depth floor does not cover that wait |
 | Departure-side commit boundary not visible (R21) | The scheduler applies a commit from the first decision that starts after it, but no port or register shows which packet that decision sent. The GPS check of `tb-uc5_reconfig` applies new weights from the first packet that starts on `m_axis` after the commit, which can be up to 7 packets early, so the departure side is not checked at an exact boundary |
 | Specification gaps (R19, R20, R22 to R24) | The S and F bound around the V − C raise, the start of the first hole-timer tick at the small and mid builds, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_admit misses 400 MHz by 243 ps at the default build: its occupancy update reads a slice's count and reservation through a 64-to-1 multiplexer, takes the larger and adds the changes of every source in one cycle (52 logic levels). gk_qmgr, gk_ingress, gk_reorder with gk_rtimer and gk_sched with gk_shaper have no figure at the default build. Flat runs of gk_qmgr, gk_reorder and gk_sched spent 45 to 80 minutes in ABC's technology mapping on a loaded machine and were stopped without a report, and gk_ingress has not been run. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
+| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Earlier flat runs of gk_sched, like those of gk_qmgr and gk_reorder before the RAM tiling, were stopped in ABC's technology mapping after 45 to 80 minutes on a loaded machine, without a report. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes. gk_reorder with gk_rtimer has no figure at the default build either. Its first run stopped in the front end within seconds, because the timing block syn/gk_reorder_block.sv still passed settings ports that gk_reorder no longer has, and the rerun after that fix had not got a synthesis slot when this release was written |
 | `make pnr` has no result | One layout of gk_tm at the small build has been started. It was still in synthesis, in ABC's technology mapping of the flat design, when it was stopped after 75 minutes, so no cell count, slack, DRC or routing figure exists yet, and no second attempt has been made |
 | Gate-level checks not run | `make gate` has been tried only on single cells, because no layout netlist of gk_tm exists yet |
 | `make coverage` not in CI | Three tier transitions (committed to blocked, excess to blocked, blocked to committed) are never hit, because no unit or top-level test at the small build runs a slice out of peak tokens. The top-level tests uc2_guarantee, uc3_share, backpressure, uc4_reorder and uc5_reconfig are left out of coverage, because they failed at the small build or address contexts and slices beyond it, and the two guarantee tests of rates that fill the link fail their checks, so their data is not merged |

@@ -165,7 +165,8 @@ write pins, and the register-to-register paths of gk_qmgr end at a flow RAM read
 path of gk_admit runs from `commit_i` to `cap_req_ready_o`, and of gk_csr from `pstrb_i` to
 `pslverr_o`. Most of gk_csr is the shadow and the active configuration sets (21,700 bits each at
 the default build), which the one-cycle commit and the parallel reads of the units need. gk_egress
-is mostly its 512-bit data path.
+is mostly its 512-bit data path. The gk_csr figure was taken before the read-only COMMIT_DECISIONS
+register was added, which adds one 32-bit input to the read multiplexer.
 
 ### Layout
 

@@ -44,6 +44,7 @@ module tb_csr;
   logic timeout_skip;
   logic credit_overflow;
   logic [CELL_CNT_W-1:0] free_cells = CELL_CNT_W'(NUM_CELLS);
+  logic [31:0] commit_decisions = '0;
   logic cap_req_valid, cap_req_ready, cap_req_write;
   logic [    FLOW_W-1:0] cap_req_flow;
   logic [CELL_CNT_W-1:0] cap_req_value;
@@ -70,6 +71,7 @@ module tb_csr;
       .unit_init_done_i (unit_init_done),
       .init_done_o      (init_done),
       .commit_busy_i    (commit_busy),
+      .commit_decisions_i(commit_decisions),
       .ing_drop_valid_i (ing_drop_valid),
       .ing_drop_i       (ing_drop),
       .ro_drop_valid_i  (ro_drop_valid),
@@ -595,6 +597,7 @@ module tb_csr;
     expect_read(16'h0020, 32'h2000, "INT_STATUS");
     expect_read(16'h0028, 32'h0, "CREDIT_OVERFLOWS");
     expect_read(16'h002C, 32'(NUM_CELLS), "FREE_CELLS");
+    expect_read(16'h001C, 32'h0, "COMMIT_DECISIONS");
     expect_read(16'h0060, 32'h0, "CAP_INDEX");
     expect_read(16'h0064, 32'h0, "CAP_VALUE");
     expect_read(16'h0068, 32'h0, "CAP_CMD");
@@ -828,6 +831,12 @@ module tb_csr;
       expect_read(16'h002C, 32'(free_cells), "FREE_CELLS");
     end
     free_cells = CELL_CNT_W'(NUM_CELLS);
+    for (int i = 0; i < 4; i++) begin
+      commit_decisions = $urandom();
+      expect_read(16'h001C, commit_decisions, "COMMIT_DECISIONS");
+    end
+    expect_error(1'b1, 16'h001C, 32'h1, "COMMIT_DECISIONS");
+    commit_decisions = '0;
     apb_read(16'h0020);
     if (last_rdata[12:11] != 2'b11) error($sformatf("status bits %h", last_rdata));
     if (!irq) error("irq_o low with both bits enabled");

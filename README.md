@@ -145,9 +145,11 @@ also covers the paths between units.
 gk_tm holds no logic beyond the unit instances and is given here unit by unit, because the whole
 design at the default build is far beyond what the flow finishes in an hour on this machine. The
 smaller units were mapped with the flow's default ABC speed script. gk_qmgr, gk_reorder and
-gk_ingress were mapped with ABC's area script (`SYN_ABC_AREA=1`), because earlier flat runs of
-those units with the speed script spent 45 to 80 minutes in ABC and were stopped without a report.
-No unit needed `SYN_HIERARCHICAL=1`. The scheduler's figure is given by its own section.
+gk_ingress were run with ABC's area script (`SYN_ABC_AREA=1`), because earlier flat runs of those
+units with the speed script spent 45 to 80 minutes in ABC and were stopped without a report. The
+flat netlist of gk_reorder with gk_rtimer hands ABC about 334,000 gates (gk_qmgr about 73,000), and
+its run had no timing report when this release was written (see Known issues). No run used `SYN_HIERARCHICAL=1`. gk_sched with
+gk_shaper is not in this table (see Known issues).
 
 | Unit | Make target | Cells | Flops | Buffers added | Mocked memory bits | Worst setup slack | Register to register |
 |---|---|---|---|---|---|---|---|
@@ -246,7 +248,7 @@ doc/design_review.rst.
 | Decisions pause after a commit (R17, R18) | No decision starts for 10 × NUM_SLICES + 4 cycles after a commit, and a commit in that time starts the pause again, so commits close together can idle the link and cost a committed slice its guaranteed bytes. The committed depth floor does not cover that wait |
 | Departure-side commit boundary not visible (R21) | The scheduler applies a commit from the first decision that starts after it, but no port or register shows which packet that decision sent. The GPS check of `tb-uc5_reconfig` applies new weights from the first packet that starts on `m_axis` after the commit, which can be up to 7 packets early, so the departure side is not checked at an exact boundary |
 | Specification gaps (R19, R20, R22 to R24) | The S and F bound around the V − C raise, the start of the first hole-timer tick at the small and mid builds, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Earlier flat runs of gk_sched, like those of gk_qmgr and gk_reorder before the RAM tiling, were stopped in ABC's technology mapping after 45 to 80 minutes on a loaded machine, without a report. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes. gk_reorder with gk_rtimer has no figure at the default build either. Its first run stopped in the front end within seconds, because the timing block syn/gk_reorder_block.sv still passed settings ports that gk_reorder no longer has, and the rerun after that fix had not got a synthesis slot when this release was written |
+| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Earlier flat runs of gk_sched, like those of gk_qmgr and gk_reorder before the RAM tiling, were stopped in ABC's technology mapping after 45 to 80 minutes on a loaded machine, without a report. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes. gk_reorder with gk_rtimer has no slack figure at the default build. Its first run stopped in the front end within seconds, because the timing block syn/gk_reorder_block.sv still passed settings ports that gk_reorder no longer has. The rerun after that fix (`make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1`) waited 38 minutes for a synthesis slot, and its synthesis took 24.5 minutes (20 in ABC) to 746,018 cells and 124,294 flops, with 192 register file macros. Its timing step had not finished when this release was written, so no path of gk_reorder has been timed at the default build. 107,334 of the flops have no reset, and where they come from has not been looked at |
 | `make pnr` has no result | One layout of gk_tm at the small build has been started. It was still in synthesis, in ABC's technology mapping of the flat design, when it was stopped after 75 minutes, so no cell count, slack, DRC or routing figure exists yet, and no second attempt has been made |
 | Gate-level checks not run | `make gate` has been tried only on single cells, because no layout netlist of gk_tm exists yet |
 | `make coverage` not in CI | Three tier transitions (committed to blocked, excess to blocked, blocked to committed) are never hit, because no unit or top-level test at the small build runs a slice out of peak tokens. The top-level tests uc2_guarantee, uc3_share, backpressure, uc4_reorder and uc5_reconfig are left out of coverage, because they failed at the small build or address contexts and slices beyond it, and the two guarantee tests of rates that fill the link fail their checks, so their data is not merged |

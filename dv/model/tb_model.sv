@@ -886,10 +886,15 @@ module tb_model;
     gps = new(2);
     gps.require_named = 1'b1;
     gps.settle_after(100, 0, inv, 1'b0);
-    gps.name_commit(20);
-    gps.settle_after(400, 0, inv, 1'b0);
+    gps.name_commit(200);
+    gps.settle_switch(1, 400, inv, 1'b0);
     gps.arrive(0, 0, 1000000);
     for (int i = 0; i < 30; i++) gps.dequeue(50 + 20 * i, 0, 1000);
+    gps.advance(1000);
+    // first beats after an unnamed switch wait, and the end of the run releases them
+    check(gps.errors == 1, $sformatf("first beats wait for an unnamed switch, %0d errors",
+                                     gps.errors));
+    gps.finishing = 1'b1;
     gps.advance(1000);
     check(gps.errors == 2, $sformatf("out-of-bound and unnamed boundaries caught, %0d errors",
                                      gps.errors));

@@ -454,7 +454,9 @@ module tb_model;
     void'(apb_write(32'h0048, 1));
     void'(apb_write(32'h004c, 2));
     void'(apb_write(32'h0014, 1));
-    clock = 1000;
+    // Keep the same phase to the first tick at every build, because ticks count from the end
+    // of the flow table sweep
+    clock = 1000 + longint'(NUM_FLOWS) - 1024;
     start = clock;
     send_in(make_pkt(14, 5, 120, 1, 1, 20, 1));
     send_in(make_pkt(14, 5, 120, 1, 3, 20, 1));

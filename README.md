@@ -148,7 +148,7 @@ smaller units were mapped with the flow's default ABC speed script. gk_qmgr, gk_
 gk_ingress were run with ABC's area script (`SYN_ABC_AREA=1`), because earlier flat runs of those
 units with the speed script spent 45 to 80 minutes in ABC and were stopped without a report. The
 flat netlist of gk_reorder with gk_rtimer hands ABC about 334,000 gates (gk_qmgr about 73,000), and
-its run had no timing report when this release was written (see Known issues). No run used `SYN_HIERARCHICAL=1`. gk_sched with
+its run misses 400 MHz by far (see Known issues). No run used `SYN_HIERARCHICAL=1`. gk_sched with
 gk_shaper is not in this table (see Known issues).
 
 | Unit | Make target | Cells | Flops | Buffers added | Mocked memory bits | Worst setup slack | Register to register |
@@ -158,7 +158,7 @@ gk_shaper is not in this table (see Known issues).
 | gk_qmgr | `make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1` | 122,322 | 15,941 | 19,572 | 0 | +624.1 ps | +1,157.2 ps |
 | gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,161 | 4,194 | 2,736 | 0 | +668.8 ps | +1,561.1 ps |
 | gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,922 | 46,459 | 11,049 | 0 | +423.4 ps | +1,435.2 ps |
-| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1` | no figure (known issue) | | | | | |
+| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1` | 746,018 | 124,294 | 54,232 | 0 | −6,148.0 ps (known issue) | −6,148.0 ps |
 | gk_ingress | `make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1` | 42,711 | 7,928 | 4,632 | 0 | +896.2 ps | +941.8 ps |
 
 Cells include the RAM macros (320 in gk_bufmgr, where the packet buffer alone takes 256). The
@@ -204,8 +204,13 @@ gk_bufmgr the macro clock sinks average 817 µm of clock wire, because its 32 la
 over the die. A port path with the 50 ps minimum input delay therefore misses hold by about the
 insertion delay, on thousands of endpoints. At the top level the neighbouring unit's flip-flops
 sit on the same tree, so the ports should be timed against a virtual clock that carries the
-insertion delay, with both minimum and maximum delays kept. That change has not been made or
-run.
+insertion delay, with both minimum and maximum delays kept. One run of gk_qmgr (`make pnr
+UNIT=gk_qmgr` on commit cdb68ba) was made with the port delays referred to a virtual clock with
+200 ps of latency, and the core clock given the same ideal latency before the tree is built. It
+stopped in clock tree synthesis as before: 4,578 endpoints missed hold, the worst by 331.5 ps at
+the write data of an info RAM macro, and after 4,252 hold buffers the worst was still −271.0 ps at
+`lookup_quantum_q[10]`. Because it did not fix the hold repair, that constraint is not in
+syn/constraints.sdc. What holds the remaining paths has not been found.
 
 The gate-level checks (`make gate`) ran on the synthesized gk_tm netlist, because no routed
 netlist exists.
@@ -284,15 +289,12 @@ doc/design_review.rst.
 |---|---|
 | `tb-uc3_share` fails | With weights 1 to 4,095 a weight-35 slice runs 18,665 bytes ahead of fluid GPS against a bound of 18,432 (4 first beats over the bound). The likely cause, not proved, is that up to 72 cells decided ahead of a first beat add to the lag of WF2Q+ itself |
 | `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | With committed rates that add up to the link at the smallest depth, a slice gets 1,008,987 bytes against 1,014,784 (two 50 Gb/s slices) and 244,672 against 246,784 (eight 12.5 Gb/s slices) in its worst window. Earliest-deadline order among committed slices, and the 1/256-cycle resolution of COMMIT_INV_RATE, are the likely causes, not proved |
-| Decisions pause after a commit (R17, R18) | No decision starts for 10 × NUM_SLICES + 4 cycles after a commit, and a commit in that time starts the pause again, so commits close together can idle the link and cost a committed slice its guaranteed bytes. The committed depth floor does not cover that wait |
-| Departure-side commit boundary not visible (R21) | The scheduler applies a commit from the first decision that starts after it, but no port or register shows which packet that decision sent. The GPS check of `tb-uc5_reconfig` applies new weights from the first packet that starts on `m_axis` after the commit, which can be up to 7 packets early, so the departure side is not checked at an exact boundary |
 | Specification gaps (R19, R20, R22 to R24) | The S and F bound around the V − C raise, the start of the first hole-timer tick at the small and mid builds, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Earlier flat runs of gk_sched, like those of gk_qmgr and gk_reorder before the RAM tiling, were stopped in ABC's technology mapping after 45 to 80 minutes on a loaded machine, without a report. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes. gk_reorder with gk_rtimer has no slack figure at the default build. Its first run stopped in the front end within seconds, because the timing block syn/gk_reorder_block.sv still passed settings ports that gk_reorder no longer has. The rerun after that fix (`make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1`) waited 38 minutes for a synthesis slot, and its synthesis took 24.5 minutes (20 in ABC) to 746,018 cells and 124,294 flops, with 192 register file macros. Its timing step had not finished when this release was written, so no path of gk_reorder has been timed at the default build. 107,334 of the flops have no reset, and where they come from has not been looked at |
-| No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis, because the port delays are not referred to the clock tree's insertion delay and the hold repair ran out of buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
+| Timing not closed for every unit | gk_reorder with gk_rtimer misses 400 MHz by 6,148.0 ps at the default build (`make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1`, 1,170 failing endpoints). The worst path, 231 logic levels from `decide_op_q` to `held_count_q`, adds the cells of up to 64 released slots in a serial chain and updates the slice's held count in the same cycle. The release queue's `count_total_q` (−2,380 ps) and `count_shift_q` (−2,215 ps), `decide_row_q` (−455 ps) and the timer insert outputs (−449 ps) fail too. 107,334 of its 124,294 flops have no reset, and where they come from has not been looked at. gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, a hierarchical run after 43 minutes in ABC on the top module alone, and a run with the area script in this release was stopped in ABC when its engineer's time ran out. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
+| No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis when the hold repair reached the flow's buffer limit, and a third run of gk_qmgr with the port delays referred to a virtual clock that carries the tree's insertion delay stopped there too, with a worst hold slack of −271.0 ps after 4,252 buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level test not run | The `regress` test on the gk_tm netlist in Verilator did not finish building in 60 minutes and was stopped, and no routed netlist exists to check |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
-| `tb-uc5_reconfig` fails at the small build | In the coverage run (small build, coverage flags, seed 1) flow 78 delivers 31 of 33 packets and commit 10 has no reorder witness before its boundary. `make test` runs the test at the default build only, and it was not run there for this entry. Not analysed further |
-| Scheduler case switch_full_heads fails at seed 7 | Run alone (`+test=switch +verilator+seed+7` on the unit-sched binary of the small build), it ends with 4 errors: after a win near a commit switch, F and the committed key are reloaded with a cost that is not the one the bench holds for that head. It passed at seeds 1 to 6 and 8 to 11 run alone, and in the unit-sched run of `make coverage`. Not analysed further |
+| `tb-uc5_reconfig` fails at the small build | At the small build (1,024 cells, seed 1) admission refuses two sequenced packets of flow 78 in the phase that changes alpha and reordering of one slice together, so the flow delivers 31 of 33 packets and that commit has no reorder witness before its boundary. The reference model predicts both drops (all 1,517 buffer drops of the run match it), so this is the test's expectation of 33 deliveries, which was written for the default build, and not a lost packet. Why the small build's admission refuses those two has not been traced. `make test` runs the test at the default build, where it passes (`make tb-uc5_reconfig BUILD=small` shows the failure) |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Induction (abc pdr) did not close the release order. No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |
 | Drop event FIFO bound not reached | The specification bounds the wait of a drop event in a full FIFO at 65 cycles plus counter reads, but `tb-drops` reaches waits of 14 cycles only, because ingress backpressure keeps the FIFO from filling from the ports |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |

@@ -67,8 +67,8 @@ and the review of the architecture with its covering tests is in
 ## Running
 
 The test command is `.ci/run`, which installs its Debian packages and then calls
-`make -j6 lint elab test formal mutants` (about 35 minutes on 8 cores) and then `make coverage`
-(22 minutes in the last run, on an 8-core machine shared with other builds). It needs Verilator 5.052,
+`make -j6 lint elab test formal mutants` and then `make coverage` (59.5 minutes in all on 8 cores
+in the last run, coverage 8.3 of them, with a synthesis sharing the machine). It needs Verilator 5.052,
 slang, Yosys with read_slang, SymbiYosys, eqy and Python 3 with venv. The first top-level test
 installs scapy from PyPI into `build/venv`.
 
@@ -106,27 +106,35 @@ the customer's requirements.
 | Drops matched to the model's decision, same run | all | all (10,379 BUFFER, 1,275 DUPLICATE, 1,106 LATE, 0 scoreboard errors) | `make tb-uc1_dup` |
 | Idle egress beats while credits allow, 1,500-byte then 150-byte packets | 0 | 0 | `make tb-long_short` |
 | Scheduler decisions per cycle: one slice and one flow, all slices, slices entering and leaving | 0.5 | 0.500 at each build | `make unit-sched` |
-| Least bytes of a 40 Gb/s committed slice with a 2,000-byte depth in a 65,536-cycle window | 809,984 | 812,359 | `make tb-uc2_guarantee` |
-| Least bytes of a 30 Gb/s committed slice in a 65,536-cycle window | 605,184 | 647,690 | `make tb-uc2_guarantee` |
+| Least bytes of a 40 Gb/s committed slice with a 2,000-byte depth in a 65,536-cycle window | 809,984 | 811,223 | `make tb-uc2_guarantee` |
+| Least bytes of a 30 Gb/s committed slice in a 65,536-cycle window | 605,184 | 647,415 | `make tb-uc2_guarantee` |
 | Idle slice's burst of 32 packets on its 64 reserved cells while others flood | 0 dropped | 0 dropped | `make tb-uc2_guarantee` |
-| Least bytes of two 50 Gb/s committed slices at the smallest depth against a flood | 1,014,784 | 1,008,987 (known issue) | `make tb-guarantee_full_2` |
-| Least bytes of eight 12.5 Gb/s committed slices at the smallest depth against a flood | 246,784 | 244,672 (known issue) | `make tb-guarantee_full_8` |
-| Worst lag from fluid GPS, weights 1 to 4,095 | 18,432 bytes | 18,665 bytes (known issue) | `make tb-uc3_share` |
-| Worst lag from fluid GPS, weight 63 with 78-byte packets against weight 1 with 9,216-byte packets | 18,432 bytes | 9,014 bytes | `make tb-uc3_share` |
-| Worst excess lag from fluid GPS, a 10 Gb/s committed slice moving between tiers | 18,432 bytes | 8,464 bytes | `make tb-uc3_share` |
+| Least bytes of two 50 Gb/s committed slices at the smallest depth against a flood | 1,014,784 | 1,008,730 (known issue) | `make tb-guarantee_full_2` |
+| Least bytes of two 49.35 Gb/s committed slices (the line's packet-byte rate for 1,518-byte packets) at the smallest depth | 1,001,468 | 1,001,637 | `make tb-guarantee_fit_2` |
+| Least bytes of eight 12.5 Gb/s committed slices at the smallest depth against a flood | 246,784 | 243,847 (known issue) | `make tb-guarantee_full_8` |
+| Least bytes of eight 12.34 Gb/s committed slices at the smallest depth | 243,456 | 243,847 | `make tb-guarantee_fit_8` |
+| Worst lag from fluid GPS, weights 1 to 4,095 | 18,432 bytes | 20,129 bytes (known issue) | `make tb-uc3_share` |
+| Worst lag from fluid GPS, weight 63 with 78-byte packets against weight 1 with 9,216-byte packets | 18,432 bytes | 9,326 bytes | `make tb-uc3_share` |
+| Worst excess lag from fluid GPS, a 10 Gb/s committed slice moving between tiers | 18,432 bytes | 7,855 bytes | `make tb-uc3_share` |
 | First beats left out of the GPS check, by the kinds of the Fluid reference rules | each by a rule | Shaped 0, Open 0 (the hand-over phase is checked by its own replay) | `make tb-uc3_share` |
-| Same, reconfiguration run | each by a rule | Shaped 8,803, Open 0 | `make tb-uc5_reconfig` |
-| Worst lag from fluid GPS after lowering the weight of the slice with the least finish time | 18,432 bytes | 12,437 bytes | `make tb-corner_weight_drop` |
+| Same, reconfiguration run | each by a rule | Shaped 8,993, Open 0 | `make tb-uc5_reconfig` |
+| Worst lag from fluid GPS after lowering the weight of the slice with the least finish time | 18,432 bytes | 5,632 bytes | `make tb-corner_weight_drop` |
 | In-order latency gain of a reordering context over one with reordering off | 4 cycles | 0 cycles | `make tb-uc4_reorder` |
-| Packets lost, duplicated or reordered within a flow over 14 commits under traffic | 0 | 0 | `make tb-uc5_reconfig` |
-| Commits whose arrival-side settings switched at the packet the model names | all | 14 of 14, no witness contradicted | `make tb-uc5_reconfig` |
-| Worst lag from fluid GPS across weight, rate and threshold commits | 18,432 bytes | 7,017 bytes | `make tb-uc5_reconfig` |
-| Drop counter reads matching the drop event FIFO rule, and the decision slots behind commit pauses | all | 33 of 33, 30 of 30 | `make tb-drops` |
+| Packets lost, duplicated or reordered within a flow over 17 commits under traffic | 0 | 0 | `make tb-uc5_reconfig` |
+| Commits whose arrival-side settings switched at the packet the model names | all | 17 of 17, no witness contradicted | `make tb-uc5_reconfig` |
+| Departure switches named by COMMIT_DECISIONS and inside the bounds that m_axis gives | all | 17 of 17, 0 errors | `make tb-uc5_reconfig` |
+| Packets of a slice whose peak rate is cut behind a stalled link that exceed the new bucket after the named decision | 0 | 0 (40 decided with the old set, 46 with the new) | `make tb-uc5_reconfig` |
+| Least bytes of a 23.5 B/cycle committed slice in a 65,536-cycle window with commits every 640, 100 and 40 cycles | 1,530,880 | 1,543,104, 1,539,456 and 1,539,392 | `make tb-uc5_commit_spacing` |
+| Idle egress beats while credits allow, same run | 0 | 0 | `make tb-uc5_commit_spacing` |
+| Longest wait from a COMMIT access to the switch to its set, same run | 2 × NUM_SLICES + 9 = 137 cycles | 134 cycles | `make tb-uc5_commit_spacing` |
+| Worst lag from fluid GPS across weight, rate and threshold commits | 18,432 bytes | 5,605 bytes | `make tb-uc5_reconfig` |
+| Drop counter reads matching the drop event FIFO rule, and the decision slots behind commit pauses | all | 32 of 32, 30 of 30 | `make tb-drops` |
 
-Every top-level figure above comes from a run on the sources of this release at seed 1. The
-decision rate comes from the unit testbench at the small, mid and default builds on the same
-scheduler sources. The two
-100,000-packet runs of `make tb-long` (`tb-uc1_imix` and `tb-uc1_dup`) are outside CI.
+Every top-level figure above comes from the CI run of `.ci/run` on commit c5e3a26 at seed 1,
+except the two 100,000-packet runs of `make tb-long` (`tb-uc1_imix` and `tb-uc1_dup`), which are
+outside CI. Those two figures were measured before this release changed the scheduler's commit
+switch and the admission occupancy path, and have not been rerun since. The decision rate comes
+from the unit testbench at the small, mid and default builds.
 
 ### Synthesis
 
@@ -244,6 +252,7 @@ starts the top-level bench first because it is the longest build. The data of a 
 its own checks is left out. Seven top-level tests are not run at the small build, because
 uc2_guarantee and the four guarantee_full and guarantee_fit tests write slices beyond the eighth,
 uc4_reorder sends on contexts beyond the 64th, and uc3_share fails its fluid GPS checks there.
+uc5_commit_spacing runs and is merged.
 dv/coverage.mk gives the reason for each. uc5_reconfig runs, but it fails at the small build (two
 packets of one flow not delivered at seed 1), so its data is not merged.
 
@@ -259,9 +268,9 @@ Only the code between `` `ifndef SYNTHESIS `` and its `` `else `` or `` `endif `
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL over 10 unit testbenches and 18 top-level tests at the small build | 90% per unit | 99.5% overall (2,488 of 2,500), lowest unit gk_reorder at 98.3% | `make coverage` |
-| Branch coverage, same runs | 90% per unit | 99.5% overall (913 of 918), lowest units gk_reorder and gk_sched at 98.8% | `make coverage` |
-| Cover points hit, same runs | all | 32 of 32, the fewest hits 1 (a packet exactly 64 ahead in the cycle of its context's timeout) | `make coverage` |
+| Line coverage of the RTL over 10 unit testbenches and 18 top-level tests at the small build, CI run on commit c5e3a26 | 90% per unit | 99.5% overall (2,506 of 2,518), lowest unit gk_reorder at 98.3% | `make coverage` |
+| Branch coverage, same runs | 90% per unit | 99.5% overall (919 of 924), lowest units gk_reorder and gk_sched at 98.8% | `make coverage` |
+| Cover points hit, same runs | all | 32 of 32 | `make coverage` |
 
 The mutant table (dv/mutants/mutants.tsv) holds 30 deliberate test bugs. `make mutants` applies
 each row to a copy of the tree and runs the row's unit testbench at the small build, alongside an
@@ -287,14 +296,17 @@ doc/design_review.rst.
 
 | Item | Reason |
 |---|---|
-| `tb-uc3_share` fails | With weights 1 to 4,095 a weight-35 slice runs 18,665 bytes ahead of fluid GPS against a bound of 18,432 (4 first beats over the bound). The likely cause, not proved, is that up to 72 cells decided ahead of a first beat add to the lag of WF2Q+ itself |
-| `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | With committed rates that add up to the link at the smallest depth, a slice gets 1,008,987 bytes against 1,014,784 (two 50 Gb/s slices) and 244,672 against 246,784 (eight 12.5 Gb/s slices) in its worst window. Earliest-deadline order among committed slices, and the 1/256-cycle resolution of COMMIT_INV_RATE, are the likely causes, not proved |
+| `tb-uc3_share` fails | With weights 1 to 4,095 the weight-21 slice 23 falls 20,129 bytes behind fluid GPS against a bound of 18,432 (5 of 27,749 checks over, `make tb-uc3_share`, seed 1). The reference model's Selection rules alone, run on the same released packets, fall 21,541 to 25,912 bytes behind, so the bound does not follow from the specification's own rules: V advances by LINK_INV, which counts the weights of every slice, while fluid GPS shares the work among the slices that hold packets only. Advancing V by the weights of the slices that hold a packet keeps the model within 14,626 to 17,541 bytes. Neither the specification nor the design has that rule yet |
+| `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,730 bytes against 1,014,784 and 243,847 against 246,784 in a 65,536-cycle window. Their rates add up to 100 Gb/s of packet bytes, more than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The specification now requires committed rates that fit the link in packet bytes (see Shaper in doc/interface.rst), so these two runs lie outside it and stay in the suite as listed failures. At that limit `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass |
+| `tb-guarantee_fit_2` passes by 169 bytes | At two 49.35 Gb/s slices the least window holds 1,001,637 bytes against 1,001,468. On the tree at the start of this release it failed by 2,740 bytes, and the model's rules alone fell short there too. Two causes are not separated: a slice gains tokens while it waits for its next decision, and COMMIT_INV_RATE rounds to 17 at this rate (16.6 exactly), so D runs ahead of the committed rate and is reset to now at every win |
 | Specification gaps (R19, R20, R22 to R24) | The S and F bound around the V − C raise, the start of the first hole-timer tick at the small and mid builds, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_reorder with gk_rtimer misses 400 MHz by 6,148.0 ps at the default build (`make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1`, 1,170 failing endpoints). The worst path, 231 logic levels from `decide_op_q` to `held_count_q`, adds the cells of up to 64 released slots in a serial chain and updates the slice's held count in the same cycle. The release queue's `count_total_q` (−2,380 ps) and `count_shift_q` (−2,215 ps), `decide_row_q` (−455 ps) and the timer insert outputs (−449 ps) fail too. 107,334 of its 124,294 flops have no reset, and where they come from has not been looked at. gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, a hierarchical run after 43 minutes in ABC on the top module alone, and a run with the area script in this release was stopped in ABC when its engineer's time ran out. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
+| Timing not closed for every unit | gk_reorder with gk_rtimer misses 400 MHz by 6,148.0 ps at the default build (`make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1`, 1,170 failing endpoints). The worst path, 231 logic levels from `decide_op_q` to `held_count_q`, adds the cells of up to 64 released slots in a serial chain and updates the slice's held count in the same cycle. The release queue's `count_total_q` (−2,380 ps) and `count_shift_q` (−2,215 ps), `decide_row_q` (−455 ps) and the timer insert outputs (−449 ps) fail too. 107,334 of its 124,294 flops have no reset, and where they come from has not been looked at. gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, a hierarchical run after 43 minutes in ABC on the top module alone, and two runs with the area script in this release were stopped in ABC, the second after more than 45 minutes there (`make synth UNIT=gk_sched BUILD=default SYN_ABC_AREA=1` on the scheduler sources of this release). The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
 | No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis when the hold repair reached the flow's buffer limit, and a third run of gk_qmgr with the port delays referred to a virtual clock that carries the tree's insertion delay stopped there too, with a worst hold slack of −271.0 ps after 4,252 buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level test not run | The `regress` test on the gk_tm netlist in Verilator did not finish building in 60 minutes and was stopped, and no routed netlist exists to check |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
 | `tb-uc5_reconfig` fails at the small build | At the small build (1,024 cells, seed 1) admission refuses two sequenced packets of flow 78 in the phase that changes alpha and reordering of one slice together, so the flow delivers 31 of 33 packets and that commit has no reorder witness before its boundary. The reference model predicts both drops (all 1,517 buffer drops of the run match it), so this is the test's expectation of 33 deliveries, which was written for the default build, and not a lost packet. Why the small build's admission refuses those two has not been traced. `make test` runs the test at the default build, where it passes (`make tb-uc5_reconfig BUILD=small` shows the failure) |
+| CI takes about an hour | The customer's aim is about half an hour for lint, elab, test, coverage, formal and mutants. `.ci/run` took 59.5 minutes on commit c5e3a26 while a synthesis shared the machine, of which the top-level suite took 18 minutes, coverage 8.3 minutes and the formal proofs up to 19 minutes each, run beside the tests |
+| Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. A RAM or a narrower field has not been considered |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Induction (abc pdr) did not close the release order. No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |
 | Drop event FIFO bound not reached | The specification bounds the wait of a drop event in a full FIFO at 65 cycles plus counter reads, but `tb-drops` reaches waits of 14 cycles only, because ingress backpressure keeps the FIFO from filling from the ports |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |

@@ -28,6 +28,7 @@ module fv_reorder_class
   logic row_write;
   gk_ro_job_t job;
   logic [WINDOW-1:0] released_held;
+  logic [POS_W-1:0] released_span;
   logic [SLICE_W-1:0] count_slice;
   logic [PKT_CELLS_W-1:0] count_add;
   logic insert_valid;
@@ -56,7 +57,7 @@ module fv_reorder_class
       .row_i          (row_q),
       .op_i           (op),
       .scan_i         (scan),
-      .held_count_i   ('0),
+      .held_need_i    ((CELL_CNT_W + 1)'(op.desc.ncells)),
       .held_cap_i     (CELL_CNT_W'(8)),
       .now_tick_i     ('0),
       .timeout_ticks_i('0),
@@ -65,6 +66,7 @@ module fv_reorder_class
       .row_write_o    (row_write),
       .job_o          (job),
       .released_held_o(released_held),
+      .released_span_o(released_span),
       .count_slice_o  (count_slice),
       .count_add_o    (count_add),
       .insert_valid_o (insert_valid),
@@ -136,6 +138,8 @@ module fv_reorder_class
         assert (passed <= SEQ_W'(1 << (SEQ_W - 1)));
         assert ((released_held & ~row_q.held) == '0);
       end
+      assert (released_held == rot_up(scan.held_rot & below(SEQ_W'(released_span)),
+                                      row_q.expected[WIN_W-1:0]));
     end
   end
 

@@ -221,28 +221,57 @@ module gk_reorder
       .scan_o(scan)
   );
 
+  // Put the held cells in window order for their prefix sums
+  gk_cells_t cells_rot;
+  gk_cell_sums_t held_cells;
+  gk_cell_sums_t scan_sums_q;
+
+  assign cells_rot = rot_cells_down(read_row.cells, read_row.expected[WIN_W-1:0]);
+
+  always_comb begin
+    for (int i = 0; i < WINDOW; i++) begin
+      held_cells[i] = scan.held_rot[i] ? HELD_SUM_W'(cells_rot[i]) : '0;
+    end
+  end
+
+  // Held cells the op will see, with the pending update of the op in the write stage forwarded
+  logic [NUM_SLICES-1:0][CELL_CNT_W-1:0] held_count_q;
+  logic [CELL_CNT_W-1:0] held_next;
+  logic [SLICE_W-1:0] decide_slice_q;
+  logic held_forward;
+  logic [CELL_CNT_W-1:0] held_seen;
+  logic [CELL_CNT_W:0] scan_held_need_q;
+
+  assign held_forward = decide_op_q.valid && decide_op_q.touch &&
+                        (decide_slice_q == read_op_q.desc.slice);
+  assign held_seen = held_forward ? held_next : held_count_q[read_op_q.desc.slice];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_op_q <= '0;
       scan_row_q <= '0;
       scan_q <= '0;
+      scan_sums_q <= '0;
+      scan_held_need_q <= '0;
     end else begin
       scan_op_q <= read_op_q;
       if (read_op_q.valid) begin
         scan_row_q <= read_op_q.touch ? read_row : '0;
         scan_q <= scan;
+        scan_sums_q <= read_op_q.touch ? sum_levels(held_cells, 0, PREFIX_SPLIT) : '0;
+        scan_held_need_q <= {1'b0, held_seen} + (CELL_CNT_W + 1)'(read_op_q.desc.ncells);
       end
     end
   end
 
   // Decide stage
-  logic [NUM_SLICES-1:0][CELL_CNT_W-1:0] held_count_q;
   logic [TICK_W-1:0] now_tick;
   gk_ro_act_e act;
   gk_ctx_row_t next_row;
   logic next_write;
   gk_ro_job_t job;
   logic [WINDOW-1:0] released_held;
+  logic [POS_W-1:0] released_span;
   logic [SLICE_W-1:0] count_slice;
   logic [PKT_CELLS_W-1:0] count_add;
   logic insert_valid;
@@ -258,7 +287,7 @@ module gk_reorder
       .row_i          (scan_row_q),
       .op_i           (scan_op_q),
       .scan_i         (scan_q),
-      .held_count_i   (held_count_q[scan_op_q.desc.slice]),
+      .held_need_i    (scan_held_need_q),
       .held_cap_i     (scan_op_q.desc.ro_cfg.held_cap),
       .now_tick_i     (now_tick),
       .timeout_ticks_i(timeout_ticks),
@@ -267,6 +296,7 @@ module gk_reorder
       .row_write_o    (next_write),
       .job_o          (job),
       .released_held_o(released_held),
+      .released_span_o(released_span),
       .count_slice_o  (count_slice),
       .count_add_o    (count_add),
       .insert_valid_o (insert_valid),
@@ -280,8 +310,9 @@ module gk_reorder
   logic [WINDOW-1:0] decide_old_held_q;
   logic [SEQ_W-1:0] decide_old_expected_q;
   logic decide_old_synced_q;
-  logic [PKT_CELLS_W-1:0] decide_old_cells_q;
-  logic [SLICE_W-1:0] decide_slice_q;
+  gk_cell_sums_t decide_sums_q;
+  logic decide_span_any_q;
+  logic [WIN_W-1:0] decide_span_last_q;
   logic [PKT_CELLS_W-1:0] decide_add_q;
   logic decide_insert_q;
   logic [BUCKET_W-1:0] decide_bucket_q;
@@ -298,7 +329,9 @@ module gk_reorder
       decide_old_held_q <= '0;
       decide_old_expected_q <= '0;
       decide_old_synced_q <= 1'b0;
-      decide_old_cells_q <= '0;
+      decide_sums_q <= '0;
+      decide_span_any_q <= 1'b0;
+      decide_span_last_q <= '0;
       decide_slice_q <= '0;
       decide_add_q <= '0;
       decide_insert_q <= 1'b0;
@@ -320,7 +353,9 @@ module gk_reorder
         decide_old_held_q <= scan_row_q.held;
         decide_old_expected_q <= scan_row_q.expected;
         decide_old_synced_q <= scan_row_q.synced;
-        decide_old_cells_q <= scan_row_q.cells[scan_op_q.desc.seq[WIN_W-1:0]];
+        decide_sums_q <= sum_levels(scan_sums_q, PREFIX_SPLIT, WIN_W);
+        decide_span_any_q <= released_span != '0;
+        decide_span_last_q <= WIN_W'(released_span - POS_W'(1));
         decide_slice_q <= count_slice;
         decide_add_q <= count_add;
         decide_insert_q <= insert_valid;
@@ -335,31 +370,18 @@ module gk_reorder
   assign row_wr_addr = init_done_q ? decide_op_q.desc.ctx : CTX_W'(sweep_q);
   assign row_wr_data = init_done_q ? decide_row_q : '0;
 
-  // Held-cell counters fall by the cells released from holds
+  // Held-cell counters fall by the cells released from holds, read from the prefix sums
   logic [HELD_SUM_W-1:0] released_cells;
-  logic hold_slot_reused;
 
-  assign hold_slot_reused = (decide_act_q == ACT_HOLD) || (decide_act_q == ACT_JUMP_HOLD);
-
-  always_comb begin
-    released_cells = '0;
-    for (int s = 0; s < WINDOW; s++) begin
-      if (decide_released_q[s]) begin
-        if (hold_slot_reused && (WIN_W'(s) == decide_op_q.desc.seq[WIN_W-1:0])) begin
-          released_cells = released_cells + HELD_SUM_W'(decide_old_cells_q);
-        end else begin
-          released_cells = released_cells + HELD_SUM_W'(decide_row_q.cells[s]);
-        end
-      end
-    end
-  end
+  assign released_cells = decide_span_any_q ? decide_sums_q[decide_span_last_q] : '0;
+  assign held_next = held_count_q[decide_slice_q] + CELL_CNT_W'(decide_add_q) -
+                     CELL_CNT_W'(released_cells);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_count_q <= '0;
     end else if (decide_op_q.valid && decide_op_q.touch) begin
-      held_count_q[decide_slice_q] <= held_count_q[decide_slice_q] + CELL_CNT_W'(decide_add_q) -
-                                      CELL_CNT_W'(released_cells);
+      held_count_q[decide_slice_q] <= held_next;
     end
   end
 
@@ -512,12 +534,44 @@ module gk_reorder
       held_count_no_wrap,
       decide_op_q.valid && decide_op_q.touch |-> ({1'b0, held_count_q[decide_slice_q]} + (CELL_CNT_W + 1)'(decide_add_q)) >= (CELL_CNT_W + 1)'(released_cells))
   `GK_ASSERT(
+      held_need_forwarded,
+      scan_op_q.valid && scan_op_q.touch |-> scan_held_need_q == ({1'b0, held_count_q[scan_op_q.desc.slice]} + (CELL_CNT_W + 1)'(scan_op_q.desc.ncells)))
+  `GK_ASSERT(
       forward_matches,
       forward_q == (decide_op_q.valid && decide_op_q.touch && (decide_op_q.desc.ctx == read_op_q.desc.ctx)))
   `GK_ASSERT_KNOWN(enq_known, enq_valid_o)
   `GK_ASSERT_KNOWN(rel_known, rel_valid_o)
 
 `ifndef SYNTHESIS
+  // Add up the released cells one slot at a time to check the prefix sums
+  logic [PKT_CELLS_W-1:0] decide_old_cells_q;
+  logic [HELD_SUM_W-1:0] released_reference;
+  logic hold_slot_reused;
+
+  assign hold_slot_reused = (decide_act_q == ACT_HOLD) || (decide_act_q == ACT_JUMP_HOLD);
+
+  always_ff @(posedge clk_i) begin
+    if (scan_op_q.valid) begin
+      decide_old_cells_q <= scan_row_q.cells[scan_op_q.desc.seq[WIN_W-1:0]];
+    end
+  end
+
+  always_comb begin
+    released_reference = '0;
+    for (int s = 0; s < WINDOW; s++) begin
+      if (decide_released_q[s]) begin
+        if (hold_slot_reused && (WIN_W'(s) == decide_op_q.desc.seq[WIN_W-1:0])) begin
+          released_reference = released_reference + HELD_SUM_W'(decide_old_cells_q);
+        end else begin
+          released_reference = released_reference + HELD_SUM_W'(decide_row_q.cells[s]);
+        end
+      end
+    end
+  end
+
+  `GK_ASSERT(released_sum_matches,
+             decide_op_q.valid && decide_op_q.touch |-> released_cells == released_reference)
+
   // Packet conservation: arrivals leave as drops, holds or release-job entries
   int unsigned arrived_q;
   int unsigned dropped_q;

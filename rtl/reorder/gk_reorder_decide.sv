@@ -9,7 +9,7 @@ module gk_reorder_decide
     input  gk_ro_op_t                     op_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  gk_ro_scan_t                   scan_i,
-    input  logic        [ CELL_CNT_W-1:0] held_count_i,
+    input  logic        [   CELL_CNT_W:0] held_need_i,
     input  logic        [ CELL_CNT_W-1:0] held_cap_i,
     input  logic        [     TICK_W-1:0] now_tick_i,
     input  logic        [  TIMEOUT_W-1:0] timeout_ticks_i,
@@ -18,6 +18,7 @@ module gk_reorder_decide
     output logic                          row_write_o,
     output gk_ro_job_t                    job_o,
     output logic        [     WINDOW-1:0] released_held_o,
+    output logic        [      POS_W-1:0] released_span_o,
     output logic        [    SLICE_W-1:0] count_slice_o,
     output logic        [PKT_CELLS_W-1:0] count_add_o,
     output logic                          insert_valid_o,
@@ -33,7 +34,6 @@ module gk_reorder_decide
   logic [TICK_W-1:0] late_by;
   logic due;
   logic cap_fail;
-  logic [CELL_CNT_W:0] held_need;
   logic [SEQ_W-1:0] adv;
   logic [SEQ_W-1:0] adv_low;
   logic hold;
@@ -64,8 +64,7 @@ module gk_reorder_decide
   assign new_deadline = now_tick_i + TICK_W'(timeout_ticks_i) + TICK_W'(1);
 
   // Held-cell cap, and one slice per context while it holds
-  assign held_need = {1'b0, held_count_i} + (CELL_CNT_W + 1)'(op_i.desc.ncells);
-  assign cap_fail = (held_need > {1'b0, held_cap_i}) ||
+  assign cap_fail = (held_need_i > {1'b0, held_cap_i}) ||
                     (scan_i.any_held && (row_i.hold_slice != op_i.desc.slice));
 
   // Pick the action
@@ -140,6 +139,7 @@ module gk_reorder_decide
   assign released_next_rot = (scan_i.released_rot & ~passed_rot) | (released_rot & ~low_rot);
   assign forward_next_rot = scan_i.forward_rot & ~passed_rot;
   assign released_held_o = rot_up(released_rot, base);
+  assign released_span_o = (flush || (adv >= SEQ_W'(WINDOW))) ? POS_W'(WINDOW) : POS_W'(adv);
 
   // Next row
   always_comb begin

@@ -9,11 +9,16 @@ package gk_reorder_pkg;
   localparam int unsigned POS_W = WIN_W + 1;
   localparam int unsigned STAMP_W = 8;
   localparam int unsigned HELD_SUM_W = PKT_CELLS_W + WIN_W;
+  localparam int unsigned PREFIX_SPLIT = WIN_W / 2;
+
+  typedef logic [WINDOW-1:0][PKT_CELLS_W-1:0] gk_cells_t;
+  typedef logic [WINDOW-1:0][HELD_SUM_W-1:0] gk_cell_sums_t;
+  typedef logic [WINDOW-1:0][POS_W-1:0] gk_gap_counts_t;
 
   // Context row
   typedef struct packed {
     logic [WINDOW-1:0][CELL_W-1:0]      handle;
-    logic [WINDOW-1:0][PKT_CELLS_W-1:0] cells;
+    gk_cells_t                          cells;
     logic [SLICE_W-1:0]                 hold_slice;
     logic [TICK_W-1:0]                  deadline;
     logic [TIMEOUT_W-1:0]               timeout_ticks;
@@ -119,6 +124,51 @@ package gk_reorder_pkg;
       mask[i] = SEQ_W'(i) < count;
     end
     return mask;
+  endfunction
+
+  // Rotate cell counts so that entry i of the result is entry (i + amount) of the input
+  function automatic gk_cells_t rot_cells_down(gk_cells_t value, logic [WIN_W-1:0] amount);
+    gk_cells_t result;
+    result = value;
+    for (int level = 0; level < WIN_W; level++) begin
+      if (amount[level]) begin
+        result = gk_cells_t'({result, result} >> ((1 << level) * PKT_CELLS_W));
+      end
+    end
+    return result;
+  endfunction
+
+  // Levels first to last - 1 of a Sklansky prefix sum; after every level, entry i holds the sum
+  // of entries 0 to i
+  function automatic gk_cell_sums_t sum_levels(gk_cell_sums_t value, int first, int last);
+    gk_cell_sums_t result;
+    result = value;
+    for (int level = 0; level < WIN_W; level++) begin
+      if ((level >= first) && (level < last)) begin
+        for (int i = 0; i < WINDOW; i++) begin
+          if (i[level]) begin
+            result[i] = result[i] + result[((i>>level)<<level)-1];
+          end
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // The same prefix levels on counts of empty slots
+  function automatic gk_gap_counts_t count_levels(gk_gap_counts_t value, int first, int last);
+    gk_gap_counts_t result;
+    result = value;
+    for (int level = 0; level < WIN_W; level++) begin
+      if ((level >= first) && (level < last)) begin
+        for (int i = 0; i < WINDOW; i++) begin
+          if (i[level]) begin
+            result[i] = result[i] + result[((i>>level)<<level)-1];
+          end
+        end
+      end
+    end
+    return result;
   endfunction
 
 endpackage

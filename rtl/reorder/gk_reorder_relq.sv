@@ -27,6 +27,15 @@ module gk_reorder_relq
   logic [WINDOW-1:0] order_mask_q;
   handle_vec_t order_handle_q;
   handle_vec_t order_handle_d;
+  gk_gap_counts_t empty_slots;
+  gk_gap_counts_t order_gaps_q;
+
+  // Count the empty slots in two halves of a prefix network, the first half here
+  always_comb begin
+    for (int j = 0; j < WINDOW; j++) begin
+      empty_slots[j] = POS_W'(!job_i.mask[j]);
+    end
+  end
 
   always_comb begin
     for (int j = 0; j < WINDOW; j++) begin
@@ -42,11 +51,13 @@ module gk_reorder_relq
       order_valid_q  <= 1'b0;
       order_mask_q   <= '0;
       order_handle_q <= '0;
+      order_gaps_q   <= '0;
     end else begin
       order_valid_q <= job_i.valid;
       if (job_i.valid) begin
         order_mask_q   <= job_i.mask;
         order_handle_q <= order_handle_d;
+        order_gaps_q   <= count_levels(empty_slots, 0, PREFIX_SPLIT);
       end
     end
   end
@@ -59,15 +70,17 @@ module gk_reorder_relq
   logic [POS_W-1:0] count_total_q;
   shift_vec_t shift_d;
   logic [POS_W-1:0] total_d;
+  gk_gap_counts_t gaps;
+
+  // Finish the prefix counts, so entry j holds the empty slots from 0 to j
+  assign gaps = count_levels(order_gaps_q, PREFIX_SPLIT, WIN_W);
 
   always_comb begin
-    logic [POS_W-1:0] gaps;
-    gaps = '0;
-    for (int j = 0; j < WINDOW; j++) begin
-      shift_d[j] = WIN_W'(gaps);
-      gaps = gaps + POS_W'(!order_mask_q[j]);
+    shift_d[0] = '0;
+    for (int j = 1; j < WINDOW; j++) begin
+      shift_d[j] = WIN_W'(gaps[j-1]);
     end
-    total_d = POS_W'(WINDOW) - gaps;
+    total_d = POS_W'(WINDOW) - gaps[WINDOW-1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

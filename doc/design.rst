@@ -194,8 +194,16 @@ event uses the timeout kept in the row.
 The row is read in the issue cycle and written three cycles later. Two operations issued two
 cycles apart would otherwise read the same old row, so the row of the operation issued two cycles
 earlier is forwarded in place of the RAM data (``gk_reorder_decide``). The per-slice held-cell
-counter is written in the cycle after the decision stage, so the next operation on any context
-sees it.
+counter is written in the cycle after the decision stage. The cells that a classification releases
+are not added slot by slot there. The held cells of the row are rotated into window order in the
+scan stage and added by a Sklansky prefix network, with half of its levels in the scan stage and
+half in the decision stage, so the write stage only selects the prefix sum at the number of window
+positions that E passed (``released_span_o``). The next operation would read the counter in the
+cycle of that write, so its held count plus its own cells is formed in its scan stage instead,
+with the pending update forwarded when both operations name the same slice. The cap check
+therefore sees exactly the count that the counter holds after the previous classification
+(assertion ``held_need_forwarded``), and the serial sum is kept as a simulation check of the
+prefix sums (``released_sum_matches``).
 
 DUPLICATE and LATE packets are delayed to exactly 80 cycles after their descriptor arrived, so
 their admission release has a fixed time whatever the input backlog. The latest classification of
@@ -209,8 +217,9 @@ Release queue
 
 Each classification that frees packets writes one job carrying copies of the handles, so a later
 write to the row cannot change it. A job passes three register stages (ordering from E, counting
-the gaps, compaction, in ``gk_reorder_scan``), and is then rotated onto 64 banks of
-NUM_CELLS / 64 entries and written in one cycle (``gk_reorder_relq``). The queue holds one
+the gaps, compaction), and is then rotated onto 64 banks of NUM_CELLS / 64 entries and written in
+one cycle (``gk_reorder_relq``). The gaps below every entry are counted by a prefix network over
+the empty slots, with its first half in the ordering stage. The queue holds one
 handle per cell of the build, so it cannot overflow and jobs never wait. The output gives one
 handle per ``enq_ready_i`` handshake, in job order.
 
@@ -272,7 +281,8 @@ The models settled three points, each now a directed case in ``make unit-reorder
 ``formal/reorder/reorder.sby`` proves at the small build, as a bounded check of depth 8, that slot E
 is never held while synced, that an unsynced context holds nothing, that E moves by at most 2^15
 per operation, that only held numbers are released, that every in-order release lies in the range
-E passed, and that a watched number is released at most once while it is behind E.
+E passed, that the released numbers are exactly the held ones among the first ``released_span_o``
+positions of the window, and that a watched number is released at most once while it is behind E.
 
 The window is 64 at every shipped build. For proofs of the whole engine you can shrink it with
 ``+define+GK_WINDOW=<n>`` (a power of two of at least 4, below NUM_CELLS). A proof that does so

@@ -287,7 +287,7 @@ doc/design_review.rst.
 | Decisions pause after a commit (R17, R18) | No decision starts for 10 × NUM_SLICES + 4 cycles after a commit, and a commit in that time starts the pause again, so commits close together can idle the link and cost a committed slice its guaranteed bytes. The committed depth floor does not cover that wait |
 | Departure-side commit boundary not visible (R21) | The scheduler applies a commit from the first decision that starts after it, but no port or register shows which packet that decision sent. The GPS check of `tb-uc5_reconfig` applies new weights from the first packet that starts on `m_axis` after the commit, which can be up to 7 packets early, so the departure side is not checked at an exact boundary |
 | Specification gaps (R19, R20, R22 to R24) | The S and F bound around the V − C raise, the start of the first hole-timer tick at the small and mid builds, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Earlier flat runs of gk_sched, like those of gk_qmgr and gk_reorder before the RAM tiling, were stopped in ABC's technology mapping after 45 to 80 minutes on a loaded machine, without a report. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes. gk_reorder with gk_rtimer has no slack figure at the default build. Its first run stopped in the front end within seconds, because the timing block syn/gk_reorder_block.sv still passed settings ports that gk_reorder no longer has. The rerun after that fix (`make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1`) waited 38 minutes for a synthesis slot, and its synthesis took 24.5 minutes (20 in ABC) to 746,018 cells and 124,294 flops, with 192 register file macros. Its timing step had not finished when this release was written, so no path of gk_reorder has been timed at the default build. 107,334 of the flops have no reset, and where they come from has not been looked at |
+| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Earlier flat runs of gk_sched, like those of gk_qmgr and gk_reorder before the RAM tiling, were stopped in ABC's technology mapping after 45 to 80 minutes on a loaded machine, without a report. A hierarchical run of gk_sched (`SYN_HIERARCHICAL=1`) spent 43 minutes in ABC on the top module alone, with the leaf, group and class modules still to map, and was stopped too. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes. gk_reorder with gk_rtimer has no slack figure at the default build. Its first run stopped in the front end within seconds, because the timing block syn/gk_reorder_block.sv still passed settings ports that gk_reorder no longer has. The rerun after that fix (`make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1`) waited 38 minutes for a synthesis slot, and its synthesis took 24.5 minutes (20 in ABC) to 746,018 cells and 124,294 flops, with 192 register file macros. Its timing step, on the sources of commit cdb68ba, gave a worst setup slack of −6,148.0 ps over 231 logic levels from `decide_op_q` to `held_count_q`, with 1,170 failing endpoints. The other failing registers were the release queue's gap counts (−2,380.1 ps), the decision stage's row (−454.8 ps) and the timer insertion (−449.3 ps). The serial sum of released held cells and the serial gap count were then replaced by prefix networks spread over the existing stages, and the cap check now reads a registered count, but the unit has not been synthesized again. 107,334 of the flops have no reset. They are the 64 release queue banks of 128 × 13 bits with their read registers (107,328), which the RAM wrapper keeps as flip-flops because each bank is below 4,096 bits, and the 3-bit tile-row registers of the row and link RAMs. Placing the banks in register file macros would need whole-row writes, because the macros have no write mask, and that change has not been made |
 | No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis, because the port delays are not referred to the clock tree's insertion delay and the hold repair ran out of buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level test not run | The `regress` test on the gk_tm netlist in Verilator did not finish building in 60 minutes and was stopped, and no routed netlist exists to check |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |

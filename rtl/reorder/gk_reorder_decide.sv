@@ -35,7 +35,6 @@ module gk_reorder_decide
   logic due;
   logic cap_fail;
   logic [SEQ_W-1:0] adv;
-  logic [SEQ_W-1:0] adv_low;
   logic hold;
   logic in_order;
   logic forward;
@@ -131,9 +130,8 @@ module gk_reorder_decide
   assign pkt_job = in_order || forward || flush || (act_o == ACT_SYNC) || (act_o == ACT_PASS);
 
   // Numbers passed by E, and those that fall out of the released map
-  assign adv_low = (adv > SEQ_W'(WINDOW)) ? adv - SEQ_W'(WINDOW) : '0;
   assign passed_rot = flush ? '1 : below(adv);
-  assign low_rot = below(adv_low);
+  assign low_rot = below_beyond_window(adv);
   assign released_rot = scan_i.held_rot & passed_rot;
   assign held_next_rot = scan_i.held_rot & ~passed_rot;
   assign released_next_rot = (scan_i.released_rot & ~passed_rot) | (released_rot & ~low_rot);
@@ -173,7 +171,8 @@ module gk_reorder_decide
     end
   end
 
-  assign held_after  = |row_base.held;
+  // Take the held flag from the unrotated maps to keep the rotation off the timer path
+  assign held_after  = !flush && (act_o != ACT_SYNC) && ((|held_next_rot) || hold);
   assign row_write_o = (act_o != ACT_PASS) && (act_o != ACT_DUPLICATE) && (act_o != ACT_LATE);
 
   // Timer state and wheel insertion

@@ -126,6 +126,15 @@ package gk_reorder_pkg;
     return mask;
   endfunction
 
+  // Bits i for which i + WINDOW is below a count, as below(count - WINDOW) without the subtraction
+  function automatic logic [WINDOW-1:0] below_beyond_window(logic [SEQ_W-1:0] count);
+    logic [WINDOW-1:0] mask;
+    for (int i = 0; i < WINDOW; i++) begin
+      mask[i] = SEQ_W'(i + WINDOW) < count;
+    end
+    return mask;
+  endfunction
+
   // Rotate cell counts so that entry i of the result is entry (i + amount) of the input
   function automatic gk_cells_t rot_cells_down(gk_cells_t value, logic [WIN_W-1:0] amount);
     gk_cells_t result;

@@ -138,8 +138,9 @@ module fv_reorder_class
         assert (passed <= SEQ_W'(1 << (SEQ_W - 1)));
         assert ((released_held & ~row_q.held) == '0);
       end
-      assert (released_held == rot_up(scan.held_rot & below(SEQ_W'(released_span)),
-                                      row_q.expected[WIN_W-1:0]));
+      assert (released_held == rot_up(
+          scan.held_rot & below(SEQ_W'(released_span)), row_q.expected[WIN_W-1:0]
+      ));
     end
   end
 

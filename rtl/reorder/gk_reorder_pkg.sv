@@ -17,18 +17,18 @@ package gk_reorder_pkg;
 
   // Context row
   typedef struct packed {
-    logic [WINDOW-1:0][CELL_W-1:0]      handle;
-    gk_cells_t                          cells;
-    logic [SLICE_W-1:0]                 hold_slice;
-    logic [TICK_W-1:0]                  deadline;
-    logic [TIMEOUT_W-1:0]               timeout_ticks;
-    logic                               armed;
-    logic                               on_wheel;
-    logic [WINDOW-1:0]                  forward;
-    logic [WINDOW-1:0]                  released;
-    logic [WINDOW-1:0]                  held;
-    logic [SEQ_W-1:0]                   expected;
-    logic                               synced;
+    logic [WINDOW-1:0][CELL_W-1:0] handle;
+    gk_cells_t                     cells;
+    logic [SLICE_W-1:0]            hold_slice;
+    logic [TICK_W-1:0]             deadline;
+    logic [TIMEOUT_W-1:0]          timeout_ticks;
+    logic                          armed;
+    logic                          on_wheel;
+    logic [WINDOW-1:0]             forward;
+    logic [WINDOW-1:0]             released;
+    logic [WINDOW-1:0]             held;
+    logic [SEQ_W-1:0]              expected;
+    logic                          synced;
   } gk_ctx_row_t;
 
   localparam int unsigned CTX_ROW_W = $bits(gk_ctx_row_t);

@@ -1024,6 +1024,89 @@
       quiet_drain();
     endtask
 
+    // Cells the model holds in reorder contexts, over every slice
+    function int unsigned model_held_cells();
+      int unsigned total;
+      total = 0;
+      foreach (sb.model.held_cells[s]) total += sb.model.held_cells[s];
+      return total;
+    endfunction
+
+    // List the contexts that the model says hold packets
+    function void report_held();
+      foreach (sb.model.contexts[c]) begin
+        gk_ctx x;
+        string numbers;
+        int unsigned cells;
+        x = sb.model.contexts[c];
+        if (x.held_count == 0) continue;
+        numbers = "";
+        cells = 0;
+        foreach (x.held[i])
+          if (x.held[i] != null) begin
+            numbers = {numbers, $sformatf(" %0d", x.held[i].seq)};
+            cells += x.held[i].ncells;
+          end
+        progress($sformatf("context %0d of slice %0d holds %0d packets (%0d cells) at E = %0d:%s, armed %0d at cycle %0d for %0d ticks, deadline %0d",
+                           c, x.hold_slice, x.held_count, cells, x.expected, numbers, x.armed,
+                           x.arm_cycle, x.timeout_ticks, x.deadline));
+      end
+    endfunction
+
+    // Send every number missing below the furthest packet that a context holds, as a short
+    // packet of the held flow
+    function int unsigned fill_holes();
+      int unsigned sent;
+      sent = 0;
+      foreach (sb.model.contexts[c]) begin
+        gk_ctx x;
+        gk_model_pkt top;
+        bit [SEQ_W-1:0] n;
+        x = sb.model.contexts[c];
+        if (x.held_count == 0) continue;
+        top = null;
+        foreach (x.held[i])
+          if (x.held[i] != null &&
+              (top == null || SEQ_W'(x.held[i].seq - x.expected) > SEQ_W'(top.seq - x.expected)))
+            top = x.held[i];
+        for (n = x.expected; n != top.seq; n++) begin
+          gk_model_pkt mp;
+          mp = x.held[sb.model.slot_of(n)];
+          if (mp != null && mp.seq == n) continue;
+          env.source.push(sequenced(top.flow, top.slice, c, n, 80));
+          sent++;
+        end
+      end
+      return sent;
+    endfunction
+
+    // Buffer drops of earlier phases leave holes, and the packets held behind them stay charged
+    // to their slice until the hole timeouts, one per hole, release them. Fill the holes instead,
+    // so the next phase starts from an empty buffer without waiting about 17,000 cycles per hole.
+    task release_held();
+      int unsigned held;
+      int unsigned sent;
+      longint start;
+      held = model_held_cells();
+      if (held == 0) return;
+      start = env.vif.cycle;
+      sent = 0;
+      for (int round = 0; round < 3 && model_held_cells() != 0; round++) begin
+        sent += fill_holes();
+        wait_source_idle();
+        env.wait_cycles(300);
+      end
+      if (model_held_cells() != 0) begin
+        gk_log::error($sformatf("%0d cells still held after %0d packets were sent into the holes",
+                                model_held_cells(), sent));
+        report_held();
+        return;
+      end
+      quiet_drain();
+      progress($sformatf("%0d cells were held behind earlier buffer drops, released by %0d packets into the holes in %0d cycles",
+                         held, sent, env.vif.cycle - start));
+    endtask
+
     // Slice 4 changes alpha from 1/8 to 1 and turns reordering off in one commit, in the middle of
     // a stream. Egress is stalled and 900 shared cells are free, so slice 4 sits where alpha alone
     // decides its 9,216-byte packets, and its swapped sequence pairs show the reorder setting.
@@ -1042,6 +1125,7 @@
       progress("alpha and reordering of slice 4 change together in mid-stream");
 
       // Start from an empty buffer with no reservations
+      release_held();
       for (int unsigned s = 0; s < NUM_SLICES; s++) regs.slice_write(s, S_RESERVED_CELLS, 0);
       regs.slice_write(slice, S_ALPHA_SHIFT, 3'b101);
       regs.slice_write(slice, S_REORDER_EN, 1);

@@ -491,6 +491,7 @@ class gk_scoreboard;
 
   function void final_check();
     int unsigned missing;
+    longint unsigned total_drops;
     advance(last_seen + 1, 1'b1);
     gps.finishing = 1'b1;
     gps.advance(last_seen + 2);
@@ -517,8 +518,11 @@ class gk_scoreboard;
     reconfig.final_check();
     errors += gps.errors + guarantee.errors + latency.errors + reconfig.errors;
 
+    // Count drops from the per-reason totals, because the list keeps only the latest 4,096
+    total_drops = 0;
+    foreach (drop_count[r]) total_drops += drop_count[r];
     $display("SCOREBOARD: %0d in, %0d out, %0d released, %0d dropped, %0d errors", ingress_count,
-             egress_count, released_count, dropped.size(), errors);
+             egress_count, released_count, total_drops, errors);
     for (int r = 1; r < NUM_DROP_REASONS; r++) begin
       if (drop_count[r] > 0) $display("SCOREBOARD:   %s %0d", gk_drop_e'(r), drop_count[r]);
     end

@@ -17,6 +17,13 @@ VFLAGS := --binary --timing --assert -j $(VJOBS) -Wno-fatal --x-initial unique -
           -O2 -CFLAGS -O1 --error-limit 20
 RUN_FLAGS := +verilator+rand+reset+2
 
+# Compile Verilator's C++ through ccache where it is installed, so that benches built from the
+# same sources and flags (the unit benches of make test, the unmutated and mutated copies of
+# make mutants) reuse each other's objects. Objects differ only where the C++ differs.
+OBJCACHE ?= $(shell command -v ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(OUT))/ccache
+
 TOP_F := rtl/top/tm.f
 UNITS := $(notdir $(wildcard dv/unit/*))
 
@@ -71,10 +78,13 @@ unit-tests: $(addprefix unit-,$(UNITS))
 -include model/model.mk
 -include syn/syn.mk
 
-# Every unit bench at the small build, then the top-level suite
-test:
+# Every unit bench at the small build and the top-level suite. Under make -j the unit benches
+# build and run while the top-level benches compile, because the suite does not use them.
+.PHONY: test-units
+test: test-units tb-test
+
+test-units:
 	@$(MAKE) --no-print-directory -k $(addprefix unit-,$(UNITS)) BUILD=small
-	@$(MAKE) --no-print-directory tb-test
 
 clean:
 	rm -rf $(OUT)

@@ -9,7 +9,7 @@ COV_TARGET ?= 90
 # default build takes over 25 minutes to compile with coverage.
 # The model bench is left out because it instantiates no RTL.
 COV_UNITS = $(filter-out model,$(UNITS))
-COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(TB_TESTS))
+COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(TB_ORDERED))
 
 # Top tests left out at the small build (8 slices, 64 contexts), each for its stated reason.
 # uc2_guarantee writes slices 8 to 23, and the guarantee_full and guarantee_fit tests (one test
@@ -41,12 +41,16 @@ COV_TB := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/test
 
 # A figure below the target or a cover point never hit fails the rule.
 # Builds and runs share one make, so that unit benches build and run while the top bench,
-# the longest build, compiles. The top bench is listed first so that it starts first.
+# the longest build, compiles. The top tests are listed longest first.
+# Under a parent make -j the runs take their slots from the parent's job server, so that
+# coverage shares the machine with the other checks of one make. Alone it runs $(COV_JOBS) jobs.
+COV_PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS))
+
 coverage:
 	@[ -n "$(COV_TESTS)" ] || { echo "coverage: no top tests, dv/tests.mk must be included first"; exit 1; }
-	@echo "coverage: build and run $(words $(COV_UNITS)) unit benches and $(words $(COV_TESTS)) top tests at $(COV_BUILD), $(COV_JOBS) jobs"
+	@echo "coverage: build and run $(words $(COV_UNITS)) unit benches and $(words $(COV_TESTS)) top tests at $(COV_BUILD)"
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-run; runs=$$?; \
+	$(MAKE) --no-print-directory -k $(COV_PARALLEL) cov-run; runs=$$?; \
 	$(MAKE) --no-print-directory cov-report; report=$$?; \
 	echo "coverage: done in $$(( $$(date +%s) - start )) s"; \
 	if [ $$runs -ne 0 ]; then echo "coverage: FAIL, a bench did not build, crashed or wrote no data"; exit 1; fi; \

@@ -27,6 +27,12 @@ TB_REDUCED_TESTS := regs drops regress
 TB_LOOP_TESTS := gen_check loop_traffic loop_corpora loop_reset loop_meter loop_meter_stall
 TB_RUN := $(TB_PY) dv/scripts/run_tests.py --out $(TB_OUT) --seed $(TB_SEED) -j $(TB_JOBS)
 
+# Start the longest tests first, so that the suite does not end on one of them. The suite runs
+# the same set in either order.
+TB_LONGEST := uc5_commit_spacing uc3_share uc2_guarantee backpressure uc5_reconfig uc1_78 \
+              guarantee_fit_8 guarantee_full_8 guarantee_fit_2 guarantee_full_2
+TB_ORDERED := $(filter $(TB_TESTS),$(TB_LONGEST)) $(filter-out $(TB_LONGEST),$(TB_TESTS))
+
 .PHONY: tb-venv tb-corpora tb-build tb-loop tb-test tb-long tb-regress
 
 # Install scapy for the corpora and the egress check
@@ -61,7 +67,7 @@ tb-loop: $(TB_PY) $(TB_OUT)/loop/Vtb_top
 
 # Full suite at the default build and the short regression at the reduced builds
 tb-test: $(TB_PY) $(TB_OUT)/default/Vtb_top $(TB_OUT)/small/Vtb_top $(TB_OUT)/mid/Vtb_top
-	$(TB_RUN) $(addprefix default:,$(TB_TESTS)) $(addprefix small:,$(TB_REDUCED_TESTS)) \
+	$(TB_RUN) $(addprefix default:,$(TB_ORDERED)) $(addprefix small:,$(TB_REDUCED_TESTS)) \
 	  $(addprefix mid:,$(TB_REDUCED_TESTS))
 
 # Line-rate runs of 100,000 packets of 78 to 1,518 bytes, too long for the CI test target

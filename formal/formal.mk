@@ -5,10 +5,14 @@ FORMAL_SIM_DEFS = $(BUILD_DEFS_small)
 
 .PHONY: formal formal-proofs formal-sim $(FORMAL_PROOFS)
 
-formal: formal-sim formal-proofs
+formal: formal-proofs formal-sim
 
-# Run every proof, side by side under make -j, and fail on a failed, undecided or broken one
-FORMAL_PROOFS = $(foreach f,$(FORMAL_SBY),formal-proof-$(notdir $(f:.sby=)))
+# Run every proof, side by side under make -j, and fail on a failed, undecided or broken one.
+# The longest proofs are listed first so that they start first.
+FORMAL_LONGEST := reorder gk_cells gk_bufmgr
+FORMAL_NAMES = $(notdir $(FORMAL_SBY:.sby=))
+FORMAL_PROOFS = $(addprefix formal-proof-,$(filter $(FORMAL_NAMES),$(FORMAL_LONGEST)) \
+                  $(filter-out $(FORMAL_LONGEST),$(FORMAL_NAMES)))
 
 formal-proofs: $(FORMAL_PROOFS)
 	@test -n "$(FORMAL_SBY)" || { echo "formal: no .sby files found"; exit 1; }

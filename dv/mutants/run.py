@@ -8,7 +8,7 @@ import shutil
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -325,19 +325,31 @@ def main():
     with ThreadPoolExecutor(max_workers=parallel) as pool:
         # Skip the unmutated runs only when rerunning chosen rows by hand
         skip = os.environ.get("MUTANT_IDS") and os.environ.get("MUTANT_NO_BASELINE") == "1"
+        # Build the benches with the most rows first, since their rows wait for them
+        rows_of = {u: sum(r["test"].removeprefix("unit-") == u for r in rows) for u in tested}
         baselines = [] if skip else [pool.submit(run_baseline, u, build, jobs, base)
-                                     for u in tested]
+                                     for u in sorted(tested, key=lambda u: -rows_of[u])]
         # Rerun the equivalence proof of every waived row, since a waiver holds only while it passes
         proofs = {r["id"]: pool.submit(prove, r["id"], build, True) for r in rows
                   if r["id"] in waived and waived[r["id"]].get("proof", "none") != "none"}
         commits = drawn_commits()
-        mutants = [pool.submit(run_mutant, r, commits.get(r["id"]), build, jobs, base, keep)
-                   for r in rows]
-        for future in baselines:
+        mutants = []
+
+        # Queue a unit's rows once its unmutated bench is built, so that with ccache they reuse
+        # its objects and compile only the mutated module
+        def queue_rows(unit):
+            mutants.extend(pool.submit(run_mutant, r, commits.get(r["id"]), build, jobs, base, keep)
+                           for r in rows if r["test"].removeprefix("unit-") == unit)
+
+        if skip:
+            for unit in tested:
+                queue_rows(unit)
+        for future in as_completed(baselines):
             unit, status, message = future.result()
             print(f"baseline {unit}: {status} {message}", flush=True)
             if status != "pass":
                 broken.add(unit)
+            queue_rows(unit)
         for future in mutants:
             row, verdict, message, where, elapsed = future.result()
             if verdict == "survived" and row["id"] in waived:

@@ -66,17 +66,16 @@ and the review of the architecture with its covering tests is in
 
 ## Running
 
-The test command is `.ci/run`, which installs its Debian packages and then calls
-`make -j6 lint elab test formal mutants` and then `make coverage` (59.5 minutes in all on 8 cores
-in the last run, coverage 8.3 of them, with a synthesis sharing the machine). It needs Verilator 5.052,
-slang, Yosys with read_slang, SymbiYosys, eqy and Python 3 with venv. The first top-level test
-installs scapy from PyPI into `build/venv`.
+The test command is `.ci/run`. It installs its Debian packages (make, python3-venv and ccache)
+and runs every check in one make, `make -j6 TB_JOBS=3 formal test coverage mutants lint elab`.
+It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy and Python 3 with venv.
+The first top-level test installs scapy from PyPI into `build/venv`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang at the small, mid and default builds |
 | `make elab` | Yosys with read_slang on the whole design at the three builds, failing on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Every unit testbench at the small build, then the top-level suite (`make tb-test`) |
+| `make test` | Every unit testbench at the small build and, beside them, the top-level suite (`make tb-test`) |
 | `make tb-<test>` | One top-level test at `BUILD` (for example `make tb-uc1_78`) |
 | `make tb-long` | The 100,000-packet use case 1 runs with mixed sizes, and with duplicates and late packets |
 | `make formal` | SymbiYosys proofs side by side, and the buffer manager's proof properties in its unit testbench |
@@ -90,6 +89,54 @@ installs scapy from PyPI into `build/venv`.
 | `make gate` | The gk_tm layout's netlist on the `regress` test in Verilator, and a reset from unknown state in Icarus (`GATE_NETLIST=<file>` names another netlist, such as the synthesized `1_2_yosys.v`) |
 
 Select a build with `BUILD=small`, `BUILD=mid` or `BUILD=default` (the default).
+
+### CI run time
+
+The checks of a CI run share the 8 cores in one make, so coverage runs beside the tests, proofs
+and mutants instead of after them. Within each target the longest jobs start first: the reorder
+classification proof, the top-level bench at the default build and the longest top-level tests
+(uc5_commit_spacing, uc3_share, uc2_guarantee and backpressure first). The unit benches of
+`make test` build and run while the top-level benches compile. `make coverage` takes its job slots
+from a parent make when there is one, and runs 4 jobs when you call it alone.
+
+Verilator's C++ is compiled through ccache where it is installed (`OBJCACHE`, with the cache in
+`build/ccache` unless you set `CCACHE_DIR`). ccache returns an object only for the same
+preprocessed source, compiler and flags, so the copies that `make mutants` builds compile only
+the C++ of the module that the row changes. `make mutants` queues a unit's rows once that unit's
+unmutated bench is built, so that the rows find its objects. The tests, seeds, proof engines and
+depths, mutant rows and coverage goals are unchanged.
+
+The figures below were measured on the shared 8-core machine while other builds, simulations
+and two syntheses ran beside them (load average 13 to 41), so their ratios mean more than their
+totals.
+
+| Figure | Measured | Make target |
+|---|---|---|
+| Unit bench build and run at the small build, one at a time | admit 106 s, bufmgr 119 s, csr 218 s, egress 87 s, ingress 172 s, model 119 s, qmgr 158 s, ram 189 s, reorder 82 s, sched 298 s, top 2,923 s (while the machine was short of memory) | `make unit-<name> BUILD=small` |
+| Share of each unit build above spent compiling C++ (the rest is Verilator's conversion) | 93 to 99%, except top (19%, conversion slowed by the memory shortage) | `make unit-<name> BUILD=small` |
+| admit bench of a mutant copy, built with an empty cache, then from the cache, then with row 2 applied | 192 s, 15 s (13 of 13 objects reused), 25 s (11 of 13 reused), and row 2 is still killed | the unit-admit build of `make mutants`, run by hand on copies |
+| The three csr rows with their unmutated bench, 2 rows at a time, without and with ccache (empty cache at the start) | 326 and 164 CPU seconds (522 and 451 s wall), all 3 rows killed both times | `MUTANT_IDS=7,16,23 make mutants` |
+| Whole mutant table with ccache, empty cache at the start, 4 rows at a time | 1,779 s wall and 2,062 CPU seconds, 350 of 500 compiles taken from the cache, 28 rows killed and 2 waived as before. No run of the whole table without ccache was made to compare. | `make mutants` |
+
+Other solvers for the reorder classification proof, the longest proof, were tried at its depth
+of 8 steps and stopped once each fell behind the committed bitwuzla engine, whose log in the
+earlier CI run below reached step 4 after 22 s and step 5 after 3 minutes. On this machine yices
+had not finished step 3 after 10 minutes, boolector needed 9 minutes for it, abc bmc3 finished
+step 4 after 290 s and step 5 after 659 s, and bitwuzla without unrolling spent over 5 minutes on
+step 4. The engine is therefore unchanged.
+
+The earlier CI run, `make -j6 lint elab test formal mutants` and then `make coverage` on 8 cores
+beside a synthesis, took 59.5 minutes, of which coverage took 8.3 minutes after the rest had
+finished, and its processes used 210 CPU minutes. On 8 busy cores that work needs at least
+26 minutes, less the C++ compile that ccache now saves in `make mutants`. Two chains cannot be
+shortened without changing a check: the reorder classification proof, which is one solver
+process (19 minutes in that run), and the top-level bench at the default build followed by its
+longest test (uc5_commit_spacing, 289 s in that run). The run therefore takes at least the longer
+of its CPU work divided by 8 and those chains. If ccache halves the CPU time of the whole mutant
+table as it did for the csr rows, the work comes to about 180 CPU minutes, or about 23 minutes on
+8 busy cores, which is an estimate and not a measurement. `.ci/run` itself was not run with the
+new schedule, because this machine was shared throughout, so whether it now ends within half an
+hour has not been measured.
 
 ## Measured results
 
@@ -247,8 +294,9 @@ The Murphi models (`make model`) pass at 2 contexts, 3-bit sequence numbers and 
 `make coverage` measures the RTL's lines and branches and the cover points of dv/cover over every
 unit testbench and the top-level suite, all built at the small build (8 slices, 1,024 flows,
 64 contexts, 1,024 cells), because the top-level bench at the default build did not finish
-compiling with coverage in 25 minutes. The benches are built and run by one `make -j 4`, which
-starts the top-level bench first because it is the longest build. The data of a test that fails
+compiling with coverage in 25 minutes. The benches are built and run by one make, which
+starts the top-level bench first because it is the longest build, and then the longest top-level
+tests. Called alone it runs 4 jobs, and under `.ci/run` it shares the job slots of the CI's make. The data of a test that fails
 its own checks is left out. Seven top-level tests are not run at the small build, because
 uc2_guarantee and the four guarantee_full and guarantee_fit tests write slices beyond the eighth,
 uc4_reorder sends on contexts beyond the 64th, and uc3_share fails its fluid GPS checks there.
@@ -274,7 +322,8 @@ Only the code between `` `ifndef SYNTHESIS `` and its `` `else `` or `` `endif `
 
 The mutant table (dv/mutants/mutants.tsv) holds 30 deliberate test bugs. `make mutants` applies
 each row to a copy of the tree and runs the row's unit testbench at the small build, alongside an
-unmutated run of every bench. A row's line is found by its text in the files of its unit, so a
+unmutated run of every bench. The rows of a unit start once its unmutated bench is built, and the
+benches with the most rows are built first. A row's line is found by its text in the files of its unit, so a
 line that moved, also to another file, is followed. Where the text occurs more than once, the
 occurrence is taken whose six lines above and below best match those around the drawn line at the
 commit that added the row. Row 1's line was rewritten when the reorder scan stopped reading its

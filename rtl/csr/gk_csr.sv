@@ -51,7 +51,6 @@ module gk_csr
   localparam int unsigned DROP_DEPTH = NUM_SLICES * NUM_DROP_REASONS;
   localparam int unsigned DROP_FIFO_DEPTH = 64;
   localparam int unsigned DROP_AFULL_LEVEL = 24;
-  localparam int unsigned COMMIT_HOLD = 2;
   localparam logic [APB_ADDR_W-1:0] SLICE_END = APB_ADDR_W'(32'(SLICE_BASE) + NUM_SLICES * 128);
   localparam logic [APB_ADDR_W-1:0] TX_END = APB_ADDR_W'(32'(TX_BASE) + NUM_SLICES * 16);
   localparam logic [APB_ADDR_W-1:0] DROP_END = APB_ADDR_W'(32'(DROP_BASE) + NUM_SLICES * 128);
@@ -59,51 +58,47 @@ module gk_csr
   `GK_ASSERT_STATIC(SliceBlocksFit, 32'(SLICE_BASE) + NUM_SLICES * 128 <= 32'(TX_BASE))
   `GK_ASSERT_STATIC(QuantumFits, MIN_QUANTUM < (1 << QUANTUM_W))
 
-  // Configuration sets
-  gk_slice_cfg_t [NUM_SLICES-1:0] slice_shadow_q, slice_active_q;
-  gk_global_cfg_t global_shadow_q, global_active_q;
-
   // Control and status registers
   logic [31:0] scratch_q;
   logic [INT_W-1:0] int_status_q, int_enable_q;
-  logic        [          31:0] credit_overflows_q;
-  logic                         irq_q;
-  logic                         init_done_q;
-  logic                         commit_q;
-  logic        [           1:0] commit_hold_q;
-  logic                         commit_pending_q;
-  logic                         commit_busy_prev_q;
-  logic                         commit_busy;
+  logic           [          31:0] credit_overflows_q;
+  logic                            irq_q;
+  logic                            init_done_q;
+  logic                            commit_busy;
+  logic                            commit_done;
+
+  // Global shadow settings, read back over APB
+  gk_global_cfg_t                  global_shadow;
 
   // Indirect cap window
-  logic        [    FLOW_W-1:0] cap_index_q;
-  logic        [CELL_CNT_W-1:0] cap_value_q;
-  logic                         cap_busy_q;
-  logic                         cap_valid_q;
-  logic                         cap_write_q;
+  logic           [    FLOW_W-1:0] cap_index_q;
+  logic           [CELL_CNT_W-1:0] cap_value_q;
+  logic                            cap_busy_q;
+  logic                            cap_valid_q;
+  logic                            cap_write_q;
 
   // APB transfer state, captured in the setup cycle
-  logic                         access_q;
-  gk_csr_sel_e                  sel_q;
-  logic        [   SLICE_W-1:0] slice_q;
-  logic        [           4:0] reg_q;
-  logic                         write_q;
-  logic                         error_q;
-  logic        [          31:0] merged_q;
-  logic        [     INT_W-1:0] clear_q;
-  logic        [          31:0] rdata_q;
-  logic        [          31:0] capture_high_q;
-  logic        [DROP_IDX_W-1:0] counter_addr_q;
-  logic                         counter_lane_q;
-  logic                         counter_issued_q;
-  logic                         counter_done_q;
+  logic                            access_q;
+  gk_csr_sel_e                     sel_q;
+  logic           [   SLICE_W-1:0] slice_q;
+  logic           [           4:0] reg_q;
+  logic                            write_q;
+  logic                            error_q;
+  logic           [          31:0] merged_q;
+  logic           [     INT_W-1:0] clear_q;
+  logic           [          31:0] rdata_q;
+  logic           [          31:0] capture_high_q;
+  logic           [DROP_IDX_W-1:0] counter_addr_q;
+  logic                            counter_lane_q;
+  logic                            counter_issued_q;
+  logic                            counter_done_q;
 
   // Decode the address
-  gk_csr_sel_e                  dec_sel;
-  logic        [   SLICE_W-1:0] dec_slice;
-  logic        [           4:0] dec_reg;
-  logic        [DROP_IDX_W-1:0] dec_counter_addr;
-  logic                         dec_counter_lane;
+  gk_csr_sel_e                     dec_sel;
+  logic           [   SLICE_W-1:0] dec_slice;
+  logic           [           4:0] dec_reg;
+  logic           [DROP_IDX_W-1:0] dec_counter_addr;
+  logic                            dec_counter_lane;
   logic [APB_ADDR_W-1:0] slice_offset, tx_offset, drop_offset;
   logic       unused_offset;
   logic [3:0] dec_reason;
@@ -191,10 +186,10 @@ module gk_csr
       SEL_SCRATCH: read_value = scratch_q;
       SEL_INT_STATUS: read_value = 32'(int_status_q);
       SEL_INT_ENABLE: read_value = 32'(int_enable_q);
-      SEL_LINK_INV: read_value = 32'(global_shadow_q.link_inv);
-      SEL_FLOW_QUANTUM: read_value = 32'(global_shadow_q.flow_quantum);
-      SEL_TICK_FACTOR: read_value = 32'(global_shadow_q.tick_factor);
-      SEL_TIMEOUT_TICKS: read_value = 32'(global_shadow_q.timeout_ticks);
+      SEL_LINK_INV: read_value = 32'(global_shadow.link_inv);
+      SEL_FLOW_QUANTUM: read_value = 32'(global_shadow.flow_quantum);
+      SEL_TICK_FACTOR: read_value = 32'(global_shadow.tick_factor);
+      SEL_TIMEOUT_TICKS: read_value = 32'(global_shadow.timeout_ticks);
       SEL_CAP_INDEX: read_value = 32'(cap_index_q);
       SEL_CAP_VALUE: read_value = 32'(cap_value_q);
       SEL_CAP_CMD: read_value = 32'(cap_busy_q);
@@ -470,81 +465,36 @@ module gk_csr
   logic commit_request;
 
   assign commit_request = apply && (sel_q == SEL_COMMIT) && merged_q[0];
-  assign commit_busy    = (commit_hold_q != '0) || commit_busy_i;
 
+  gk_csr_config u_config (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slice_write_i   (apply && (sel_q == SEL_SLICE)),
+      .slice_i         (slice_q),
+      .slice_reg_i     (reg_q),
+      .slice_value_i   (slice_merged),
+      .global_write_i  (apply),
+      .global_sel_i    (sel_q),
+      .global_value_i  (merged_q),
+      .commit_request_i(commit_request),
+      .commit_busy_i   (commit_busy_i),
+      .commit_busy_o   (commit_busy),
+      .commit_done_o   (commit_done),
+      .commit_o        (commit_o),
+      .global_shadow_o (global_shadow),
+      .slice_cfg_o     (slice_cfg_o),
+      .global_cfg_o    (global_cfg_o)
+  );
+
+  // Write control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_q           <= 1'b0;
-      commit_hold_q      <= '0;
-      commit_pending_q   <= 1'b0;
-      commit_busy_prev_q <= 1'b0;
-      slice_active_q     <= {NUM_SLICES{slice_cfg_reset()}};
-      global_active_q    <= global_cfg_reset();
-    end else begin
-      commit_q           <= commit_request;
-      commit_busy_prev_q <= commit_busy;
-      if (commit_request) begin
-        commit_hold_q    <= 2'(COMMIT_HOLD);
-        commit_pending_q <= 1'b1;
-        slice_active_q   <= slice_shadow_q;
-        global_active_q  <= global_shadow_q;
-      end else begin
-        if (commit_hold_q != '0) begin
-          commit_hold_q <= commit_hold_q - 1'b1;
-        end
-        if (commit_busy_prev_q && !commit_busy) begin
-          commit_pending_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Write shadow slice registers one cycle after the access, off the mirror read path. The
-  // next access, and so the next commit, comes two cycles later at the earliest.
-  logic               shadow_update_q;
-  logic [SLICE_W-1:0] shadow_slice_q;
-  logic [        4:0] shadow_reg_q;
-  logic [       31:0] shadow_value_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_update_q <= 1'b0;
-      shadow_slice_q  <= '0;
-      shadow_reg_q    <= '0;
-      shadow_value_q  <= '0;
-    end else begin
-      shadow_update_q <= apply && (sel_q == SEL_SLICE);
-      if (apply && (sel_q == SEL_SLICE)) begin
-        shadow_slice_q <= slice_q;
-        shadow_reg_q   <= reg_q;
-        shadow_value_q <= slice_merged;
-      end
-    end
-  end
-
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        slice_shadow_q[s] <= slice_cfg_reset();
-      end else if (shadow_update_q && (shadow_slice_q == SLICE_W'(s))) begin
-        slice_shadow_q[s] <= slice_reg_write(slice_shadow_q[s], shadow_reg_q, shadow_value_q);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      global_shadow_q <= global_cfg_reset();
-      scratch_q       <= '0;
-      int_enable_q    <= '0;
+      scratch_q    <= '0;
+      int_enable_q <= '0;
     end else if (apply) begin
       case (sel_q)
         SEL_SCRATCH: scratch_q <= merged_q;
         SEL_INT_ENABLE: int_enable_q <= merged_q[INT_W-1:0] & INT_MASK;
-        SEL_LINK_INV: global_shadow_q.link_inv <= merged_q[INV_W-1:0];
-        SEL_FLOW_QUANTUM: global_shadow_q.flow_quantum <= merged_q[QUANTUM_W-1:0];
-        SEL_TICK_FACTOR: global_shadow_q.tick_factor <= merged_q[TICK_FACTOR_W-1:0];
-        SEL_TIMEOUT_TICKS: global_shadow_q.timeout_ticks <= merged_q[TIMEOUT_W-1:0];
         default: ;
       endcase
     end
@@ -601,7 +551,7 @@ module gk_csr
     int_set[INT_TIMEOUT_SKIP]    = timeout_skip_i;
     int_set[INT_CREDIT_OVERFLOW] = credit_overflow_i;
     int_set[INT_INIT_DONE]       = init_done_d && !init_done_q;
-    int_set[INT_COMMIT_DONE]     = commit_pending_q && commit_busy_prev_q && !commit_busy;
+    int_set[INT_COMMIT_DONE]     = commit_done;
     int_set                      = int_set & INT_MASK;
   end
 
@@ -625,11 +575,8 @@ module gk_csr
     end
   end
 
-  assign irq_o        = irq_q;
-  assign init_done_o  = init_done_q;
-  assign commit_o     = commit_q;
-  assign slice_cfg_o  = slice_active_q;
-  assign global_cfg_o = global_active_q;
+  assign irq_o       = irq_q;
+  assign init_done_o = init_done_q;
 
   // Bus protocol and event checks
   `GK_ASSERT(EnableFollowsSelect, penable_i |-> psel_i)
@@ -644,7 +591,6 @@ module gk_csr
              ro_drop_valid_i |-> (ro_drop_i.reason != DROP_NONE) && (ro_drop_i.reason <= DROP_LATE))
   `GK_ASSERT_NEVER(TransmitDuringSweep, tx_valid_i && !tx_sweep_done)
   `GK_ASSERT_NEVER(ReadyWithoutAccess, pready_o && !(psel_i && penable_i))
-  `GK_ASSERT_NEVER(CommitMeetsShadowWrite, commit_request && shadow_update_q)
   `GK_ASSERT_NEVER(MirrorReadMeetsWrite, mirror_we && capture)
   `GK_ASSERT(WriteDataStable, access_q && psel_i |-> $stable(pwdata_i) && $stable(pstrb_i))
   `GK_ASSERT_KNOWN(ReadyKnown, pready_o)

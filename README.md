@@ -165,7 +165,7 @@ gk_shaper is not in this table (see Known issues).
 | gk_bufmgr | `make synth UNIT=gk_bufmgr BUILD=default` | 150,718 | 681 | 10,690 | 0 | +624.1 ps | +1,425.3 ps |
 | gk_qmgr | `make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1` | 122,322 | 15,941 | 19,572 | 0 | +624.1 ps | +1,157.2 ps |
 | gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,161 | 4,194 | 2,736 | 0 | +668.8 ps | +1,561.1 ps |
-| gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,922 | 46,459 | 11,049 | 0 | +423.4 ps | +1,435.2 ps |
+| gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,851 | 46,459 | 10,873 | 0 | +477.2 ps | +1,424.3 ps |
 | gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1` | 746,018 | 124,294 | 54,232 | 0 | −6,148.0 ps (known issue) | −6,148.0 ps |
 | gk_ingress | `make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1` | 42,711 | 7,928 | 4,632 | 0 | +896.2 ps | +941.8 ps |
 
@@ -174,9 +174,14 @@ worst paths of gk_bufmgr and gk_qmgr run from an input port through the buffer t
 write pins, and the register-to-register paths of gk_qmgr end at a flow RAM read enable. The worst
 path of gk_admit runs from `commit_i` to `cap_req_ready_o`, and of gk_csr from `pstrb_i` to
 `pslverr_o`. Most of gk_csr is the shadow and the active configuration sets (21,700 bits each at
-the default build), which the one-cycle commit and the parallel reads of the units need. gk_egress
-is mostly its 512-bit data path. The gk_csr figure was taken before the read-only COMMIT_DECISIONS
-register was added, which adds one 32-bit input to the read multiplexer.
+the default build), which the one-cycle commit and the parallel reads of the units need. By their
+field widths they are 43,484 of its 46,459 flip-flops, and every field in them is read by at least
+one unit. gk_egress is mostly its 512-bit data path.
+
+The gk_csr figure was measured on commit 58c0161. The gk_admit, gk_bufmgr, gk_qmgr, gk_egress and
+gk_ingress figures were measured on earlier commits, but the RTL of those units (their own folder
+and rtl/common) is the same in commit 58c0161, so the figures hold for it. For gk_bufmgr this rests
+on the commit history of the two folders, because its run kept no copy of its sources.
 
 ### Layout
 

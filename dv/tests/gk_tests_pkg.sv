@@ -1118,6 +1118,7 @@ package gk_tests_pkg;
 
   `include "gk_usecase_tests.svh"
   `include "gk_sched_tests.svh"
+  `include "gk_reorder_tests.svh"
 
   // Test selection and result
   class gk_test_runner;
@@ -1224,6 +1225,7 @@ package gk_tests_pkg;
           gk_test t;
           t = usecase_test(name);
           if (t == null) t = sched_test(name);
+          if (t == null) t = reorder_test(name);
           return t;
         end
       endcase

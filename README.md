@@ -66,17 +66,16 @@ and the review of the architecture with its covering tests is in
 
 ## Running
 
-The test command is `.ci/run`, which installs its Debian packages and then calls
-`make -j6 lint elab test formal mutants` and then `make coverage` (59.5 minutes in all on 8 cores
-in the last run, coverage 8.3 of them, with a synthesis sharing the machine). It needs Verilator 5.052,
-slang, Yosys with read_slang, SymbiYosys, eqy and Python 3 with venv. The first top-level test
-installs scapy from PyPI into `build/venv`.
+The test command is `.ci/run`. It installs its Debian packages (make, python3-venv and ccache)
+and runs every check in one make, `make -j6 TB_JOBS=3 formal test coverage mutants lint elab`.
+It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy and Python 3 with venv.
+The first top-level test installs scapy from PyPI into `build/venv`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang at the small, mid and default builds |
 | `make elab` | Yosys with read_slang on the whole design at the three builds, failing on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Every unit testbench at the small build, then the top-level suite (`make tb-test`) |
+| `make test` | Every unit testbench at the small build and, beside them, the top-level suite (`make tb-test`) |
 | `make tb-<test>` | One top-level test at `BUILD` (for example `make tb-uc1_78`) |
 | `make tb-long` | The 100,000-packet use case 1 runs with mixed sizes, and with duplicates and late packets |
 | `make formal` | SymbiYosys proofs side by side, and the buffer manager's proof properties in its unit testbench |
@@ -90,6 +89,54 @@ installs scapy from PyPI into `build/venv`.
 | `make gate` | The gk_tm layout's netlist on the `regress` test in Verilator, and a reset from unknown state in Icarus (`GATE_NETLIST=<file>` names another netlist, such as the synthesized `1_2_yosys.v`) |
 
 Select a build with `BUILD=small`, `BUILD=mid` or `BUILD=default` (the default).
+
+### CI run time
+
+The checks of a CI run share the 8 cores in one make, so coverage runs beside the tests, proofs
+and mutants instead of after them. Within each target the longest jobs start first: the reorder
+classification proof, the top-level bench at the default build and the longest top-level tests
+(uc5_commit_spacing, uc3_share, uc2_guarantee and backpressure first). The unit benches of
+`make test` build and run while the top-level benches compile. `make coverage` takes its job slots
+from a parent make when there is one, and runs 4 jobs when you call it alone.
+
+Verilator's C++ is compiled through ccache where it is installed (`OBJCACHE`, with the cache in
+`build/ccache` unless you set `CCACHE_DIR`). ccache returns an object only for the same
+preprocessed source, compiler and flags, so the copies that `make mutants` builds compile only
+the C++ of the module that the row changes. `make mutants` queues a unit's rows once that unit's
+unmutated bench is built, so that the rows find its objects. The tests, seeds, proof engines and
+depths, mutant rows and coverage goals are unchanged.
+
+The figures below were measured on the shared 8-core machine while other builds, simulations
+and two syntheses ran beside them (load average 13 to 41), so their ratios mean more than their
+totals.
+
+| Figure | Measured | Make target |
+|---|---|---|
+| Unit bench build and run at the small build, one at a time | admit 106 s, bufmgr 119 s, csr 218 s, egress 87 s, ingress 172 s, model 119 s, qmgr 158 s, ram 189 s, reorder 82 s, sched 298 s, top 2,923 s (while the machine was short of memory) | `make unit-<name> BUILD=small` |
+| Share of each unit build above spent compiling C++ (the rest is Verilator's conversion) | 93 to 99%, except top (19%, conversion slowed by the memory shortage) | `make unit-<name> BUILD=small` |
+| admit bench of a mutant copy, built with an empty cache, then from the cache, then with row 2 applied | 192 s, 15 s (13 of 13 objects reused), 25 s (11 of 13 reused), and row 2 is still killed | the unit-admit build of `make mutants`, run by hand on copies |
+| The three csr rows with their unmutated bench, 2 rows at a time, without and with ccache (empty cache at the start) | 326 and 164 CPU seconds (522 and 451 s wall), all 3 rows killed both times | `MUTANT_IDS=7,16,23 make mutants` |
+| Whole mutant table with ccache, empty cache at the start, 4 rows at a time | 1,779 s wall and 2,062 CPU seconds, 350 of 500 compiles taken from the cache, 28 rows killed and 2 waived as before. No run of the whole table without ccache was made to compare. | `make mutants` |
+
+Other solvers for the reorder classification proof, the longest proof, were tried at its depth
+of 8 steps and stopped once each fell behind the committed bitwuzla engine, whose log in the
+earlier CI run below reached step 4 after 22 s and step 5 after 3 minutes. On this machine yices
+had not finished step 3 after 10 minutes, boolector needed 9 minutes for it, abc bmc3 finished
+step 4 after 290 s and step 5 after 659 s, and bitwuzla without unrolling spent over 5 minutes on
+step 4. The engine is therefore unchanged.
+
+The earlier CI run, `make -j6 lint elab test formal mutants` and then `make coverage` on 8 cores
+beside a synthesis, took 59.5 minutes, of which coverage took 8.3 minutes after the rest had
+finished, and its processes used 210 CPU minutes. On 8 busy cores that work needs at least
+26 minutes, less the C++ compile that ccache now saves in `make mutants`. Two chains cannot be
+shortened without changing a check: the reorder classification proof, which is one solver
+process (19 minutes in that run), and the top-level bench at the default build followed by its
+longest test (uc5_commit_spacing, 289 s in that run). The run therefore takes at least the longer
+of its CPU work divided by 8 and those chains. If ccache halves the CPU time of the whole mutant
+table as it did for the csr rows, the work comes to about 180 CPU minutes, or about 23 minutes on
+8 busy cores, which is an estimate and not a measurement. `.ci/run` itself was not run with the
+new schedule, because this machine was shared throughout, so whether it now ends within half an
+hour has not been measured.
 
 ## Measured results
 
@@ -154,10 +201,11 @@ gk_tm holds no logic beyond the unit instances and is given here unit by unit, b
 design at the default build is far beyond what the flow finishes in an hour on this machine. The
 smaller units were mapped with the flow's default ABC speed script. gk_qmgr, gk_reorder and
 gk_ingress were run with ABC's area script (`SYN_ABC_AREA=1`), because earlier flat runs of those
-units with the speed script spent 45 to 80 minutes in ABC and were stopped without a report. The
-flat netlist of gk_reorder with gk_rtimer hands ABC about 334,000 gates (gk_qmgr about 73,000), and
-its run misses 400 MHz by far (see Known issues). No run used `SYN_HIERARCHICAL=1`. gk_sched with
-gk_shaper is not in this table (see Known issues).
+units with the speed script spent 45 to 80 minutes in ABC and were stopped without a report. gk_reorder with gk_rtimer is also synthesized with its hierarchy kept (`SYN_HIERARCHICAL=1`),
+because its flat netlist hands ABC about 334,000 gates and needs 16 GB, which this machine cannot
+give beside the other work. With the hierarchy kept, ABC maps each module on its own and the run
+peaks at 1.5 GB. No logic is optimized across a module boundary in that run, so its figure is
+conservative. gk_sched with gk_shaper is not in this table (see Known issues).
 
 | Unit | Make target | Cells | Flops | Buffers added | Mocked memory bits | Worst setup slack | Register to register |
 |---|---|---|---|---|---|---|---|
@@ -165,8 +213,8 @@ gk_shaper is not in this table (see Known issues).
 | gk_bufmgr | `make synth UNIT=gk_bufmgr BUILD=default` | 150,718 | 681 | 10,690 | 0 | +624.1 ps | +1,425.3 ps |
 | gk_qmgr | `make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1` | 122,322 | 15,941 | 19,572 | 0 | +624.1 ps | +1,157.2 ps |
 | gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,161 | 4,194 | 2,736 | 0 | +668.8 ps | +1,561.1 ps |
-| gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,922 | 46,459 | 11,049 | 0 | +423.4 ps | +1,435.2 ps |
-| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1` | 746,018 | 124,294 | 54,232 | 0 | −6,148.0 ps (known issue) | −6,148.0 ps |
+| gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,851 | 46,459 | 10,873 | 0 | +477.2 ps | +1,424.3 ps |
+| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1` | 782,636 | 126,286 | 33,044 | 0 | +144.7 ps | +144.7 ps |
 | gk_ingress | `make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1` | 42,711 | 7,928 | 4,632 | 0 | +896.2 ps | +941.8 ps |
 
 Cells include the RAM macros (320 in gk_bufmgr, where the packet buffer alone takes 256). The
@@ -174,9 +222,17 @@ worst paths of gk_bufmgr and gk_qmgr run from an input port through the buffer t
 write pins, and the register-to-register paths of gk_qmgr end at a flow RAM read enable. The worst
 path of gk_admit runs from `commit_i` to `cap_req_ready_o`, and of gk_csr from `pstrb_i` to
 `pslverr_o`. Most of gk_csr is the shadow and the active configuration sets (21,700 bits each at
-the default build), which the one-cycle commit and the parallel reads of the units need. gk_egress
-is mostly its 512-bit data path. The gk_csr figure was taken before the read-only COMMIT_DECISIONS
-register was added, which adds one 32-bit input to the read multiplexer.
+the default build), which the one-cycle commit and the parallel reads of the units need. By their
+field widths they are 43,484 of its 46,459 flip-flops, and every field in them is read by at least
+one unit. gk_egress is mostly its 512-bit data path. Most flops of gk_reorder have no reset: the
+64 release queue banks of 128 × 13 bits with their read registers (107,328 in an earlier flat
+run), which the RAM wrapper keeps as flip-flops because each bank is below 4,096 bits. Its worst
+path runs from a context row read register through the scan of the held slots.
+
+The gk_csr figure was measured on commit 58c0161 and the gk_reorder figure on commit be27384. The gk_admit, gk_bufmgr, gk_qmgr, gk_egress and
+gk_ingress figures were measured on earlier commits, but the RTL of those units (their own folder
+and rtl/common) is the same in commit 58c0161, so the figures hold for it. For gk_bufmgr this rests
+on the commit history of the two folders, because its run kept no copy of its sources.
 
 ### Layout
 
@@ -247,8 +303,9 @@ The Murphi models (`make model`) pass at 2 contexts, 3-bit sequence numbers and 
 `make coverage` measures the RTL's lines and branches and the cover points of dv/cover over every
 unit testbench and the top-level suite, all built at the small build (8 slices, 1,024 flows,
 64 contexts, 1,024 cells), because the top-level bench at the default build did not finish
-compiling with coverage in 25 minutes. The benches are built and run by one `make -j 4`, which
-starts the top-level bench first because it is the longest build. The data of a test that fails
+compiling with coverage in 25 minutes. The benches are built and run by one make, which
+starts the top-level bench first because it is the longest build, and then the longest top-level
+tests. Called alone it runs 4 jobs, and under `.ci/run` it shares the job slots of the CI's make. The data of a test that fails
 its own checks is left out. Seven top-level tests are not run at the small build, because
 uc2_guarantee and the four guarantee_full and guarantee_fit tests write slices beyond the eighth,
 uc4_reorder sends on contexts beyond the 64th, and uc3_share fails its fluid GPS checks there.
@@ -274,7 +331,8 @@ Only the code between `` `ifndef SYNTHESIS `` and its `` `else `` or `` `endif `
 
 The mutant table (dv/mutants/mutants.tsv) holds 30 deliberate test bugs. `make mutants` applies
 each row to a copy of the tree and runs the row's unit testbench at the small build, alongside an
-unmutated run of every bench. A row's line is found by its text in the files of its unit, so a
+unmutated run of every bench. The rows of a unit start once its unmutated bench is built, and the
+benches with the most rows are built first. A row's line is found by its text in the files of its unit, so a
 line that moved, also to another file, is followed. Where the text occurs more than once, the
 occurrence is taken whose six lines above and below best match those around the drawn line at the
 commit that added the row. Row 1's line was rewritten when the reorder scan stopped reading its
@@ -300,7 +358,7 @@ doc/design_review.rst.
 | `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,730 bytes against 1,014,784 and 243,847 against 246,784 in a 65,536-cycle window. Their rates add up to 100 Gb/s of packet bytes, more than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The specification now requires committed rates that fit the link in packet bytes (see Shaper in doc/interface.rst), so these two runs lie outside it and stay in the suite as listed failures. At that limit `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass |
 | `tb-guarantee_fit_2` passes by 169 bytes | At two 49.35 Gb/s slices the least window holds 1,001,637 bytes against 1,001,468. On the tree at the start of this release it failed by 2,740 bytes, and the model's rules alone fell short there too. Two causes are not separated: a slice gains tokens while it waits for its next decision, and COMMIT_INV_RATE rounds to 17 at this rate (16.6 exactly), so D runs ahead of the committed rate and is reset to now at every win |
 | Specification gaps (R19, R20, R22 to R24) | The S and F bound around the V − C raise, the start of the first hole-timer tick at the small and mid builds, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_reorder with gk_rtimer misses 400 MHz by 6,148.0 ps at the default build (`make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1`, 1,170 failing endpoints). The worst path, 231 logic levels from `decide_op_q` to `held_count_q`, adds the cells of up to 64 released slots in a serial chain and updates the slice's held count in the same cycle. The release queue's `count_total_q` (−2,380 ps) and `count_shift_q` (−2,215 ps), `decide_row_q` (−455 ps) and the timer insert outputs (−449 ps) fail too. 107,334 of its 124,294 flops have no reset: the 64 release queue banks of 128 × 13 bits with their read registers (107,328), which the RAM wrapper keeps as flip-flops because each bank is below 4,096 bits, and the 3-bit tile-row registers of the row and link RAMs. The serial sum of released held cells and the serial gap count have since been replaced by prefix networks spread over the existing stages, and the cap check reads a registered count; that source has not been synthesized yet. gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, a hierarchical run after 43 minutes in ABC on the top module alone, and two runs with the area script in this release were stopped in ABC, the second after more than 45 minutes there (`make synth UNIT=gk_sched BUILD=default SYN_ABC_AREA=1` on the scheduler sources of this release). The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
+| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, a hierarchical run after 43 minutes in ABC on the top module alone, and two runs with the area script in this release were stopped in ABC, the second after more than 45 minutes there (`make synth UNIT=gk_sched BUILD=default SYN_ABC_AREA=1` on the scheduler sources of this release). The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
 | No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis when the hold repair reached the flow's buffer limit, and a third run of gk_qmgr with the port delays referred to a virtual clock that carries the tree's insertion delay stopped there too, with a worst hold slack of −271.0 ps after 4,252 buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level test not run | The `regress` test on the gk_tm netlist in Verilator did not finish building in 60 minutes and was stopped, and no routed netlist exists to check |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |

@@ -164,7 +164,7 @@ the customer's requirements.
 | Worst lag from fluid GPS, weight 63 with 78-byte packets against weight 1 with 9,216-byte packets | 18,432 bytes | 9,326 bytes | `make tb-uc3_share` |
 | Worst excess lag from fluid GPS, a 10 Gb/s committed slice moving between tiers | 18,432 bytes | 7,855 bytes | `make tb-uc3_share` |
 | First beats left out of the GPS check, by the kinds of the Fluid reference rules | each by a rule | Shaped 0, Open 0 (the hand-over phase is checked by its own replay) | `make tb-uc3_share` |
-| Same, reconfiguration run | each by a rule | Shaped 8,993, Open 0 | `make tb-uc5_reconfig` |
+| Same, reconfiguration run | each by a rule | Shaped 9,067, Open 0 | `make tb-uc5_reconfig` |
 | Worst lag from fluid GPS after lowering the weight of the slice with the least finish time | 18,432 bytes | 5,632 bytes | `make tb-corner_weight_drop` |
 | In-order latency gain of a reordering context over one with reordering off | 4 cycles | 0 cycles | `make tb-uc4_reorder` |
 | Packets lost, duplicated or reordered within a flow over 17 commits under traffic | 0 | 0 | `make tb-uc5_reconfig` |
@@ -309,9 +309,8 @@ tests. Called alone it runs 4 jobs, and under `.ci/run` it shares the job slots 
 its own checks is left out. Seven top-level tests are not run at the small build, because
 uc2_guarantee and the four guarantee_full and guarantee_fit tests write slices beyond the eighth,
 uc4_reorder sends on contexts beyond the 64th, and uc3_share fails its fluid GPS checks there.
-uc5_commit_spacing runs and is merged.
-dv/coverage.mk gives the reason for each. uc5_reconfig runs, but it fails at the small build (two
-packets of one flow not delivered at seed 1), so its data is not merged.
+uc5_commit_spacing and uc5_reconfig run and are merged.
+dv/coverage.mk gives the reason for each.
 
 The rule fails when a unit is below 90% of lines or of branches, or when a cover point is never
 hit. The cover points are every drop reason, the five corner cases of the requirements, each of
@@ -362,7 +361,6 @@ doc/design_review.rst.
 | No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis when the hold repair reached the flow's buffer limit, and a third run of gk_qmgr with the port delays referred to a virtual clock that carries the tree's insertion delay stopped there too, with a worst hold slack of −271.0 ps after 4,252 buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level test not run | The `regress` test on the gk_tm netlist in Verilator did not finish building in 60 minutes and was stopped, and no routed netlist exists to check |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
-| `tb-uc5_reconfig` fails at the small build | At the small build (1,024 cells, seed 1) admission refuses two sequenced packets of flow 78 in the phase that changes alpha and reordering of one slice together, so the flow delivers 31 of 33 packets and that commit has no reorder witness before its boundary. The reference model predicts both drops (all 1,517 buffer drops of the run match it), so this is the test's expectation of 33 deliveries, which was written for the default build, and not a lost packet. Why the small build's admission refuses those two has not been traced. `make test` runs the test at the default build, where it passes (`make tb-uc5_reconfig BUILD=small` shows the failure) |
 | CI takes about an hour | The customer's aim is about half an hour for lint, elab, test, coverage, formal and mutants. `.ci/run` took 59.5 minutes on commit c5e3a26 while a synthesis shared the machine, of which the top-level suite took 18 minutes, coverage 8.3 minutes and the formal proofs up to 19 minutes each, run beside the tests |
 | Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. A RAM or a narrower field has not been considered |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Induction (abc pdr) did not close the release order. No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |

@@ -228,7 +228,10 @@ Hole timer
 
 gk_rtimer counts ticks of 256 × TICK_FACTOR cycles in a 7-bit tick number, and keeps a wheel of
 64 buckets, each a linked list of contexts through a NUM_CONTEXTS-entry link RAM. It starts
-counting with INIT_DONE, so tick edges can be placed from ``s_axis_tready_o``. A context is on
+counting in the cycle before ``s_axis_tready_o`` first rises, which gk_ingress marks with its
+``open_o`` output, so tick edges can be placed from the port. At the small and mid builds that
+cycle comes four cycles after INIT_DONE, because the ingress waits for room in the admission and
+descriptor queues. A context is on
 the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1 and appends the context
 to bucket deadline mod 64 if it is not on the wheel. At every tick edge the bucket of the new
 tick joins the due list, and due contexts are issued as timer events in list order.

@@ -16,6 +16,7 @@ module gk_ingress
     input  logic                  s_axis_tvalid_i,
     output logic                  s_axis_tready_o,
     input  logic                  init_done_i,
+    output logic                  open_o,
 
     // Admission
     output logic        adm_req_valid_o,
@@ -603,11 +604,26 @@ module gk_ingress
     end
   end
 
+  // Open the stream at the first ready decision, the cycle before tready first rises, where the
+  // hole timer's first period starts.
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else if (tready_d) begin
+      open_q <= 1'b1;
+    end
+  end
+
+  assign open_o = open_q || tready_d;
+
   // Check the stream handshake
   `GK_ASSERT(TdataStable_A, s_axis_tvalid_i && !tready_q |=> s_axis_tvalid_i && $stable
                             ({s_axis_tdata_i, s_axis_tkeep_i, s_axis_tlast_i, s_axis_tuser_i}))
   `GK_ASSERT_NEVER(StartSpacing_A, beat_valid_q && beat_first_q && beat_last_q && accept)
   `GK_ASSERT_NEVER(ReadyBeforeInit_A, tready_q && !$past(init_done_i))
+  `GK_ASSERT_NEVER(ReadyBeforeOpen_A, tready_q && !open_q)
 
   // Check that outcomes are never late unless admission stalled
   logic stalled_q;

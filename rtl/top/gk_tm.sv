@@ -48,6 +48,7 @@ module gk_tm
   logic commit;
   logic commit_busy;
   logic init_done;
+  logic stream_open;
 
   // Ingress to admission
   logic adm_req_valid;
@@ -180,6 +181,7 @@ module gk_tm
       .s_axis_tvalid_i (s_axis_tvalid_i),
       .s_axis_tready_o (s_axis_tready_o),
       .init_done_i     (init_done),
+      .open_o          (stream_open),
       .adm_req_valid_o (adm_req_valid),
       .adm_req_ready_i (adm_req_ready),
       .adm_req_o       (adm_req),
@@ -304,7 +306,7 @@ module gk_tm
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .global_cfg_i   (global_cfg),
-      .run_i          (init_done),
+      .run_i          (stream_open),
       .now_tick_o     (now_tick),
       .insert_valid_i (timer_insert_valid),
       .insert_ctx_i   (timer_insert_ctx),

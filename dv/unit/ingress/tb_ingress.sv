@@ -98,6 +98,7 @@ module tb_ingress;
   logic                         s_tvalid;
   logic                         s_tready;
   logic                         init_done;
+  logic                         stream_open;
   logic                         adm_req_valid;
   logic                         adm_req_ready;
   gk_occ_t                      adm_req;
@@ -139,6 +140,7 @@ module tb_ingress;
       .s_axis_tvalid_i (s_tvalid),
       .s_axis_tready_o (s_tready),
       .init_done_i     (init_done),
+      .open_o          (stream_open),
       .adm_req_valid_o (adm_req_valid),
       .adm_req_ready_i (adm_req_ready),
       .adm_req_o       (adm_req),
@@ -178,6 +180,14 @@ module tb_ingress;
   int unsigned splice_stall_percent = 0;
   int unsigned admit_percent = 80;
   bit          hold_afull = 1'b0;
+
+  // Check the open mark, high from the cycle before tready first rises and never low again
+  OpenBeforeReady_A :
+  assert property (@(posedge clk) disable iff (!rst_n) s_tready |-> $past(stream_open));
+  OpenHeld_A :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(stream_open) |-> stream_open);
+  OpenNotEarly_A :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(stream_open) |=> s_tready);
 
   // Write slots alternate from the first cycle after reset
   always @(posedge clk or negedge rst_n) begin

@@ -272,8 +272,10 @@ issues.
        ``s_axis_tready_o`` first rises, while the design notes start it with INIT_DONE, four cycles
        earlier at the small and mid builds.
      - Minor
-     - Open. One start cycle must be chosen and tested directly.
-     - None yet
+     - Fixed. The specification's cycle is kept. gk_ingress marks the cycle before
+       ``s_axis_tready_o`` first rises (``open_o``), and gk_rtimer counts from it at every build.
+     - ``make tb-reorder_burst_release BUILD=small`` and ``BUILD=mid`` (a gap fill swept across
+       the first tick edges), ``make unit-ingress`` (the mark against tready)
    * - R21
      - The fluid reference changes weights at the same decision as the scheduler, but no port
        shows which packet that decision sent, so up to 73 packets around a commit are ambiguous.

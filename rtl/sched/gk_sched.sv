@@ -73,9 +73,9 @@ module gk_sched
   logic fix_valid, soon, switch_set, pend_load, set_idle;
   logic [SLICE_W-1:0] fix_slice;
   gk_cost_t [HEAD_DEPTH-1:0] fix_cost;
-  gk_inv_t [NUM_SLICES-1:0] force_inv_q, pend_inv_q, pend_inv_d;
+  gk_inv_t [NUM_SLICES-1:0] active_inv, force_inv_q, pend_inv_q, pend_inv_d;
   logic [INV_W-1:0] force_link_inv_q, pend_link_inv_q, pend_link_inv_d;
-  gk_tier_cfg_t [NUM_SLICES-1:0] force_tier_q, pend_tier_q, pend_tier_d;
+  gk_tier_cfg_t [NUM_SLICES-1:0] active_tier, force_tier_q, pend_tier_q, pend_tier_d;
 
   // Decisions made since reset, and the first one of the set in force
   logic [31:0] decisions_q, decisions_next, commit_decisions_q;
@@ -140,28 +140,31 @@ module gk_sched
   gk_sched_req u_req (
       .clk_i,
       .rst_ni,
-      .force_inv_i     (force_inv_q),
-      .force_link_inv_i(force_link_inv_q),
-      .pend_inv_i      (pend_inv_d),
-      .pend_link_inv_i (pend_link_inv_d),
-      .want_i          (want),
-      .cls_i           (pick_cls),
-      .head_count_i    (head_count),
-      .pick_o          (pick),
-      .pick_cls_o      (picked_cls),
+      .force_inv_i      (force_inv_q),
+      .force_link_inv_i (force_link_inv_q),
+      .pend_inv_i       (pend_inv_q),
+      .pend_link_inv_i  (pend_link_inv_q),
+      .active_inv_i     (active_inv),
+      .active_link_inv_i(global_cfg_i.link_inv),
+      .pend_load_i      (pend_load),
+      .want_i           (want),
+      .cls_i            (pick_cls),
+      .head_count_i     (head_count),
+      .pick_o           (pick),
+      .pick_cls_o       (picked_cls),
       .deq_req_valid_o,
       .deq_req_ready_i,
       .deq_req_o,
       .deq_rsp_valid_i,
       .deq_rsp_i,
-      .push_valid_o    (push_valid),
-      .push_slice_o    (push_slice),
-      .push_data_o     (push_data),
-      .debit_valid_o   (debit_valid),
-      .debit_tag_o     (debit_tag),
-      .debit_len_o     (debit_len),
-      .cap_take_valid_o(shp_cap_take_valid_o),
-      .cap_take_o      (shp_cap_take_o)
+      .push_valid_o     (push_valid),
+      .push_slice_o     (push_slice),
+      .push_data_o      (push_data),
+      .debit_valid_o    (debit_valid),
+      .debit_tag_o      (debit_tag),
+      .debit_len_o      (debit_len),
+      .cap_take_valid_o (shp_cap_take_valid_o),
+      .cap_take_o       (shp_cap_take_o)
   );
 
   assign shp_cap_fix_valid_o = debit_valid && (debit_tag.cls < CLASS_W'(NUM_CAPS));
@@ -187,27 +190,26 @@ module gk_sched
       .idle_o         (set_idle)
   );
 
+  // Departure settings of the active set
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      active_inv[s] = '{
+          inv_weight: slice_cfg_i[s].inv_weight,
+          commit_inv_rate: slice_cfg_i[s].commit_inv_rate
+      };
+      active_tier[s] = '{
+          rate_set: slice_cfg_i[s].commit.rate != '0,
+          peak_unlimited: slice_cfg_i[s].peak_unlimited
+      };
+    end
+  end
+
   // Take the departure settings being recomputed from the active set when a recompute starts,
   // and follow it while none runs. A response costed in the start cycle takes the new set too,
   // because the walk reads slice 0 before that response is pushed.
-  always_comb begin
-    pend_inv_d      = pend_inv_q;
-    pend_link_inv_d = pend_link_inv_q;
-    pend_tier_d     = pend_tier_q;
-    if (pend_load) begin
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        pend_inv_d[s] = '{
-            inv_weight: slice_cfg_i[s].inv_weight,
-            commit_inv_rate: slice_cfg_i[s].commit_inv_rate
-        };
-        pend_tier_d[s] = '{
-            rate_set: slice_cfg_i[s].commit.rate != '0,
-            peak_unlimited: slice_cfg_i[s].peak_unlimited
-        };
-      end
-      pend_link_inv_d = global_cfg_i.link_inv;
-    end
-  end
+  assign pend_inv_d = pend_load ? active_inv : pend_inv_q;
+  assign pend_link_inv_d = pend_load ? global_cfg_i.link_inv : pend_link_inv_q;
+  assign pend_tier_d = pend_load ? active_tier : pend_tier_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,17 +235,9 @@ module gk_sched
       force_link_inv_q <= pend_link_inv_q;
       force_tier_q     <= pend_tier_q;
     end else if (set_idle) begin
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        force_inv_q[s] <= '{
-            inv_weight: slice_cfg_i[s].inv_weight,
-            commit_inv_rate: slice_cfg_i[s].commit_inv_rate
-        };
-        force_tier_q[s] <= '{
-            rate_set: slice_cfg_i[s].commit.rate != '0,
-            peak_unlimited: slice_cfg_i[s].peak_unlimited
-        };
-      end
+      force_inv_q      <= active_inv;
       force_link_inv_q <= global_cfg_i.link_inv;
+      force_tier_q     <= active_tier;
     end
   end
 

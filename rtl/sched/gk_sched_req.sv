@@ -9,6 +9,9 @@ module gk_sched_req
     input  logic      [     INV_W-1:0]                 force_link_inv_i,
     input  gk_inv_t   [NUM_SLICES-1:0]                 pend_inv_i,
     input  logic      [     INV_W-1:0]                 pend_link_inv_i,
+    input  gk_inv_t   [NUM_SLICES-1:0]                 active_inv_i,
+    input  logic      [     INV_W-1:0]                 active_link_inv_i,
+    input  logic                                       pend_load_i,
     input  logic      [NUM_SLICES-1:0]                 want_i,
     input  logic      [NUM_SLICES-1:0][   CLASS_W-1:0] cls_i,
     input  logic      [NUM_SLICES-1:0][HEAD_CNT_W-1:0] head_count_i,
@@ -35,20 +38,38 @@ module gk_sched_req
 
   logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] inflight_q;
   logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] fill;
-  logic [NUM_SLICES-1:0] request, urgent, grant;
+  logic [NUM_SLICES-1:0] request, urgent, upper, chosen, grant;
   logic [SLICE_W-1:0] last_q, grant_idx;
+  logic [CLASS_W-1:0] grant_cls;
   logic any_grant, picked_q, take;
 
   gk_tag_t tag_q[TAG_DEPTH];
   logic [TAG_PTR_W-1:0] tag_rd_q, tag_wr_q;
   logic [TAG_CNT_W-1:0] tag_count_q;
   gk_tag_t rsp_tag;
+  gk_inv_t rsp_force_inv, rsp_pend_inv;
+  logic [INV_W-1:0] rsp_pend_link_inv;
 
   logic rsp_valid_q;
   gk_pkt_t rsp_pkt_q;
   gk_tag_t rsp_tag_q;
   gk_part_t part_w_q, part_l_q, part_c_q;
   gk_part_t next_w_q, next_l_q, next_c_q;
+
+  // Lowest set bit, by a prefix OR of the bits below each position
+  function automatic logic [NUM_SLICES-1:0] first_set(logic [NUM_SLICES-1:0] bits);
+    logic [NUM_SLICES-1:0] below;
+    below = bits << 1;
+    for (int step = 1; step < NUM_SLICES; step *= 2) begin
+      below |= below << step;
+    end
+    return bits & ~below;
+  endfunction
+
+  // Slices above a position
+  function automatic logic [NUM_SLICES-1:0] above(logic [SLICE_W-1:0] position);
+    return {NUM_SLICES{1'b1}} << position << 1;
+  endfunction
 
   // Request for slices with a class to serve and room in the head FIFO
   always_comb begin
@@ -78,25 +99,27 @@ module gk_sched_req
   end
 
   // Grant round robin, and never to the slice granted in the cycle before, so that its class
-  // counts and cap debits are seen by its next pick
+  // counts and cap debits are seen by its next pick. The first urgent slice above the last grant
+  // is found by a prefix OR, so the search is six levels deep rather than a chain of 64.
   always_comb begin
-    grant = '0;
-    grant_idx = '0;
-    any_grant = 1'b0;
-    for (int k = 1; k <= NUM_SLICES; k++) begin
-      int unsigned idx;
-      idx = int'(last_q) + k;
-      if (idx >= NUM_SLICES) begin
-        idx -= NUM_SLICES;
-      end
-      if (!any_grant && urgent[idx]) begin
-        any_grant = 1'b1;
-        grant_idx = SLICE_W'(idx);
-      end
-    end
+    upper = urgent & above(last_q);
+    any_grant = urgent != '0;
+    chosen = (upper != '0) ? first_set(upper) : first_set(urgent);
     take = any_grant && (!deq_req_valid_o || deq_req_ready_i)
         && (tag_count_q < TAG_CNT_W'(TAG_DEPTH));
-    grant[grant_idx] = take;
+    grant = take ? chosen : '0;
+  end
+
+  // Encode the grant and read its class through the one-hot select
+  always_comb begin
+    grant_idx = '0;
+    grant_cls = any_grant ? '0 : cls_i[0];
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (chosen[s]) begin
+        grant_idx |= SLICE_W'(s);
+        grant_cls |= cls_i[s];
+      end
+    end
   end
 
   // Count the pick in the class picker one cycle after the grant, to keep the grant off the
@@ -119,11 +142,11 @@ module gk_sched_req
       cap_take_o       <= '0;
     end else begin
       picked_q         <= take;
-      cap_take_valid_o <= take && (cls_i[grant_idx] < CLASS_W'(NUM_CAPS));
-      cap_take_o       <= '{slice: grant_idx, cls: cls_i[grant_idx]};
+      cap_take_valid_o <= take && (grant_cls < CLASS_W'(NUM_CAPS));
+      cap_take_o       <= '{slice: grant_idx, cls: grant_cls};
       if (take) begin
         deq_req_valid_o <= 1'b1;
-        deq_req_o       <= '{slice: grant_idx, cls: cls_i[grant_idx]};
+        deq_req_o       <= '{slice: grant_idx, cls: grant_cls};
         last_q          <= grant_idx;
       end else if (deq_req_ready_i) begin
         deq_req_valid_o <= 1'b0;
@@ -134,7 +157,7 @@ module gk_sched_req
   // Track each request until its response
   always_ff @(posedge clk_i) begin
     if (take) begin
-      tag_q[tag_wr_q] <= '{slice: grant_idx, cls: cls_i[grant_idx]};
+      tag_q[tag_wr_q] <= '{slice: grant_idx, cls: grant_cls};
     end
   end
 
@@ -155,6 +178,12 @@ module gk_sched_req
   end
 
   assign rsp_tag = tag_q[tag_rd_q];
+
+  // Cost a response with the set being recomputed, or with the active set in the cycle that set
+  // is loaded. Both are indexed before the select, so the commit pulse only drives the last step.
+  assign rsp_force_inv = force_inv_i[rsp_tag.slice];
+  assign rsp_pend_inv = pend_load_i ? active_inv_i[rsp_tag.slice] : pend_inv_i[rsp_tag.slice];
+  assign rsp_pend_link_inv = pend_load_i ? active_link_inv_i : pend_link_inv_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,12 +212,12 @@ module gk_sched_req
       if (deq_rsp_valid_i) begin
         rsp_pkt_q <= deq_rsp_i;
         rsp_tag_q <= rsp_tag;
-        part_w_q  <= part_mul(deq_rsp_i.info.len, force_inv_i[rsp_tag.slice].inv_weight);
+        part_w_q  <= part_mul(deq_rsp_i.info.len, rsp_force_inv.inv_weight);
         part_l_q  <= part_mul(deq_rsp_i.info.len, force_link_inv_i);
-        part_c_q  <= part_mul(deq_rsp_i.info.len, force_inv_i[rsp_tag.slice].commit_inv_rate);
-        next_w_q  <= part_mul(deq_rsp_i.info.len, pend_inv_i[rsp_tag.slice].inv_weight);
-        next_l_q  <= part_mul(deq_rsp_i.info.len, pend_link_inv_i);
-        next_c_q  <= part_mul(deq_rsp_i.info.len, pend_inv_i[rsp_tag.slice].commit_inv_rate);
+        part_c_q  <= part_mul(deq_rsp_i.info.len, rsp_force_inv.commit_inv_rate);
+        next_w_q  <= part_mul(deq_rsp_i.info.len, rsp_pend_inv.inv_weight);
+        next_l_q  <= part_mul(deq_rsp_i.info.len, rsp_pend_link_inv);
+        next_c_q  <= part_mul(deq_rsp_i.info.len, rsp_pend_inv.commit_inv_rate);
       end
     end
   end

@@ -38,6 +38,7 @@ module gk_sched_req
 
   logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] inflight_q;
   logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] fill;
+  logic [(1 << HEAD_CNT_W)-1:0] fewer;
   logic [NUM_SLICES-1:0] request, urgent, upper, chosen, grant;
   logic [SLICE_W-1:0] last_q, grant_idx;
   logic [CLASS_W-1:0] grant_cls;
@@ -81,20 +82,17 @@ module gk_sched_req
   end
 
   // Serve the emptiest head FIFOs first, so that a slice that wins many decisions in a row is
-  // refilled before slices that are merely topping up
+  // refilled before slices that are merely topping up. A slice is urgent when no requesting
+  // slice holds fewer, which needs one OR per fill level instead of a search over the levels.
   always_comb begin
-    logic found;
-    found  = 1'b0;
-    urgent = '0;
-    for (int level = 0; level < HEAD_DEPTH; level++) begin
-      logic [NUM_SLICES-1:0] at_level;
+    fewer = '0;
+    for (int level = 1; level < HEAD_DEPTH; level++) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
-        at_level[s] = request[s] && (32'(fill[s]) <= level);
+        fewer[level] |= request[s] && (32'(fill[s]) < level);
       end
-      if (!found && (at_level != '0)) begin
-        found  = 1'b1;
-        urgent = at_level;
-      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      urgent[s] = request[s] && !fewer[fill[s]];
     end
   end
 

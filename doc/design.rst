@@ -317,17 +317,19 @@ Scheduler (gk_sched, gk_shaper)
 Class pickers and requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-gk_sched keeps a packet count per slice and class from the enqueue notes, so a request never
-names an empty class. Each slice has a class picker (``gk_sched_class``) and a head FIFO of 10
-packets (``gk_sched_head``). A slice may request while its FIFO count plus its requests in flight
-is below the FIFO depth. Among those, the slices with the fewest packets held or in flight are
-served first, round robin among equals, and a slice is never granted in two consecutive cycles
-(``gk_sched_req``). Up to 16 requests are in flight, and the bound slice and class of each
-response come from a 16-entry tag FIFO. The three costs of a returned packet are multiplied in two
-stages on its way into the head FIFO, each a half 16 × 16 multiply per stage. The class picker
-counts a pick one cycle after its grant, from registered slice and class, which keeps the grant
-out of the class counters. That is safe because a slice is never granted in two consecutive
-cycles.
+gk_sched keeps a packet count per slice and class from the enqueue notes, so a request never names
+an empty class. Each slice has a class picker (``gk_sched_class``) and a head FIFO of 10 packets
+(``gk_sched_head``). A slice may request while its FIFO count plus its requests in flight is below
+the FIFO depth. Among those, the slices with the fewest packets held or in flight are served first,
+round robin among equals, and a slice is never granted in two consecutive cycles (``gk_sched_req``).
+The grant is found without a search: a slice is urgent when no requesting slice holds fewer packets
+(one OR over the slices per fill level), and the first urgent slice above the last grant, or else
+the first urgent slice, is taken by a prefix OR. Up to 16 requests are in flight, and the bound
+slice and class of each response come from a 16-entry tag FIFO. The three costs of a returned packet
+are multiplied in two stages on its way into the head FIFO, each a half 16 × 16 multiply per stage.
+The class picker counts a pick one cycle after its grant, from registered slice and class, which
+keeps the grant out of the class counters. That is safe because a slice is never granted in two
+consecutive cycles.
 
 The head FIFOs only fill while decisions are slower than requests. gk_qmgr serves one request
 every two cycles, the same as the decision rate, so while the egress keeps up each FIFO holds
@@ -426,9 +428,11 @@ multiplied with both sets on its way in (six half multiplies instead of three), 
 fetched during a recompute needs no rewrite. gk_sched keeps both sets of departure settings in
 flops. The set being recomputed (``pend_inv_q``, ``pend_link_inv_q``, ``pend_tier_q``) follows
 the active set until a recompute starts and then holds. A response costed in the start cycle
-takes the new set from ``pend_inv_d``, because the walk reads slice 0 in the next cycle, before
-that response is in its FIFO. The set in force (``force_inv_q``,
-``force_link_inv_q``, ``force_tier_q``) follows the active set while no recompute is pending.
+takes the new set, because the walk reads slice 0 in the next cycle, before that response is in
+its FIFO. ``gk_sched_req`` reads the slice's entry of both sets and then selects with
+``pend_load``, so the commit pulse only drives the last step before the multipliers. The set in
+force (``force_inv_q``, ``force_link_inv_q``, ``force_tier_q``) follows the active set while no
+recompute is pending.
 Both are reset to zero and load the active set at the end of cycle 0. gk_shaper takes the tier
 settings in force through ``tier_cfg_i``.
 

@@ -40,7 +40,10 @@ module gk_sched_req
   logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] fill;
   logic [(1 << HEAD_CNT_W)-1:0] fewer;
   logic [NUM_SLICES-1:0] request, urgent, upper, chosen, grant;
-  logic [SLICE_W-1:0] last_q, grant_idx;
+  // The last grant is kept one-hot. As a slice number, Yosys takes it for a state machine and its
+  // extraction does not finish on the 64 request inputs.
+  logic [NUM_SLICES-1:0] last_q;
+  logic [SLICE_W-1:0] grant_idx;
   logic [CLASS_W-1:0] grant_cls;
   logic any_grant, picked_q, take;
 
@@ -67,17 +70,21 @@ module gk_sched_req
     return bits & ~below;
   endfunction
 
-  // Slices above a position
-  function automatic logic [NUM_SLICES-1:0] above(logic [SLICE_W-1:0] position);
-    return {NUM_SLICES{1'b1}} << position << 1;
+  // Slices above the one-hot position
+  function automatic logic [NUM_SLICES-1:0] above(logic [NUM_SLICES-1:0] position);
+    logic [NUM_SLICES-1:0] mask;
+    mask = position << 1;
+    for (int step = 1; step < NUM_SLICES; step *= 2) begin
+      mask |= mask << step;
+    end
+    return mask;
   endfunction
 
   // Request for slices with a class to serve and room in the head FIFO
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
       fill[s] = head_count_i[s] + inflight_q[s];
-      request[s] = want_i[s] && (32'(fill[s]) < HEAD_DEPTH)
-          && !(picked_q && (last_q == SLICE_W'(s)));
+      request[s] = want_i[s] && (32'(fill[s]) < HEAD_DEPTH) && !(picked_q && last_q[s]);
     end
   end
 
@@ -124,7 +131,7 @@ module gk_sched_req
   // count path. The slice is not granted in that cycle, so no pick sees a stale count.
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
-      pick_o[s] = picked_q && (last_q == SLICE_W'(s));
+      pick_o[s] = picked_q && last_q[s];
     end
   end
 
@@ -134,7 +141,7 @@ module gk_sched_req
     if (!rst_ni) begin
       deq_req_valid_o  <= 1'b0;
       deq_req_o        <= '0;
-      last_q           <= '0;
+      last_q           <= NUM_SLICES'(1);
       picked_q         <= 1'b0;
       cap_take_valid_o <= 1'b0;
       cap_take_o       <= '0;
@@ -145,7 +152,7 @@ module gk_sched_req
       if (take) begin
         deq_req_valid_o <= 1'b1;
         deq_req_o       <= '{slice: grant_idx, cls: grant_cls};
-        last_q          <= grant_idx;
+        last_q          <= chosen;
       end else if (deq_req_ready_i) begin
         deq_req_valid_o <= 1'b0;
       end
@@ -245,7 +252,8 @@ module gk_sched_req
   assign debit_tag_o = rsp_tag_q;
   assign debit_len_o = rsp_pkt_q.info.len;
 
-  // Counts never underflow
+  // Counts never underflow, and the last grant names exactly one slice
+  `GK_ASSERT(last_onehot_a, $onehot(last_q))
   `GK_ASSERT_NEVER(inflight_underflow_a, push_valid_o && (inflight_q[push_slice_o] == '0))
   `GK_ASSERT_NEVER(rsp_without_request_a, deq_rsp_valid_i && (tag_count_q == '0))
   `GK_ASSERT(req_stable_a, deq_req_valid_o && !deq_req_ready_i |=> $stable(deq_req_o))

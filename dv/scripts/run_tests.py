@@ -89,16 +89,17 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             job, ok, detail, seconds, figures = future.result()
             test = job.split(":")[1]
+            listed = [key for key in (f"{job}@{args.seed}", f"{test}@{args.seed}", job, test) if key in known]
             for line in figures:
                 print(f"  {job}: {line}", flush=True)
             if ok:
                 passed += 1
                 status = "PASS"
-                if test in known:
+                if listed:
                     status = "PASS (listed as a known issue, remove it from the list)"
-            elif test in known or job in known:
+            elif listed:
                 known_failed += 1
-                status = f"KNOWN FAILURE ({known.get(test, known.get(job))})"
+                status = f"KNOWN FAILURE ({known[listed[0]]})"
             else:
                 failed += 1
                 status = "FAIL"

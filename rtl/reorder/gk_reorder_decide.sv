@@ -28,25 +28,43 @@ module gk_reorder_decide
 
   `include "gk_assert.svh"
 
+  // Advances that E can take, one per kind of action
+  localparam int unsigned ADV_ZERO = 0;
+  localparam int unsigned ADV_CAP = 1;
+  localparam int unsigned ADV_TIMEOUT = 2;
+  localparam int unsigned ADV_SEQ = 3;
+  localparam int unsigned ADV_JUMP = 4;
+  localparam int unsigned NUM_ADV = 5;
+
   logic [SEQ_W-1:0] expected;
   logic [WIN_W-1:0] base;
   logic [WIN_W-1:0] slot;
   logic [TICK_W-1:0] late_by;
   logic due;
   logic cap_fail;
-  logic [SEQ_W-1:0] adv;
   logic hold;
   logic in_order;
   logic forward;
   logic flush;
   logic pkt_job;
   logic [WIN_W-1:0] pkt_index;
+  logic [WINDOW-1:0][WIN_W-1:0] distance;
+  logic [NUM_ADV-1:0][SEQ_W-1:0] adv_option;
+  logic [NUM_ADV-1:0][SEQ_W-1:0] expected_option;
+  logic [NUM_ADV-1:0][POS_W-1:0] span_option;
+  logic [NUM_ADV-1:0][WINDOW-1:0] passed_option;
+  logic [NUM_ADV-1:0][WINDOW-1:0] passed_rot_option;
+  logic [NUM_ADV-1:0][WINDOW-1:0] low_option;
+  logic [NUM_ADV-1:0] held_left_option;
+  logic [NUM_ADV-1:0] adv_select;
+  logic [SEQ_W-1:0] next_expected;
+  logic adv_nonzero;
+  logic held_left;
+  logic [WINDOW-1:0] passed;
   logic [WINDOW-1:0] passed_rot;
-  logic [WINDOW-1:0] low_rot;
+  logic [WINDOW-1:0] low;
   logic [WINDOW-1:0] released_rot;
-  logic [WINDOW-1:0] held_next_rot;
-  logic [WINDOW-1:0] released_next_rot;
-  logic [WINDOW-1:0] forward_next_rot;
+  logic [WINDOW-1:0] released;
   logic [WINDOW-1:0] slot_bit;
   logic [TICK_W-1:0] new_deadline;
   logic held_after;
@@ -69,7 +87,6 @@ module gk_reorder_decide
   // Pick the action
   always_comb begin
     act_o = ACT_PASS;
-    adv   = '0;
     if (op_i.timer) begin
       if (!row_i.armed) begin
         act_o = ACT_TIMER_DROP;
@@ -77,7 +94,6 @@ module gk_reorder_decide
         act_o = ACT_TIMER_WAIT;
       end else begin
         act_o = ACT_TIMEOUT;
-        adv   = SEQ_W'(scan_i.adv_timeout);
       end
     end else if (!op_i.touch) begin
       act_o = ACT_PASS;
@@ -90,27 +106,22 @@ module gk_reorder_decide
         act_o = ACT_DUPLICATE;
       end else begin
         act_o = ACT_RELEASE;
-        adv   = SEQ_W'(scan_i.adv_zero);
       end
     end else if (scan_i.in_window) begin
       if (scan_i.held_at_seq) begin
         act_o = ACT_DUPLICATE;
       end else if (cap_fail) begin
         act_o = ACT_CAP;
-        adv   = SEQ_W'(scan_i.adv_cap);
       end else begin
         act_o = ACT_HOLD;
       end
     end else if (scan_i.jump) begin
       if (scan_i.jump_through) begin
         act_o = ACT_JUMP_RELEASE;
-        adv   = scan_i.offset + SEQ_W'(1);
       end else if (cap_fail) begin
         act_o = ACT_JUMP_CAP;
-        adv   = scan_i.offset + SEQ_W'(1);
       end else begin
         act_o = ACT_JUMP_HOLD;
-        adv   = scan_i.adv_jump;
       end
     end else if (scan_i.behind_near && scan_i.released_at_seq) begin
       act_o = ACT_DUPLICATE;
@@ -129,23 +140,87 @@ module gk_reorder_decide
   assign flush = act_o == ACT_FLUSH;
   assign pkt_job = in_order || forward || flush || (act_o == ACT_SYNC) || (act_o == ACT_PASS);
 
-  // Numbers passed by E, and those that fall out of the released map
-  assign passed_rot = flush ? '1 : below(adv);
-  assign low_rot = below_beyond_window(adv);
+  // Work out every advance and what it passes while the action is picked, so that only a
+  // select follows the action. The maps are compared in slot order, which avoids rotating
+  // them back.
+  always_comb begin
+    for (int s = 0; s < WINDOW; s++) begin
+      distance[s] = WIN_W'(s) - base;
+    end
+  end
+
+  assign adv_option[ADV_ZERO] = SEQ_W'(scan_i.adv_zero);
+  assign adv_option[ADV_CAP] = SEQ_W'(scan_i.adv_cap);
+  assign adv_option[ADV_TIMEOUT] = SEQ_W'(scan_i.adv_timeout);
+  assign adv_option[ADV_SEQ] = scan_i.offset + SEQ_W'(1);
+  assign adv_option[ADV_JUMP] = scan_i.adv_jump;
+
+  // Take E past the packet from its own number, so no add sits in front of the compares
+  assign expected_option[ADV_ZERO] = expected + adv_option[ADV_ZERO];
+  assign expected_option[ADV_CAP] = expected + adv_option[ADV_CAP];
+  assign expected_option[ADV_TIMEOUT] = expected + adv_option[ADV_TIMEOUT];
+  assign expected_option[ADV_SEQ] = op_i.desc.seq + SEQ_W'(1);
+  assign expected_option[ADV_JUMP] = expected + adv_option[ADV_JUMP];
+
+  // Mark the slots each advance passes
+  always_comb begin
+    for (int a = 0; a < NUM_ADV; a++) begin
+      span_option[a] = (adv_option[a] >= SEQ_W'(WINDOW)) ? POS_W'(WINDOW) : POS_W'(adv_option[a]);
+      for (int s = 0; s < WINDOW; s++) begin
+        if (a == ADV_SEQ) begin
+          passed_option[a][s] = SEQ_W'(distance[s]) <= scan_i.offset;
+          passed_rot_option[a][s] = SEQ_W'(s) <= scan_i.offset;
+          low_option[a][s] = SEQ_W'(distance[s]) + SEQ_W'(WINDOW) <= scan_i.offset;
+        end else begin
+          passed_option[a][s] = SEQ_W'(distance[s]) < adv_option[a];
+          passed_rot_option[a][s] = SEQ_W'(s) < adv_option[a];
+          low_option[a][s] = SEQ_W'(distance[s]) + SEQ_W'(WINDOW) < adv_option[a];
+        end
+      end
+      held_left_option[a] = |(row_i.held & ~passed_option[a]);
+    end
+  end
+
+  // Select the advance of the action
+  assign adv_select[ADV_ZERO] = act_o == ACT_RELEASE;
+  assign adv_select[ADV_CAP] = act_o == ACT_CAP;
+  assign adv_select[ADV_TIMEOUT] = act_o == ACT_TIMEOUT;
+  assign adv_select[ADV_SEQ] = (act_o == ACT_JUMP_RELEASE) || (act_o == ACT_JUMP_CAP);
+  assign adv_select[ADV_JUMP] = act_o == ACT_JUMP_HOLD;
+
+  always_comb begin
+    next_expected = (adv_select == '0) ? expected : '0;
+    adv_nonzero = 1'b0;
+    held_left = (adv_select == '0) && scan_i.any_held;
+    passed = flush ? '1 : '0;
+    passed_rot = flush ? '1 : '0;
+    low = '0;
+    released_span_o = flush ? POS_W'(WINDOW) : '0;
+    for (int a = 0; a < NUM_ADV; a++) begin
+      if (adv_select[a]) begin
+        next_expected = next_expected | expected_option[a];
+        adv_nonzero = adv_nonzero | (adv_option[a] != '0);
+        held_left = held_left | held_left_option[a];
+        passed = passed | passed_option[a];
+        passed_rot = passed_rot | passed_rot_option[a];
+        low = low | low_option[a];
+        released_span_o = released_span_o | span_option[a];
+      end
+    end
+  end
+
+  // Held numbers passed by E are released, and leave the released map once E is a window past
   assign released_rot = scan_i.held_rot & passed_rot;
-  assign held_next_rot = scan_i.held_rot & ~passed_rot;
-  assign released_next_rot = (scan_i.released_rot & ~passed_rot) | (released_rot & ~low_rot);
-  assign forward_next_rot = scan_i.forward_rot & ~passed_rot;
-  assign released_held_o = rot_up(released_rot, base);
-  assign released_span_o = (flush || (adv >= SEQ_W'(WINDOW))) ? POS_W'(WINDOW) : POS_W'(adv);
+  assign released = row_i.held & passed;
+  assign released_held_o = released;
 
   // Next row
   always_comb begin
     row_base = row_i;
-    row_base.expected = expected + adv;
-    row_base.held = rot_up(held_next_rot, base);
-    row_base.released = rot_up(released_next_rot, base);
-    row_base.forward = rot_up(forward_next_rot, base);
+    row_base.expected = next_expected;
+    row_base.held = row_i.held & ~passed;
+    row_base.released = (row_i.released & ~passed) | (released & ~low);
+    row_base.forward = row_i.forward & ~passed;
 
     if (hold) begin
       row_base.held = row_base.held | slot_bit;
@@ -171,8 +246,7 @@ module gk_reorder_decide
     end
   end
 
-  // Take the held flag from the unrotated maps to keep the rotation off the timer path
-  assign held_after  = !flush && (act_o != ACT_SYNC) && ((|held_next_rot) || hold);
+  assign held_after  = !flush && (act_o != ACT_SYNC) && (held_left || hold);
   assign row_write_o = (act_o != ACT_PASS) && (act_o != ACT_DUPLICATE) && (act_o != ACT_LATE);
 
   // Timer state and wheel insertion
@@ -197,7 +271,7 @@ module gk_reorder_decide
       end
     end else if (row_write_o) begin
       if (row_base.synced && held_after) begin
-        if ((adv != '0) || !row_i.armed) begin
+        if (adv_nonzero || !row_i.armed) begin
           row_o.armed = 1'b1;
           row_o.deadline = new_deadline;
           row_o.timeout_ticks = timeout_ticks_i;

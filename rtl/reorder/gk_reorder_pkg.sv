@@ -73,8 +73,6 @@ package gk_reorder_pkg;
     logic              released_at_seq;
     logic              forward_at_seq;
     logic [WINDOW-1:0] held_rot;
-    logic [WINDOW-1:0] released_rot;
-    logic [WINDOW-1:0] forward_rot;
     logic              any_held;
     logic [POS_W-1:0]  adv_zero;
     logic [POS_W-1:0]  adv_cap;

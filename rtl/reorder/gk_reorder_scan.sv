@@ -43,11 +43,9 @@ module gk_reorder_scan
   assign scan_o.released_at_seq = row_i.released[slot];
   assign scan_o.forward_at_seq = row_i.forward[slot];
 
-  // Rotate the maps so that bit i is number E + i
+  // Rotate the held map so that bit i is number E + i
   assign held_rot = rot_down(row_i.held, base);
   assign scan_o.held_rot = held_rot;
-  assign scan_o.released_rot = rot_down(row_i.released, base);
-  assign scan_o.forward_rot = rot_down(row_i.forward, base);
   assign scan_o.any_held = |row_i.held;
 
   // End of the held run after E

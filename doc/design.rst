@@ -193,7 +193,13 @@ event uses the timeout kept in the row.
 
 The row is read in the issue cycle and written three cycles later. Two operations issued two
 cycles apart would otherwise read the same old row, so the row of the operation issued two cycles
-earlier is forwarded in place of the RAM data (``gk_reorder_decide``). The per-slice held-cell
+earlier is forwarded in place of the RAM data (``gk_reorder_decide``). Because the row loops
+through the scan and decision stages in two cycles, the decision stage works out every advance
+that E can take while it picks the action: the end of the held run after E, the end of the run
+after the packet, the end of the first held run for a timeout, the number after a jumping packet
+and the held run at a jump target. For each it forms the passed slots, the next E and the span,
+so the action only selects among them. The held, released and forward maps are updated in slot
+order from the distance of each slot to E, so no map is rotated back. The per-slice held-cell
 counter is written in the cycle after the decision stage. The cells that a classification releases
 are not added slot by slot there. The held cells of the row are rotated into window order in the
 scan stage and added by a Sklansky prefix network, with half of its levels in the scan stage and

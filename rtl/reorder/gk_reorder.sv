@@ -258,7 +258,7 @@ module gk_reorder
       if (read_op_q.valid) begin
         scan_row_q <= read_op_q.touch ? read_row : '0;
         scan_q <= scan;
-        scan_sums_q <= read_op_q.touch ? sum_levels(held_cells, 0, PREFIX_SPLIT) : '0;
+        scan_sums_q <= read_op_q.touch ? sum_levels(held_cells, 0, HELD_SPLIT) : '0;
         scan_held_need_q <= {1'b0, held_seen} + (CELL_CNT_W + 1)'(read_op_q.desc.ncells);
       end
     end
@@ -353,7 +353,7 @@ module gk_reorder
         decide_old_held_q <= scan_row_q.held;
         decide_old_expected_q <= scan_row_q.expected;
         decide_old_synced_q <= scan_row_q.synced;
-        decide_sums_q <= sum_levels(scan_sums_q, PREFIX_SPLIT, WIN_W);
+        decide_sums_q <= sum_levels(scan_sums_q, HELD_SPLIT, WIN_W);
         decide_span_any_q <= released_span != '0;
         decide_span_last_q <= WIN_W'(released_span - POS_W'(1));
         decide_slice_q <= count_slice;

@@ -10,6 +10,8 @@ package gk_reorder_pkg;
   localparam int unsigned STAMP_W = 8;
   localparam int unsigned HELD_SUM_W = PKT_CELLS_W + WIN_W;
   localparam int unsigned PREFIX_SPLIT = WIN_W / 2;
+  // The scan stage also reads and rotates the row, so it takes fewer levels of the held-cell sums
+  localparam int unsigned HELD_SPLIT = WIN_W / 2 - 1;
 
   typedef logic [WINDOW-1:0][PKT_CELLS_W-1:0] gk_cells_t;
   typedef logic [WINDOW-1:0][HELD_SUM_W-1:0] gk_cell_sums_t;
@@ -103,16 +105,20 @@ package gk_reorder_pkg;
     return WINDOW'({value, value} >> (WIN_W'(WINDOW) - amount));
   endfunction
 
-  // Index of the lowest zero bit, WINDOW when there is none
+  // Index of the lowest zero bit, WINDOW when there is none. Pairs of ranges are merged level
+  // by level, so the search is a tree of WIN_W levels rather than a chain of WINDOW muxes.
   function automatic logic [POS_W-1:0] first_zero(logic [WINDOW-1:0] value);
-    logic [POS_W-1:0] index;
-    index = POS_W'(WINDOW);
-    for (int i = WINDOW - 1; i >= 0; i--) begin
-      if (!value[i]) begin
-        index = POS_W'(i);
+    logic [WINDOW-1:0] found;
+    logic [WINDOW-1:0][WIN_W-1:0] index;
+    found = ~value;
+    index = '0;
+    for (int level = 0; level < WIN_W; level++) begin
+      for (int j = 0; j < (WINDOW >> (level + 1)); j++) begin
+        index[j] = found[2*j] ? index[2*j] : (index[2*j+1] | WIN_W'(1 << level));
+        found[j] = found[2*j] || found[2*j+1];
       end
     end
-    return index;
+    return found[0] ? POS_W'(index[0]) : POS_W'(WINDOW);
   endfunction
 
   // Bits below a count, saturating at WINDOW
@@ -145,17 +151,16 @@ package gk_reorder_pkg;
     return result;
   endfunction
 
-  // Levels first to last - 1 of a Sklansky prefix sum; after every level, entry i holds the sum
-  // of entries 0 to i
+  // Levels first to last - 1 of a Kogge-Stone prefix sum; after level k, entry i holds the sum of
+  // entries i - 2^(k+1) + 1 to i, and after the last, the sum of entries 0 to i. Every entry feeds
+  // at most two adds of the next level, which keeps the fanout of the sums low.
   function automatic gk_cell_sums_t sum_levels(gk_cell_sums_t value, int first, int last);
     gk_cell_sums_t result;
     result = value;
     for (int level = 0; level < WIN_W; level++) begin
       if ((level >= first) && (level < last)) begin
-        for (int i = 0; i < WINDOW; i++) begin
-          if (i[level]) begin
-            result[i] = result[i] + result[((i>>level)<<level)-1];
-          end
+        for (int i = WINDOW - 1; i >= (1 << level); i--) begin
+          result[i] = result[i] + result[i-(1<<level)];
         end
       end
     end
@@ -168,10 +173,8 @@ package gk_reorder_pkg;
     result = value;
     for (int level = 0; level < WIN_W; level++) begin
       if ((level >= first) && (level < last)) begin
-        for (int i = 0; i < WINDOW; i++) begin
-          if (i[level]) begin
-            result[i] = result[i] + result[((i>>level)<<level)-1];
-          end
+        for (int i = WINDOW - 1; i >= (1 << level); i--) begin
+          result[i] = result[i] + result[i-(1<<level)];
         end
       end
     end

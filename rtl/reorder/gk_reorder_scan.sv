@@ -18,9 +18,13 @@ module gk_reorder_scan
   logic [ WIN_W-1:0] base;
   logic [ SEQ_W-1:0] offset;
   logic [WINDOW-1:0] held_rot;
+  logic [WINDOW-1:0] run_end;
   logic [ POS_W-1:0] adv_timeout;
   logic [ SEQ_W-1:0] jump_excess;
-  logic [WINDOW-1:0] held_above;
+  logic [ WIN_W-1:0] jump_shift;
+  logic [WINDOW-1:0] held_from_jump;
+  logic [ POS_W-1:0] run_from_jump;
+  logic [ POS_W-1:0] run_limit;
   logic [ POS_W-1:0] jump_run;
 
   assign seq = op_i.desc.seq;
@@ -54,30 +58,30 @@ module gk_reorder_scan
   // End of the held run after the packet
   assign scan_o.adv_cap = first_zero(held_rot | below(offset + SEQ_W'(1)));
 
-  // End of the first held run, for a timeout
-  always_comb begin
-    adv_timeout = POS_W'(WINDOW);
-    for (int i = WINDOW - 1; i >= 1; i--) begin
-      if (held_rot[i-1] && !held_rot[i]) begin
-        adv_timeout = POS_W'(i);
-      end
-    end
-  end
-
+  // End of the first held run, for a timeout: the lowest number after a held one that is free
+  assign run_end = {held_rot[WINDOW-2:0] & ~held_rot[WINDOW-1:1], 1'b0};
+  assign adv_timeout = first_zero(~run_end);
   assign scan_o.adv_timeout = adv_timeout;
 
   // Jump target E = seq - 63 and the held run that starts there
   assign jump_excess = offset - SEQ_W'(WINDOW - 1);
-  assign held_above = held_rot >> jump_excess[WIN_W-1:0];
-  assign jump_run = first_zero(held_above);
+  assign jump_shift = slot + WIN_W'(1) - base;
 
+  // Rotate the map to the target by the packet's own number, which is known before the row is
+  // read, and cut the run at the end of the window instead of shifting the map by the distance
+  assign held_from_jump = rot_down(row_i.held, slot + WIN_W'(1));
+  assign run_from_jump = first_zero(held_from_jump);
+  assign run_limit = POS_W'(WINDOW) - POS_W'(jump_shift);
+  assign jump_run = (run_from_jump < run_limit) ? run_from_jump : run_limit;
+
+  // Add within the window, where the excess equals the shift
   always_comb begin
     if (jump_excess >= SEQ_W'(WINDOW)) begin
       scan_o.adv_jump = jump_excess;
       scan_o.jump_through = 1'b0;
     end else begin
-      scan_o.adv_jump = jump_excess + SEQ_W'(jump_run);
-      scan_o.jump_through = (jump_excess == SEQ_W'(1)) && (jump_run == POS_W'(WINDOW - 1));
+      scan_o.adv_jump = SEQ_W'(POS_W'(jump_shift) + jump_run);
+      scan_o.jump_through = (jump_shift == WIN_W'(1)) && (jump_run == POS_W'(WINDOW - 1));
     end
   end
 

@@ -202,9 +202,9 @@ so the action only selects among them. The held, released and forward maps are u
 order from the distance of each slot to E, so no map is rotated back. The per-slice held-cell
 counter is written in the cycle after the decision stage. The cells that a classification releases
 are not added slot by slot there. The held cells of the row are rotated into window order in the
-scan stage and added by a Sklansky prefix network, with half of its levels in the scan stage and
-half in the decision stage, so the write stage only selects the prefix sum at the number of window
-positions that E passed (``released_span_o``). The next operation would read the counter in the
+scan stage and added by a Kogge-Stone prefix network, with two of its six levels in the scan stage,
+which also reads and rotates the row, and four in the decision stage. The write stage then only
+selects the prefix sum at the number of window positions that E passed (``released_span_o``). The next operation would read the counter in the
 cycle of that write, so its held count plus its own cells is formed in its scan stage instead,
 with the pending update forwarded when both operations name the same slice. The cap check
 therefore sees exactly the count that the counter holds after the previous classification
@@ -224,8 +224,8 @@ Release queue
 Each classification that frees packets writes one job carrying copies of the handles, so a later
 write to the row cannot change it. A job passes three register stages (ordering from E, counting
 the gaps, compaction), and is then rotated onto 64 banks of NUM_CELLS / 64 entries and written in
-one cycle (``gk_reorder_relq``). The gaps below every entry are counted by a prefix network over
-the empty slots, with its first half in the ordering stage. The queue holds one
+one cycle (``gk_reorder_relq``). The gaps below every entry are counted by the same kind of prefix
+network over the empty slots, with its first three levels in the ordering stage. The queue holds one
 handle per cell of the build, so it cannot overflow and jobs never wait. The output gives one
 handle per ``enq_ready_i`` handshake, in job order.
 

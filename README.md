@@ -154,10 +154,11 @@ gk_tm holds no logic beyond the unit instances and is given here unit by unit, b
 design at the default build is far beyond what the flow finishes in an hour on this machine. The
 smaller units were mapped with the flow's default ABC speed script. gk_qmgr, gk_reorder and
 gk_ingress were run with ABC's area script (`SYN_ABC_AREA=1`), because earlier flat runs of those
-units with the speed script spent 45 to 80 minutes in ABC and were stopped without a report. The
-flat netlist of gk_reorder with gk_rtimer hands ABC about 334,000 gates (gk_qmgr about 73,000), and
-its run misses 400 MHz by far (see Known issues). No run used `SYN_HIERARCHICAL=1`. gk_sched with
-gk_shaper is not in this table (see Known issues).
+units with the speed script spent 45 to 80 minutes in ABC and were stopped without a report.
+gk_reorder with gk_rtimer is the only unit run with `SYN_HIERARCHICAL=1`, where the 64 identical
+release queue banks are mapped once. Its flat netlist hands ABC about 334,000 gates, and the flat
+run of this release's source stopped in ABC when the machine ran out of memory (about 16 GB for
+ABC and Yosys together). gk_sched with gk_shaper is not in this table (see Known issues).
 
 | Unit | Make target | Cells | Flops | Buffers added | Mocked memory bits | Worst setup slack | Register to register |
 |---|---|---|---|---|---|---|---|
@@ -166,7 +167,7 @@ gk_shaper is not in this table (see Known issues).
 | gk_qmgr | `make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1` | 122,322 | 15,941 | 19,572 | 0 | +624.1 ps | +1,157.2 ps |
 | gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,161 | 4,194 | 2,736 | 0 | +668.8 ps | +1,561.1 ps |
 | gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,922 | 46,459 | 11,049 | 0 | +423.4 ps | +1,435.2 ps |
-| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1` | 746,018 | 124,294 | 54,232 | 0 | −6,148.0 ps (known issue) | −6,148.0 ps |
+| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1` on commit be27384 | 782,636 | 126,286 | 33,044 | 0 | +144.7 ps | +144.7 ps |
 | gk_ingress | `make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1` | 42,711 | 7,928 | 4,632 | 0 | +896.2 ps | +941.8 ps |
 
 Cells include the RAM macros (320 in gk_bufmgr, where the packet buffer alone takes 256). The
@@ -175,7 +176,11 @@ write pins, and the register-to-register paths of gk_qmgr end at a flow RAM read
 path of gk_admit runs from `commit_i` to `cap_req_ready_o`, and of gk_csr from `pstrb_i` to
 `pslverr_o`. Most of gk_csr is the shadow and the active configuration sets (21,700 bits each at
 the default build), which the one-cycle commit and the parallel reads of the units need. gk_egress
-is mostly its 512-bit data path. The gk_csr figure was taken before the read-only COMMIT_DECISIONS
+is mostly its 512-bit data path. The worst path of gk_reorder runs from the row RAM's tile-row
+register through the scan to the jump advance (`scan_q`, 73 levels). 107,334 of its flops have no
+reset: the 64 release queue banks of 128 × 13 bits with their read registers (107,328), which the
+RAM wrapper keeps as flip-flops because each bank is below 4,096 bits, and the 3-bit tile-row
+registers of the row and link RAMs. The gk_csr figure was taken before the read-only COMMIT_DECISIONS
 register was added, which adds one 32-bit input to the read multiplexer.
 
 ### Layout
@@ -300,7 +305,7 @@ doc/design_review.rst.
 | `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,730 bytes against 1,014,784 and 243,847 against 246,784 in a 65,536-cycle window. Their rates add up to 100 Gb/s of packet bytes, more than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The specification now requires committed rates that fit the link in packet bytes (see Shaper in doc/interface.rst), so these two runs lie outside it and stay in the suite as listed failures. At that limit `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass |
 | `tb-guarantee_fit_2` passes by 169 bytes | At two 49.35 Gb/s slices the least window holds 1,001,637 bytes against 1,001,468. On the tree at the start of this release it failed by 2,740 bytes, and the model's rules alone fell short there too. Two causes are not separated: a slice gains tokens while it waits for its next decision, and COMMIT_INV_RATE rounds to 17 at this rate (16.6 exactly), so D runs ahead of the committed rate and is reset to now at every win |
 | Specification gaps (R19, R20, R22 to R24) | The S and F bound around the V − C raise, the start of the first hole-timer tick at the small and mid builds, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_reorder with gk_rtimer misses 400 MHz by 6,148.0 ps at the default build (`make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1`, 1,170 failing endpoints). The worst path, 231 logic levels from `decide_op_q` to `held_count_q`, adds the cells of up to 64 released slots in a serial chain and updates the slice's held count in the same cycle. The release queue's `count_total_q` (−2,380 ps) and `count_shift_q` (−2,215 ps), `decide_row_q` (−455 ps) and the timer insert outputs (−449 ps) fail too. 107,334 of its 124,294 flops have no reset: the 64 release queue banks of 128 × 13 bits with their read registers (107,328), which the RAM wrapper keeps as flip-flops because each bank is below 4,096 bits, and the 3-bit tile-row registers of the row and link RAMs. The serial sum of released held cells and the serial gap count have since been replaced by prefix networks spread over the existing stages, and the cap check reads a registered count; that source has not been synthesized yet. gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, a hierarchical run after 43 minutes in ABC on the top module alone, and two runs with the area script in this release were stopped in ABC, the second after more than 45 minutes there (`make synth UNIT=gk_sched BUILD=default SYN_ABC_AREA=1` on the scheduler sources of this release). The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
+| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, a hierarchical run after 43 minutes in ABC on the top module alone, and two runs with the area script in this release were stopped in ABC, the second after more than 45 minutes there (`make synth UNIT=gk_sched BUILD=default SYN_ABC_AREA=1` on the scheduler sources of this release). The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
 | No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis when the hold repair reached the flow's buffer limit, and a third run of gk_qmgr with the port delays referred to a virtual clock that carries the tree's insertion delay stopped there too, with a worst hold slack of −271.0 ps after 4,252 buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level test not run | The `regress` test on the gk_tm netlist in Verilator did not finish building in 60 minutes and was stopped, and no routed netlist exists to check |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |

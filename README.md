@@ -214,7 +214,7 @@ conservative. gk_sched with gk_shaper is not in this table (see Known issues).
 | gk_qmgr | `make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1` | 122,322 | 15,941 | 19,572 | 0 | +624.1 ps | +1,157.2 ps |
 | gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,161 | 4,194 | 2,736 | 0 | +668.8 ps | +1,561.1 ps |
 | gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,851 | 46,459 | 10,873 | 0 | +477.2 ps | +1,424.3 ps |
-| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1` | 782,636 | 126,286 | 33,044 | 0 | +144.7 ps | +144.7 ps |
+| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1` | 794,564 | 126,196 | 33,565 | 0 | +534.1 ps | +534.1 ps |
 | gk_ingress | `make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1` | 42,711 | 7,928 | 4,632 | 0 | +896.2 ps | +941.8 ps |
 
 Cells include the RAM macros (320 in gk_bufmgr, where the packet buffer alone takes 256). The
@@ -227,9 +227,11 @@ field widths they are 43,484 of its 46,459 flip-flops, and every field in them i
 one unit. gk_egress is mostly its 512-bit data path. Most flops of gk_reorder have no reset: the
 64 release queue banks of 128 × 13 bits with their read registers (107,328 in an earlier flat
 run), which the RAM wrapper keeps as flip-flops because each bank is below 4,096 bits. Its worst
-path runs from a context row read register through the scan of the held slots.
+path runs from a context row read register through the scan stage's held-cell sums (53 levels).
 
-The gk_csr figure was measured on commit 58c0161 and the gk_reorder figure on commit be27384. The gk_admit, gk_bufmgr, gk_qmgr, gk_egress and
+The gk_csr figure was measured on commit 58c0161 and the gk_reorder figure on commit c72e8cd. An
+earlier source of gk_reorder (commit be27384), before the tree search of the first free slot and
+the Kogge-Stone sums, gave +144.7 ps over 73 levels in the same run. The gk_admit, gk_bufmgr, gk_qmgr, gk_egress and
 gk_ingress figures were measured on earlier commits, but the RTL of those units (their own folder
 and rtl/common) is the same in commit 58c0161, so the figures hold for it. For gk_bufmgr this rests
 on the commit history of the two folders, because its run kept no copy of its sources.

@@ -134,9 +134,8 @@ process (19 minutes in that run), and the top-level bench at the default build f
 longest test (uc5_commit_spacing, 289 s in that run). The run therefore takes at least the longer
 of its CPU work divided by 8 and those chains. If ccache halves the CPU time of the whole mutant
 table as it did for the csr rows, the work comes to about 180 CPU minutes, or about 23 minutes on
-8 busy cores, which is an estimate and not a measurement. `.ci/run` itself was not run with the
-new schedule, because this machine was shared throughout, so whether it now ends within half an
-hour has not been measured.
+8 busy cores, which is an estimate and not a measurement. `.ci/run` with the new schedule, on a clean clone of commit c87ffaa with
+an empty HOME, passed in 1,756 s (29.3 minutes, 151 CPU minutes) while one synthesis ran beside it.
 
 ## Measured results
 
@@ -322,12 +321,12 @@ figure of their own, so the report reads every bin from the coverage data file. 
 is reached by the scheduler unit testbench's peak_limited case, where three slices offer more
 than their peak rates, one without a committed rate, one committed below its peak and one at it.
 Only the code between `` `ifndef SYNTHESIS `` and its `` `else `` or `` `endif `` is excluded
-(84 points, all simulation checkers), and dv/coverage/exclusions.txt lists no other exclusion.
+(93 points, all simulation checkers), and dv/coverage/exclusions.txt lists no other exclusion.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL over 10 unit testbenches and 18 top-level tests at the small build, CI run on commit c5e3a26 | 90% per unit | 99.5% overall (2,506 of 2,518), lowest unit gk_reorder at 98.3% | `make coverage` |
-| Branch coverage, same runs | 90% per unit | 99.5% overall (919 of 924), lowest units gk_reorder and gk_sched at 98.8% | `make coverage` |
+| Line coverage of the RTL over 10 unit testbenches and 20 top-level tests at the small build, CI run on commit c87ffaa | 90% per unit | 99.8% overall (2,544 of 2,550), lowest unit gk_ingress at 99.5% | `make coverage` |
+| Branch coverage, same runs | 90% per unit | 99.6% overall (948 of 952), lowest unit gk_sched at 98.8% | `make coverage` |
 | Cover points hit, same runs | all | 32 of 32 | `make coverage` |
 
 The mutant table (dv/mutants/mutants.tsv) holds 30 deliberate test bugs. `make mutants` applies
@@ -356,14 +355,13 @@ doc/design_review.rst.
 | Item | Reason |
 |---|---|
 | `tb-uc3_share` fails | With weights 1 to 4,095 the weight-21 slice 23 falls 20,129 bytes behind fluid GPS against a bound of 18,432 (5 of 27,749 checks over, `make tb-uc3_share`, seed 1). The reference model's Selection rules alone, run on the same released packets, fall 21,541 to 25,912 bytes behind, so the bound does not follow from the specification's own rules: V advances by LINK_INV, which counts the weights of every slice, while fluid GPS shares the work among the slices that hold packets only. Advancing V by the weights of the slices that hold a packet keeps the model within 14,626 to 17,541 bytes. Neither the specification nor the design has that rule yet. At seed 2 the test passes (15,385 bytes). At seed 3 the first phase is 21,039 bytes behind, where the rules alone stay within 15,328, and the second phase (weight 63 with 78-byte packets against weight 1 with 9,216-byte packets) is 22,701 bytes behind (1,780 of 117,137 checks over). A likely reading of the second phase, not proved, is that the slice keeps an S from the first phase, where it had weight 1, while the fluid reference catches it up while the link drains |
-| `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,730 bytes against 1,014,784 and 243,847 against 246,784 in a 65,536-cycle window. Their rates add up to 100 Gb/s of packet bytes, more than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The specification now requires committed rates that fit the link in packet bytes (see Shaper in doc/interface.rst), so these two runs lie outside it and stay in the suite as listed failures. At that limit `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass |
+| `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,730 bytes against 1,014,784 and 243,847 against 246,784 in a 65,536-cycle window. Their rates add up to 100 Gb/s of packet bytes, more than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The specification now requires committed rates that fit the link in packet bytes (see Shaper in doc/interface.rst), so these two runs lie outside it and stay in the suite as listed failures. At that limit `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass. The scheduler unit testbench's case commit_floor_8 (eight slices whose committed rates fill the link) reports the same shortfall as a known issue of the bench (1 error, `make unit-sched`) |
 | `tb-guarantee_fit_2` and `tb-guarantee_fit_8` fail at other seeds | At seed 1, which CI runs, two 49.35 Gb/s slices get at least 1,001,637 bytes in a 65,536-cycle window against 1,001,468, a margin of 169 bytes, and eight 12.34 Gb/s slices 243,847 against 243,456. At seed 2 the least windows are 1,000,245 (3 of 1,237 short) and 242,594 (1 of 1,096 short), and at seed 3 guarantee_fit_2 gets 1,000,914 (3 of 1,230 short), with `make tb-guarantee_fit_2 TB_SEED=2` and so on. The reference model's Selection rules alone, on the same released packets, meet the bound at these seeds (least 1,002,422, 1,002,317 and 245,459), so the design falls below its own rules by up to 2.2 kB. In the short windows the link is busy in every cycle and the other committed slices take the difference. A replay from the ports finds 11 to 15 decisions between committed slices in the order opposite to the rules, but it cannot see when a head was fetched, so none is a proven fault. Two causes are not separated: a slice gains tokens while it waits for its next decision, and COMMIT_INV_RATE rounds to 17 at 49.35 Gb/s (16.6 exactly), so D runs ahead of the committed rate and is reset to now at every win. The seed 2 and 3 failures are listed in dv/tests/known_issues.txt with the seed |
 | Specification gaps (R19, R22 to R24) | The S and F bound around the V − C raise, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, an earlier hierarchical run after 43 minutes in ABC on the top module alone, and two runs with the area script were stopped in ABC, the second after more than 45 minutes there (`make synth UNIT=gk_sched BUILD=default SYN_ABC_AREA=1`). Two hierarchical runs of this release (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) never reached ABC. The first was stopped after 69 minutes (peak 6.0 GB), 25 of them in the clean-up pass after technology mapping, on a machine at a load of 27 to 39. The second, on the first version of the request grant restructure below, spent 29 of its 31 minutes in Yosys's state machine extraction, because that version made the last-grant register look like a state machine of 64 request inputs, and was stopped. That register is now one-hot and Yosys no longer finds a state machine in gk_sched_req, but no synthesis of that source has been run. Note that the slang front end elaborates every instance as its own module, so a hierarchical run keeps about 470 modules (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees) and ABC maps each of them. The request grant is now found by a prefix OR and one OR per fill level instead of a 64-step search behind a 10-step one, and the commit pulse drives only the last select before the cost multipliers. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
+| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, an earlier hierarchical run after 43 minutes in ABC on the top module alone, and two runs with the area script were stopped in ABC, the second after more than 45 minutes there (`make synth UNIT=gk_sched BUILD=default SYN_ABC_AREA=1`). Two hierarchical runs of this release (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) never reached ABC. The first was stopped after 69 minutes (peak 6.0 GB), 25 of them in the clean-up pass after technology mapping, on a machine at a load of 27 to 39. The second, on the first version of the request grant restructure below, spent 29 of its 31 minutes in Yosys's state machine extraction, because that version made the last-grant register look like a state machine of 64 request inputs, and was stopped. That register is now one-hot and Yosys no longer finds a state machine in gk_sched_req. A third hierarchical run, on commit c21f370 with that fix, reached ABC after 36 minutes of Yosys, and then mapped the modules one by one at about 15 s each (gk_sched, 18 argmin trees, then the class pickers), so the roughly 470 modules need about two hours of ABC alone. It was still mapping when this release was made, so it is no figure. Note that the slang front end elaborates every instance as its own module, so a hierarchical run keeps about 470 modules (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees) and ABC maps each of them. The request grant is now found by a prefix OR and one OR per fill level instead of a 64-step search behind a 10-step one, and the commit pulse drives only the last select before the cost multipliers. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
 | No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis when the hold repair reached the flow's buffer limit, and a third run of gk_qmgr with the port delays referred to a virtual clock that carries the tree's insertion delay stopped there too, with a worst hold slack of −271.0 ps after 4,252 buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level test not run | The `regress` test on the gk_tm netlist in Verilator did not finish building in 60 minutes and was stopped, and no routed netlist exists to check |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
-| CI takes about an hour | The customer's aim is about half an hour for lint, elab, test, coverage, formal and mutants. `.ci/run` took 59.5 minutes on commit c5e3a26 while a synthesis shared the machine, of which the top-level suite took 18 minutes, coverage 8.3 minutes and the formal proofs up to 19 minutes each, run beside the tests |
 | Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. A RAM or a narrower field has not been considered |
 | Release queue of gk_reorder kept in flip-flops | The 64 release queue banks of 128 × 13 bits are below the RAM wrapper's 4,096-bit limit, so they are flip-flops: 107,328 flops without reset and about 85,000 of the unit's 162,000 µm² in the hierarchical run. One register file macro per bank with one 13-bit entry per row (about 18,000 µm²) would need no write mask and adds about 220 ps of read delay, which the unit's slack covers. That change has not been made |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Induction (abc pdr) did not close the release order. No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |

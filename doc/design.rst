@@ -516,7 +516,9 @@ Registers and counters (gk_csr)
 gk_csr decodes APB4 with the read data and the refusal state taken in the setup cycle. The shadow
 set is copied to the active set at the end of a COMMIT access, and ``commit_o`` pulses in the
 first cycle the new set is visible. Both sets are flops, because the units read every slice of
-the active set in parallel and the commit copies all of it in one cycle.
+the active set in parallel and the commit copies all of it in one cycle. The two sets, the write
+stage of the shadow slice registers and the commit state sit in gk_csr_config, and gk_csr keeps
+the APB decode, the read multiplexer, the counters and the interrupts.
 
 APB reads of the slice registers come from a RAM copy of the shadow set (``u_mirror``, one 25-bit
 word per register) instead of a multiplexer over all slices. The copy is read in the setup cycle,

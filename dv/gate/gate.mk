@@ -8,40 +8,101 @@ GATE_NETLIST ?= $(SYN_WORK)/results/asap7/gk_tm_$(GATE_BUILD)/pnr/6_final.v
 GATE_TB_SOURCES = $(filter-out formal/% dv/cover/%,$(TB_SOURCES))
 GATE_OUT = $(abspath $(or $(OUT),build))/gate
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_LOGIC_CELLS = $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v))
+GATE_LIBERTY = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_DEFS = $(BUILD_DEFS_$(GATE_BUILD))
 
-.PHONY: gate gate-test gate-reset gate-netlist
+# Combinational cell models and their liberty files
+GATE_LOGIC_CELLS = $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v))
+GATE_LOGIC_LIBS = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(GATE_LIBERTY)/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib.gz))
+GATE_MODELS = $(addprefix $(GATE_OUT)/models/,$(notdir $(GATE_LOGIC_CELLS)))
+GATE_FLOPS = dv/gate/gk_gate_dffasr.sv dv/gate/gk_gate_dffhq.sv
+GATE_LOGIC = $(GATE_OUT)/flat/gk_tm_logic.v
+GATE_FLAT = $(GATE_OUT)/flat/gk_tm_gates.v
 
-gate: gate-test gate-reset
+.PHONY: gate gate-test gate-reset gate-reset-flat gate-netlist gate-cells gate-flat
+
+gate: gate-cells gate-test gate-reset gate-reset-flat
 
 gate-netlist:
 	@test -s $(GATE_NETLIST) || { echo "gate: FAIL no netlist at $(GATE_NETLIST), run make pnr"; exit 1; }
 
-# One top-level test on the netlist in Verilator. The PDK's flip-flop models use UDP tables,
-# which Verilator does not run, so the flow's dff.v and models of the reset flip-flop and the
-# true-output flip-flop stand in.
-gate-test: gate-netlist $(TB_PY)
+# Drop the timing blocks and UDP tables of the PDK models, which Yosys does not read. The
+# functions are left as they are.
+$(GATE_OUT)/models/%.v: $(GATE_CELLS)/%.v
+	@mkdir -p $(@D)
+	@sed -e '/^\s*specify/,/^\s*endspecify/d' -e '/^primitive/,/^endprimitive/d' $< >$@
+
+# Prove every stripped model equal to the function of its liberty cell
+gate-cells: $(GATE_MODELS)
+	@mkdir -p $(GATE_OUT)/cells
+	@python3 dv/gate/cell_equiv.py --models $(GATE_MODELS) --liberty $(GATE_LOGIC_LIBS) \
+	  --work $(GATE_OUT)/cells
+
+# Record which netlist the flat copy was made from
+$(GATE_OUT)/flat/source.txt: FORCE
+	@mkdir -p $(@D)
+	@echo "$(abspath $(GATE_NETLIST))" | cmp -s - $@ || echo "$(abspath $(GATE_NETLIST))" >$@
+
+# Replace each logic cell instance by the gates of its PDK model, then each flip-flop by its
+# Verilator model. Verilator's inlining slows down faster than linearly with the instance count
+# and did not finish on half a million cells, but plain assignments and registers build in
+# minutes. The logic-only copy keeps the PDK flip-flops for Icarus. RAM macros stay instances.
+$(GATE_FLAT) $(GATE_LOGIC) &: $(GATE_NETLIST) $(GATE_OUT)/flat/source.txt $(GATE_MODELS) $(GATE_FLOPS)
+	@echo "gate-flat: flattening $(GATE_NETLIST)"
+	@yosys -q -l $(GATE_OUT)/flat/yosys.log -p "read_verilog $(GATE_MODELS); \
+	  read_verilog $(GATE_NETLIST); hierarchy -top gk_tm; flatten -noscopeinfo; opt_clean -purge; \
+	  tee -o $(GATE_OUT)/flat/logic_stat.txt stat; write_verilog -noattr $(GATE_LOGIC).tmp; \
+	  read_verilog -sv $(GATE_FLOPS); proc DFF*; hierarchy -top gk_tm; flatten -noscopeinfo; \
+	  opt_clean -purge; tee -o $(GATE_OUT)/flat/gates_stat.txt stat; write_verilog -noattr $(GATE_FLAT).tmp" \
+	  || { tail -20 $(GATE_OUT)/flat/yosys.log; echo "gate-flat: FAIL in Yosys"; exit 1; }
+	@! grep -qE "^  [A-Z][A-Za-z0-9]*_ASAP7_75t_R " $(GATE_FLAT).tmp \
+	  || { echo "gate-flat: FAIL cells left in $(GATE_FLAT)"; exit 1; }
+	@mv $(GATE_LOGIC).tmp $(GATE_LOGIC)
+	@mv $(GATE_FLAT).tmp $(GATE_FLAT)
+	@grep -E "^ +[0-9]+ +(cells|[$$]\w+|fake\w+)$$" $(GATE_OUT)/flat/gates_stat.txt
+
+gate-flat: gate-netlist $(GATE_FLAT)
+
+# One top-level test on the flat netlist in Verilator. The PDK's flip-flop models use UDP
+# tables, which Verilator does not run, so the flat netlist carries models of the reset
+# flip-flop and the true-output flip-flop instead.
+GATE_VFLAGS = $(filter-out --binary,$(subst -CFLAGS -O1,,$(TB_VFLAGS))) --cc --exe --main
+
+# Compile the C++ without optimization. The model holds about a million one-bit variables, and
+# gcc at -O1 had not finished one of its two halves after 4 minutes. Verilator exits before the
+# compile so that its memory is free for gcc.
+gate-test: gate-flat $(TB_PY)
 	@mkdir -p $(GATE_OUT)/tb/$(GATE_BUILD)
-	@echo "gate-test: building the $(GATE_BUILD) bench on $(GATE_NETLIST)"
-	@$(VERILATOR) $(TB_VFLAGS) -Wno-lint -Wno-style -Wno-SPECIFYIGN $(GATE_DEFS) \
-	  rtl/common/gk_pkg.sv -F dv/macros/macros.f $(GATE_LOGIC_CELLS) $(GATE_CELLS)/dff.v \
-	  $(GATE_CELLS)/empty.v dv/gate/gk_gate_dffasr.sv dv/gate/gk_gate_dffhq.sv $(GATE_NETLIST) \
-	  $(GATE_TB_SOURCES) \
+	@echo "gate-test: converting $(GATE_FLAT) with the $(GATE_BUILD) bench"
+	@$(VERILATOR) $(GATE_VFLAGS) -Wno-lint -Wno-style $(GATE_DEFS) --stats \
+	  rtl/common/gk_pkg.sv -F dv/macros/macros.f $(GATE_FLAT) $(GATE_TB_SOURCES) \
 	  -Mdir $(GATE_OUT)/tb/$(GATE_BUILD) >$(GATE_OUT)/tb/build.log 2>&1 \
-	  || { tail -40 $(GATE_OUT)/tb/build.log; echo "gate-test: FAIL in the build"; exit 1; }
+	  || { tail -40 $(GATE_OUT)/tb/build.log; echo "gate-test: FAIL in Verilator"; exit 1; }
+	@grep "^- Verilator: Walltime" $(GATE_OUT)/tb/build.log
+	@echo "gate-test: compiling the C++ on $(VJOBS) jobs"
+	@$(MAKE) --no-print-directory -C $(GATE_OUT)/tb/$(GATE_BUILD) -f Vtb_top.mk -j $(VJOBS) \
+	  VM_USER_CFLAGS=-DVL_TIME_CONTEXT OPT_FAST=-O0 Vtb_top >$(GATE_OUT)/tb/compile.log 2>&1 \
+	  || { tail -40 $(GATE_OUT)/tb/compile.log; echo "gate-test: FAIL in the C++ compile"; exit 1; }
 	@$(TB_PY) dv/scripts/run_tests.py --out $(GATE_OUT)/tb --seed $(TB_SEED) -j 1 \
 	  --known /dev/null $(GATE_BUILD):$(GATE_TEST)
 
-# Reset from unknown state in Icarus with the PDK's own cell models
-gate-reset: gate-netlist
-	@mkdir -p $(GATE_OUT)/reset
-	@python3 dv/gate/credit_probe.py $(GATE_NETLIST) $(GATE_OUT)/reset/gate_credit.svh
-	@echo "gate-reset: building the $(GATE_BUILD) bench on $(GATE_NETLIST) in Icarus"
-	@iverilog -g2012 -o $(GATE_OUT)/reset/tb_gate_reset -I $(GATE_OUT)/reset \
+# Reset from unknown state in Icarus with the PDK's own cell models, on the netlist and on its
+# flat copy
+define gate_reset
+	@mkdir -p $(GATE_OUT)/$(2)
+	@python3 dv/gate/credit_probe.py $(1) $(GATE_OUT)/$(2)/gate_credit.svh
+	@echo "$(2): building the $(GATE_BUILD) bench on $(1) in Icarus"
+	@iverilog -g2012 -o $(GATE_OUT)/$(2)/tb_gate_reset -I $(GATE_OUT)/$(2) \
 	  $(subst +define+,-D,$(GATE_DEFS)) rtl/common/gk_pkg.sv $(addprefix dv/macros/,$(shell cat dv/macros/macros.f)) \
-	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(GATE_NETLIST) \
-	  dv/gate/tb_gate_reset.sv >$(GATE_OUT)/reset/build.log 2>&1 \
-	  || { grep -v "sorry: ifnone" $(GATE_OUT)/reset/build.log | tail -40; echo "gate-reset: FAIL in the build"; exit 1; }
-	@set -o pipefail; vvp -n $(GATE_OUT)/reset/tb_gate_reset | tee $(GATE_OUT)/reset/run.log
-	@grep -q "^TEST gate_reset PASSED" $(GATE_OUT)/reset/run.log
+	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(1) \
+	  dv/gate/tb_gate_reset.sv >$(GATE_OUT)/$(2)/build.log 2>&1 \
+	  || { grep -v "sorry: ifnone" $(GATE_OUT)/$(2)/build.log | tail -40; echo "$(2): FAIL in the build"; exit 1; }
+	@set -o pipefail; vvp -n $(GATE_OUT)/$(2)/tb_gate_reset | tee $(GATE_OUT)/$(2)/run.log
+	@grep -q "^TEST gate_reset PASSED" $(GATE_OUT)/$(2)/run.log
+endef
+
+gate-reset: gate-netlist
+	$(call gate_reset,$(GATE_NETLIST),gate-reset)
+
+gate-reset-flat: gate-flat
+	$(call gate_reset,$(GATE_LOGIC),gate-reset-flat)

@@ -108,8 +108,9 @@ depths, mutant rows and coverage goals are unchanged.
 
 A CI run writes about 6 GB under build/ (coverage 2.2 GB, the small build 1.9 GB, the default
 top-level bench 1.0 GB and the C++ cache 0.8 GB). `.ci/run` stops at the start when less than
-10 GB are free. One earlier run, started on a disk with about 4 GB free, stopped after 15 minutes
-when two C++ compiles of a coverage bench failed without a compiler message.
+10 GB are free. One earlier run stopped after 15 minutes, on a disk that had 4.4 GB free when it
+was checked afterwards, when two C++ compiles of a coverage bench failed without a compiler
+message.
 
 The figures below were measured on the shared 8-core machine while other builds, simulations
 and two syntheses ran beside them (load average 13 to 41), so their ratios mean more than their

@@ -324,7 +324,7 @@ run, about twice the 7 GB that one flattening takes.
 |---|---|---|---|
 | Liberty functions of the logic cell models | ASAP7 RVT TT models and liberty files of the flow | Passes, 169 of 169 models proved equal in about 3 s | `make gate-cells` |
 | Reset from unknown state in Icarus: 16 cycles in reset, then 2,000 cycles, with tvalid, tready, pready, pslverr, irq and the egress credit counter checked every cycle | gk_tm small, 1_2_yosys.v of `make pnr` on commit 3960dfa | Passes, with every checked output and all 16 credit counter bits known from the last reset cycle on (0 errors) | `make gate-reset GATE_NETLIST=<file>`, bench on commit 1ce1925 |
-| Same, on the logic-only flat copy | Same, flattened by `make gate-flat` | No result yet, the run was still in progress at this commit | `make gate-reset-flat GATE_NETLIST=<file>` |
+| Same, on the logic-only flat copy | Same, flattened by `make gate-flat` | Passes with the same result as the netlist (0 errors), in 28 minutes and 4.8 GB including the 7-minute Icarus build | `make gate-reset-flat GATE_NETLIST=<file>` |
 | The `regress` top-level test in Verilator, seed 1 | Same, flattened by `make gate-flat` | Passes: 2,175 packets in, 2,063 out, 112 dropped as the model decided, 0 scoreboard errors, and the egress capture is byte for byte the capture of an RTL run of the same test and seed. The run took 1,916 s (1,194 CPU seconds, 187,980 cycles, 80 MB), after a C++ compile of 7.5 minutes on 2 jobs. This run used a flat copy from an earlier version of `make gate-flat`, in which Yosys's `proc` pass ran over the whole netlist and folded constants (296,057 NOT gates instead of 359,842) | `make gate-test GATE_NETLIST=<file>` |
 
 ### Formal

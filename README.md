@@ -325,7 +325,7 @@ run, about twice the 7 GB that one flattening takes.
 | Liberty functions of the logic cell models | ASAP7 RVT TT models and liberty files of the flow | Passes, 169 of 169 models proved equal in about 3 s | `make gate-cells` |
 | Reset from unknown state in Icarus: 16 cycles in reset, then 2,000 cycles, with tvalid, tready, pready, pslverr, irq and the egress credit counter checked every cycle | gk_tm small, 1_2_yosys.v of `make pnr` on commit 3960dfa | Passes, with every checked output and all 16 credit counter bits known from the last reset cycle on (0 errors) | `make gate-reset GATE_NETLIST=<file>`, bench on commit 1ce1925 |
 | Same, on the logic-only flat copy | Same, flattened by `make gate-flat` | Passes with the same result as the netlist (0 errors), in 28 minutes and 4.8 GB including the 7-minute Icarus build | `make gate-reset-flat GATE_NETLIST=<file>` |
-| The `regress` top-level test in Verilator, seed 1 | Same, flattened by `make gate-flat` | Passes: 2,175 packets in, 2,063 out, 112 dropped as the model decided, 0 scoreboard errors, and the egress capture is byte for byte the capture of an RTL run of the same test and seed. The run took 1,916 s (1,194 CPU seconds, 187,980 cycles, 80 MB), after a C++ compile of 7.5 minutes on 2 jobs. This run used a flat copy from an earlier version of `make gate-flat`, in which Yosys's `proc` pass ran over the whole netlist and folded constants (296,057 NOT gates instead of 359,842) | `make gate-test GATE_NETLIST=<file>` |
+| The `regress` top-level test in Verilator, seed 1 | Same, flattened by `make gate-flat` | Passes: 2,175 packets in, 2,063 out, 112 dropped as the model decided, 0 scoreboard errors, and the egress capture is byte for byte the capture of an RTL run of the same test and seed. The whole target took 60 minutes and at most 7.5 GB on a machine at a load near 20: Yosys 8 minutes, Verilator's conversion 822 s (6.9 GB), the C++ compile 12 minutes on 2 jobs and the test 1,422 s (1,264 CPU seconds for 187,980 cycles, 43 MB) | `make gate-test GATE_NETLIST=<file>` |
 
 ### Formal
 
@@ -402,7 +402,7 @@ doc/design_review.rst.
 | Specification gaps (R19, R22 to R24) | The S and F bound around the V − C raise, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
 | Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, an earlier hierarchical run after 43 minutes in ABC on the top module alone, and two runs with the area script were stopped in ABC, the second after more than 45 minutes there (`make synth UNIT=gk_sched BUILD=default SYN_ABC_AREA=1`). Two hierarchical runs of this release (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) never reached ABC. The first was stopped after 69 minutes (peak 6.0 GB), 25 of them in the clean-up pass after technology mapping, on a machine at a load of 27 to 39. The second, on the first version of the request grant restructure below, spent 29 of its 31 minutes in Yosys's state machine extraction, because that version made the last-grant register look like a state machine of 64 request inputs, and was stopped. That register is now one-hot and Yosys no longer finds a state machine in gk_sched_req. A third hierarchical run, on commit c21f370 with that fix, reached ABC after about 37 minutes of Yosys, and then mapped the modules one by one at about 15 s each (gk_sched, 18 argmin trees, then the class pickers), so the roughly 470 modules need about two hours of ABC alone. It was stopped for this release after 64 modules had been mapped in about 20 minutes of ABC, so it is a failed run and no figure. Note that the slang front end elaborates every instance as its own module, so a hierarchical run keeps about 470 modules (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees) and ABC maps each of them. The request grant is now found by a prefix OR and one OR per fill level instead of a 64-step search behind a 10-step one, and the commit pulse drives only the last select before the cost multipliers. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
 | No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis when the hold repair reached the flow's buffer limit, and a third run of gk_qmgr with the port delays referred to a virtual clock that carries the tree's insertion delay stopped there too, with a worst hold slack of −271.0 ps after 4,252 buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
-| Gate-level checks on an older netlist | The gate-level checks ran on the synthesized gk_tm small netlist of commit 3960dfa, not on the current RTL, and no routed netlist exists. A fresh synthesis of gk_tm was not run, because the synthesis slots were taken and the checks on its netlist would not have finished in the time left. The whole gate-level regress flow takes about an hour on 2 cores (Yosys 6 to 7 minutes, Verilator 14 minutes, the C++ compile 7.5 minutes and the test 32 minutes), and the flat copy that it runs on is not proved equivalent to the netlist as one design (see Layout) |
+| Gate-level checks on an older netlist | The gate-level checks ran on the synthesized gk_tm small netlist of commit 3960dfa, not on the current RTL, and no routed netlist exists. A fresh synthesis of gk_tm was not run, because the synthesis slots were taken and the checks on its netlist would not have finished in the time left. `make gate-test` takes about an hour on 2 cores of a busy machine (see Layout), most of it in the test at about 130 cycles a second and in Verilator's conversion, and the flat copy that it runs on is not proved equivalent to the netlist as one design (see Layout) |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
 | Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. A RAM or a narrower field has not been considered |
 | Release queue of gk_reorder kept in flip-flops | The 64 release queue banks of 128 × 13 bits are below the RAM wrapper's 4,096-bit limit, so they are flip-flops: 107,328 flops without reset and about 85,000 of the unit's 162,000 µm² in the hierarchical run. One register file macro per bank with one 13-bit entry per row (about 18,000 µm²) would need no write mask and adds about 220 ps of read delay, which the unit's slack covers. That change has not been made |

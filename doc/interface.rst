@@ -983,9 +983,10 @@ The credit counter is 16 bits wide and counts 64-byte units. It is zero after re
 ``credit_units_i`` in every cycle in which ``credit_valid_i`` is high, from cycle 0. A return
 in cycle t is visible to the credit check in cycle t + 1, so the first beat of a packet that
 waited only for credit is valid on ``m_axis`` in cycle t + 3 at the earliest. A return and a
-debit in the same cycle are both applied. A return that would take the counter above 65,535
-saturates it at 65,535, adds one to CREDIT_OVERFLOWS and sets the CREDIT_OVERFLOW interrupt bit.
-Each overflowing return counts once.
+debit in the same cycle are both applied, and the counter saturates only when the result of both
+is above 65,535. Such a return saturates the counter at 65,535, adds one to CREDIT_OVERFLOWS and
+sets the CREDIT_OVERFLOW interrupt bit, with the return's cycle as the event cycle. Each
+overflowing return counts once.
 
 The MAC's credit pool must hold at least 144 units, because a 9,216-byte packet starts only when
 the counter covers all of its beats. The read-ahead of the egress covers a pool of up to 256

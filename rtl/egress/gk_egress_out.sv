@@ -40,7 +40,6 @@ module gk_egress_out
 
   // Credit counter
   logic    [CREDIT_CNT_W-1:0] credit_q;
-  logic                       overflow_q;
 
   // Packet being taken from the data FIFO
   logic                       active_q;
@@ -123,15 +122,15 @@ module gk_egress_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q   <= '0;
-      overflow_q <= 1'b0;
+      credit_q <= '0;
     end else begin
-      credit_q   <= credit_left[CREDIT_CNT_W] ? '1 : credit_left[CREDIT_CNT_W-1:0];
-      overflow_q <= credit_left[CREDIT_CNT_W];
+      credit_q <= credit_left[CREDIT_CNT_W] ? '1 : credit_left[CREDIT_CNT_W-1:0];
     end
   end
 
-  assign credit_overflow_o = overflow_q;
+  // The overflow leaves in the cycle of the return, because its interrupt bit must read 1 from
+  // the next cycle on. gk_csr registers it.
+  assign credit_overflow_o = credit_left[CREDIT_CNT_W];
 
   // Build the beat sidebands
   gk_egress_beat_t  beat;

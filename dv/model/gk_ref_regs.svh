@@ -10,6 +10,7 @@
   localparam int unsigned REG_INT_STATUS = 32'h0020;
   localparam int unsigned REG_INT_ENABLE = 32'h0024;
   localparam int unsigned REG_CREDIT_OVERFLOWS = 32'h0028;
+  localparam int unsigned REG_FREE_CELLS = 32'h002c;
   localparam int unsigned REG_LINK_INV = 32'h0040;
   localparam int unsigned REG_FLOW_QUANTUM = 32'h0044;
   localparam int unsigned REG_TICK_FACTOR = 32'h0048;
@@ -195,7 +196,7 @@
     if (a == REG_COMMIT_DECISIONS) return 1'b1;
 `endif
     return a == REG_ID || a == REG_VERSION || a == REG_BUILD0 || a == REG_BUILD1 ||
-        a == REG_STATUS || a == REG_CREDIT_OVERFLOWS;
+        a == REG_STATUS || a == REG_CREDIT_OVERFLOWS || a == REG_FREE_CELLS;
   endfunction
 
   function bit mapped(int unsigned a);
@@ -274,7 +275,7 @@
         REG_COMMIT: expect_read(a, t.rdata, 0);
         REG_INT_STATUS: check_int_status(t);
         // the scoreboard checks COMMIT_DECISIONS against the decisions seen on m_axis
-        REG_STATUS, REG_CREDIT_OVERFLOWS, REG_COMMIT_DECISIONS: ;
+        REG_STATUS, REG_CREDIT_OVERFLOWS, REG_COMMIT_DECISIONS, REG_FREE_CELLS: ;
         REG_CAP_CMD: if (!t.rdata[0]) cap_idle(t);
         REG_CAP_VALUE: cap_value_read(t);
         default: expect_read(a, t.rdata, regs[a]);

@@ -1119,6 +1119,7 @@ package gk_tests_pkg;
   `include "gk_usecase_tests.svh"
   `include "gk_sched_tests.svh"
   `include "gk_reorder_tests.svh"
+  `include "gk_arrival_tests.svh"
 
   // Test selection and result
   class gk_test_runner;
@@ -1226,6 +1227,7 @@ package gk_tests_pkg;
           t = usecase_test(name);
           if (t == null) t = sched_test(name);
           if (t == null) t = reorder_test(name);
+          if (t == null) t = arrival_test(name);
           return t;
         end
       endcase

@@ -800,6 +800,62 @@
     endtask
   endclass
 
+  // STATUS.INIT_DONE, its interrupt bit and the first rise of s_axis_tready_o after each reset
+  class gk_test_init_status extends gk_test;
+    virtual task body();
+      bit [15:0] addr[4] = '{REG_STATUS, REG_STATUS, REG_INT_STATUS, REG_INT_STATUS};
+      int unsigned index[4] = '{STATUS_INIT_DONE, STATUS_INIT_DONE, INT_INIT_DONE, INT_INIT_DONE};
+      longint setup[4] = '{NUM_FLOWS, NUM_FLOWS + 1, NUM_FLOWS, NUM_FLOWS + 1};
+      bit level[4] = '{0, 1, 0, 1};
+      longint ready_want;
+      gk_apb_direct direct;
+      direct = new(env);
+
+      // The free list ends its sweep with the flow sweep where the two sizes match, and the
+      // ingress then fills its cache of free cells first
+      ready_want = NUM_CELLS < NUM_FLOWS ? NUM_FLOWS + 2 : NUM_FLOWS + 6;
+      foreach (addr[r]) begin
+        gk_apb_txn t;
+        longint ready_at;
+        env.reset();
+        ready_at = -1;
+        fork
+          begin
+            while (ready_at < 0) begin
+              @(posedge env.vif.clk);
+              if (env.vif.s_tready === 1'b1) ready_at = env.vif.cycle;
+            end
+          end
+        join_none
+        direct.edge_ending(setup[r] - 1);
+        direct.read(addr[r], t);
+        progress($sformatf("reset %0d: %04x with setup cycle %0d reads %08x", r, addr[r],
+                           t.cycle - 1 - t.wait_states, t.rdata));
+        if (t.cycle - 1 - t.wait_states != setup[r])
+          gk_log::error($sformatf("read set up in cycle %0d, wanted %0d",
+                                  t.cycle - 1 - t.wait_states, setup[r]));
+        if (t.slverr || t.rdata[index[r]] != level[r])
+          gk_log::error($sformatf("%04x bit %0d reads %0d with setup cycle %0d, expected %0d",
+                                  addr[r], index[r], t.rdata[index[r]], setup[r], level[r]));
+        while (ready_at < 0 && env.vif.cycle < ready_want + 100) env.wait_cycles(1);
+        if (ready_at != ready_want)
+          gk_log::error($sformatf("s_axis_tready_o first high in cycle %0d, expected %0d", ready_at,
+                                  ready_want));
+      end
+
+      // Traffic after the last reset
+      begin
+        gk_traffic traffic;
+        expect_all_delivered = 1;
+        traffic = new();
+        traffic.len_min = 64;
+        traffic.len_max = 2000;
+        for (int i = 0; i < 100; i++) env.source.push(traffic.next());
+        drain();
+      end
+    endtask
+  endclass
+
   // Arrival tests by name
   function automatic gk_test arrival_test(string name);
     case (name)
@@ -807,6 +863,7 @@
       "irq_credit": begin gk_test_irq_credit t = new(); return t; end
       "reg_access": begin gk_test_reg_access t = new(); return t; end
       "peak_bound": begin gk_test_peak_bound t = new(); return t; end
+      "init_status": begin gk_test_init_status t = new(); return t; end
       default: return null;
     endcase
   endfunction

@@ -175,12 +175,19 @@ the customer's requirements.
 | Longest wait from a COMMIT access to the switch to its set, same run | 2 × NUM_SLICES + 9 = 137 cycles | 134 cycles | `make tb-uc5_commit_spacing` |
 | Worst lag from fluid GPS across weight, rate and threshold commits | 18,432 bytes | 5,605 bytes | `make tb-uc5_reconfig` |
 | Drop counter reads matching the drop event FIFO rule, and the decision slots behind commit pauses | all | 32 of 32, 30 of 30 | `make tb-drops` |
+| Admission decisions matching the model, alpha 1/8 to 8 on seven slices at once with a reservation and flow caps on a full buffer | all | all (7,197 BUFFER and 287 FLOW_CAP drops in 15,294 packets, 0 scoreboard errors) | `make tb-admit_alpha` |
+| FREE_CELLS on a stalled full buffer | NUM_CELLS − 16 − cells held | exact in both rounds (346 with 7,830 cells held, 413 with 7,763) | `make tb-admit_alpha` |
+| Most bytes started by a peak-limited slice in a 65,536-cycle window against a flood | depth, refills over the window and 2,000 cycles of lead, and two maximum packets | 49,579 of 69,863 at 2 Gb/s, 109,871 of 133,185 at 5 Gb/s, 156,275 of 223,957 at 5 Gb/s with a 100,000-byte depth | `make tb-peak_bound` |
+| APB accesses checked by the register model for pslverr and read data, over holes across the map and strobe merges | 0 errors | 6,184 accesses, 0 errors | `make tb-reg_access` |
+| Cycles from an overflowing credit return to irq_o | 2 | 3 (known issue) | `make tb-irq_credit` |
 
 Every top-level figure above comes from the CI run of `.ci/run` on commit c5e3a26 at seed 1,
 except the two 100,000-packet runs of `make tb-long` (`tb-uc1_imix` and `tb-uc1_dup`), which are
 outside CI. Those two figures were measured before this release changed the scheduler's commit
 switch and the admission occupancy path, and have not been rerun since. The decision rate comes
-from the unit testbench at the small, mid and default builds.
+from the unit testbench at the small, mid and default builds. The rows of `tb-admit_alpha`,
+`tb-peak_bound`, `tb-reg_access` and `tb-irq_credit` were measured later with `make tb-<test>` at
+seed 1, and their targets are the rules of the interface specification.
 
 ### Synthesis
 

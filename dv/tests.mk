@@ -22,9 +22,9 @@ TB_TESTS := uc1_78 regs drops jumbo backpressure credit_single credit_burst rese
             uc3_share uc4_reorder uc5_reconfig uc5_commit_spacing corner_weight_drop corner_reset_traffic guarantee_full_2 \
             guarantee_full_8
 TB_TESTS += guarantee_fit_2 guarantee_fit_8 reorder_burst_release
-TB_TESTS += admit_alpha irq_credit reg_access peak_bound init_status
+TB_TESTS += admit_alpha irq_credit reg_access peak_bound init_status cap_timing
 TB_LONG_TESTS := uc1_imix uc1_dup
-TB_REDUCED_TESTS := regs drops regress reorder_burst_release admit_alpha irq_credit reg_access peak_bound init_status
+TB_REDUCED_TESTS := regs drops regress reorder_burst_release admit_alpha irq_credit reg_access peak_bound init_status cap_timing
 TB_LOOP_TESTS := gen_check loop_traffic loop_corpora loop_reset loop_meter loop_meter_stall
 TB_RUN := $(TB_PY) dv/scripts/run_tests.py --out $(TB_OUT) --seed $(TB_SEED) -j $(TB_JOBS)
 

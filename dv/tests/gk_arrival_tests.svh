@@ -856,6 +856,55 @@
     endtask
   endclass
 
+  // Cap writes that land in a stream of requests on the same flow. The cap is lowered below the
+  // flow's occupancy, so the request in the cycle the new cap takes effect decides the count.
+  class gk_test_cap_timing extends gk_test;
+    virtual task body();
+      int unsigned next_id = 3000000;
+      int unsigned trials = 9;
+      int unsigned offered[int unsigned];
+      int unsigned sent[int unsigned];
+      env.source.rate = 0.0;
+      bring_up();
+      env.sink.ready_pct = 0;
+
+      // Lower each flow's cap a few cycles apart from the last trial, so the write meets the
+      // requests at every phase of their three-cycle spacing
+      for (int unsigned trial = 0; trial < trials; trial++) begin
+        int unsigned flow;
+        int unsigned seen;
+        flow = 500 + trial;
+        seen = env.in_monitor.packets;
+        for (int i = 0; i < 40; i++) begin
+          gk_packet p;
+          p = make_packet(flow, trial % NUM_SLICES, 2, 150, next_id++);
+          p.may_drop = 1;
+          env.source.push(p);
+        end
+        offered[flow] = 40;
+        while (env.in_monitor.packets < seen + 12) env.wait_cycles(1);
+        env.wait_cycles(trial % 3);
+        regs.set_flow_cap(flow, 6);
+        while (!env.source.idle()) env.wait_cycles(10);
+        env.wait_cycles(100);
+      end
+      progress($sformatf("%0d flows capped in mid-stream with the egress stalled", trials));
+
+      env.sink.ready_pct = 100;
+      drain();
+      foreach (env.ports.delivered[i]) sent[env.ports.delivered[i].flow]++;
+      foreach (offered[flow]) begin
+        progress($sformatf("flow %0d: %0d of %0d packets sent", flow,
+                           sent.exists(flow) ? sent[flow] : 0, offered[flow]));
+        if (!sent.exists(flow) || sent[flow] == offered[flow] || sent[flow] <= 6)
+          gk_log::error($sformatf("flow %0d: the cap write did not fall inside the stream", flow));
+      end
+
+      // Restore the caps
+      foreach (offered[flow]) regs.set_flow_cap(flow, NUM_CELLS);
+    endtask
+  endclass
+
   // Arrival tests by name
   function automatic gk_test arrival_test(string name);
     case (name)
@@ -864,6 +913,7 @@
       "reg_access": begin gk_test_reg_access t = new(); return t; end
       "peak_bound": begin gk_test_peak_bound t = new(); return t; end
       "init_status": begin gk_test_init_status t = new(); return t; end
+      "cap_timing": begin gk_test_cap_timing t = new(); return t; end
       default: return null;
     endcase
   endfunction

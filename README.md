@@ -180,13 +180,15 @@ the customer's requirements.
 | Most bytes started by a peak-limited slice in a 65,536-cycle window against a flood | depth, refills over the window and 2,000 cycles of lead, and two maximum packets | 49,579 of 69,863 at 2 Gb/s, 109,871 of 133,185 at 5 Gb/s, 156,275 of 223,957 at 5 Gb/s with a 100,000-byte depth | `make tb-peak_bound` |
 | APB accesses checked by the register model for pslverr and read data, over holes across the map and strobe merges | 0 errors | 6,184 accesses, 0 errors | `make tb-reg_access` |
 | Cycles from an overflowing credit return to irq_o | 2 | 3 (known issue) | `make tb-irq_credit` |
+| STATUS.INIT_DONE and INT_STATUS bit 13 read with setup cycles NUM_FLOWS and NUM_FLOWS + 1, and the first cycle with s_axis_tready_o high, after four resets | 0, then 1, and cycle NUM_FLOWS + 2 | 0, then 1, and cycle 16,386 | `make tb-init_status` |
+| Admission decisions matching the model when a cap write lowers a flow's cap below its occupancy in a stream of requests on the flow | all | all (9 flows, 13 or 14 of 40 packets admitted, 0 scoreboard errors) | `make tb-cap_timing` |
 
 Every top-level figure above comes from the CI run of `.ci/run` on commit c5e3a26 at seed 1,
 except the two 100,000-packet runs of `make tb-long` (`tb-uc1_imix` and `tb-uc1_dup`), which are
 outside CI. Those two figures were measured before this release changed the scheduler's commit
 switch and the admission occupancy path, and have not been rerun since. The decision rate comes
 from the unit testbench at the small, mid and default builds. The rows of `tb-admit_alpha`,
-`tb-peak_bound`, `tb-reg_access` and `tb-irq_credit` were measured later with `make tb-<test>` at
+`tb-peak_bound`, `tb-reg_access`, `tb-irq_credit`, `tb-init_status` and `tb-cap_timing` were measured later with `make tb-<test>` at
 seed 1, and their targets are the rules of the interface specification.
 
 ### Synthesis

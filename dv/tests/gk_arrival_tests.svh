@@ -669,7 +669,7 @@
       map_addresses();
       progress($sformatf("%0d mapped words and %0d holes", mapped.size(), holes.size()));
 
-      // Read and write every hole, read every mapped word
+      // Read and write the holes, read every mapped word
       foreach (holes[i]) begin
         bit [31:0] data;
         regs.read(holes[i], data, 1);
@@ -711,7 +711,7 @@
 
   // Limited peak rates on backlogged slices against a flood. A slice can start no more than its
   // bucket allows in any window: the depth, the refills over the window and the lead of the
-  // decisions ahead of the link, and one overdrawn packet.
+  // decisions ahead of the link, one overdrawn packet and one more for the decision in progress.
   class gk_test_peak_bound extends gk_uc_test;
     localparam longint WINDOW = 65536;
     // Link time of 143 cells decided ahead of a first beat, rounded up

@@ -669,7 +669,7 @@
       map_addresses();
       progress($sformatf("%0d mapped words and %0d holes", mapped.size(), holes.size()));
 
-      // Read and write every hole, read every mapped word
+      // Read and write the holes, read every mapped word
       foreach (holes[i]) begin
         bit [31:0] data;
         regs.read(holes[i], data, 1);
@@ -711,7 +711,7 @@
 
   // Limited peak rates on backlogged slices against a flood. A slice can start no more than its
   // bucket allows in any window: the depth, the refills over the window and the lead of the
-  // decisions ahead of the link, and one overdrawn packet.
+  // decisions ahead of the link, one overdrawn packet and one more for the decision in progress.
   class gk_test_peak_bound extends gk_uc_test;
     localparam longint WINDOW = 65536;
     // Link time of 143 cells decided ahead of a first beat, rounded up
@@ -800,6 +800,111 @@
     endtask
   endclass
 
+  // STATUS.INIT_DONE, its interrupt bit and the first rise of s_axis_tready_o after each reset
+  class gk_test_init_status extends gk_test;
+    virtual task body();
+      bit [15:0] addr[4] = '{REG_STATUS, REG_STATUS, REG_INT_STATUS, REG_INT_STATUS};
+      int unsigned index[4] = '{STATUS_INIT_DONE, STATUS_INIT_DONE, INT_INIT_DONE, INT_INIT_DONE};
+      longint setup[4] = '{NUM_FLOWS, NUM_FLOWS + 1, NUM_FLOWS, NUM_FLOWS + 1};
+      bit level[4] = '{0, 1, 0, 1};
+      longint ready_want;
+      gk_apb_direct direct;
+      direct = new(env);
+
+      // The free list ends its sweep with the flow sweep where the two sizes match, and the
+      // ingress then fills its cache of free cells first
+      ready_want = NUM_CELLS < NUM_FLOWS ? NUM_FLOWS + 2 : NUM_FLOWS + 6;
+      foreach (addr[r]) begin
+        gk_apb_txn t;
+        longint ready_at;
+        env.reset();
+        ready_at = -1;
+        fork
+          begin
+            while (ready_at < 0) begin
+              @(posedge env.vif.clk);
+              if (env.vif.s_tready === 1'b1) ready_at = env.vif.cycle;
+            end
+          end
+        join_none
+        direct.edge_ending(setup[r] - 1);
+        direct.read(addr[r], t);
+        progress($sformatf("reset %0d: %04x with setup cycle %0d reads %08x", r, addr[r],
+                           t.cycle - 1 - t.wait_states, t.rdata));
+        if (t.cycle - 1 - t.wait_states != setup[r])
+          gk_log::error($sformatf("read set up in cycle %0d, wanted %0d",
+                                  t.cycle - 1 - t.wait_states, setup[r]));
+        if (t.slverr || t.rdata[index[r]] != level[r])
+          gk_log::error($sformatf("%04x bit %0d reads %0d with setup cycle %0d, expected %0d",
+                                  addr[r], index[r], t.rdata[index[r]], setup[r], level[r]));
+        while (ready_at < 0 && env.vif.cycle < ready_want + 100) env.wait_cycles(1);
+        if (ready_at != ready_want)
+          gk_log::error($sformatf("s_axis_tready_o first high in cycle %0d, expected %0d", ready_at,
+                                  ready_want));
+      end
+
+      // Traffic after the last reset
+      begin
+        gk_traffic traffic;
+        expect_all_delivered = 1;
+        traffic = new();
+        traffic.len_min = 64;
+        traffic.len_max = 2000;
+        for (int i = 0; i < 100; i++) env.source.push(traffic.next());
+        drain();
+      end
+    endtask
+  endclass
+
+  // Cap writes that land in a stream of requests on the same flow. The cap is lowered below the
+  // flow's occupancy, so the request in the cycle the new cap takes effect decides the count.
+  class gk_test_cap_timing extends gk_test;
+    virtual task body();
+      int unsigned next_id = 3000000;
+      int unsigned trials = 9;
+      int unsigned offered[int unsigned];
+      int unsigned sent[int unsigned];
+      env.source.rate = 0.0;
+      bring_up();
+      env.sink.ready_pct = 0;
+
+      // Lower each flow's cap a few cycles apart from the last trial, so the write meets the
+      // requests at every phase of their three-cycle spacing
+      for (int unsigned trial = 0; trial < trials; trial++) begin
+        int unsigned flow;
+        int unsigned seen;
+        flow = 500 + trial;
+        seen = env.in_monitor.packets;
+        for (int i = 0; i < 40; i++) begin
+          gk_packet p;
+          p = make_packet(flow, trial % NUM_SLICES, 2, 150, next_id++);
+          p.may_drop = 1;
+          env.source.push(p);
+        end
+        offered[flow] = 40;
+        while (env.in_monitor.packets < seen + 12) env.wait_cycles(1);
+        env.wait_cycles(trial % 3);
+        regs.set_flow_cap(flow, 6);
+        while (!env.source.idle()) env.wait_cycles(10);
+        env.wait_cycles(100);
+      end
+      progress($sformatf("%0d flows capped in mid-stream with the egress stalled", trials));
+
+      env.sink.ready_pct = 100;
+      drain();
+      foreach (env.ports.delivered[i]) sent[env.ports.delivered[i].flow]++;
+      foreach (offered[flow]) begin
+        progress($sformatf("flow %0d: %0d of %0d packets sent", flow,
+                           sent.exists(flow) ? sent[flow] : 0, offered[flow]));
+        if (!sent.exists(flow) || sent[flow] == offered[flow] || sent[flow] <= 6)
+          gk_log::error($sformatf("flow %0d: the cap write did not fall inside the stream", flow));
+      end
+
+      // Restore the caps
+      foreach (offered[flow]) regs.set_flow_cap(flow, NUM_CELLS);
+    endtask
+  endclass
+
   // Arrival tests by name
   function automatic gk_test arrival_test(string name);
     case (name)
@@ -807,6 +912,8 @@
       "irq_credit": begin gk_test_irq_credit t = new(); return t; end
       "reg_access": begin gk_test_reg_access t = new(); return t; end
       "peak_bound": begin gk_test_peak_bound t = new(); return t; end
+      "init_status": begin gk_test_init_status t = new(); return t; end
+      "cap_timing": begin gk_test_cap_timing t = new(); return t; end
       default: return null;
     endcase
   endfunction

@@ -26,6 +26,7 @@ module gk_shaper_bucket
 
   token_t tokens_q, tokens_d, rate, depth, take;
   token_t min_depth_q, depth_q, thresh_q;
+  logic [RATE_W-1:0] rate_q;
 
   assign rate  = token_t'(cfg_i.rate);
   assign depth = token_t'(cfg_i.depth) <<< RATE_FRAC_W;
@@ -33,13 +34,17 @@ module gk_shaper_bucket
 
   localparam token_t FLOOR_TOKENS = MAX_TOKENS * token_t'(FLOOR_PACKETS);
 
-  // Raise the depth to one refill plus the floor
+  // Raise the depth to one refill plus the floor. The refill adds a registered copy of the
+  // rate, because the rate comes from the configuration port too late for the token adder. A
+  // commit holds the refill for three cycles, so the copy always holds the rate in force.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rate_q      <= '0;
       min_depth_q <= '0;
       depth_q     <= '0;
       thresh_q    <= '0;
     end else begin
+      rate_q      <= cfg_i.rate;
       min_depth_q <= rate + FLOOR_TOKENS;
       depth_q     <= (depth > min_depth_q) ? depth : min_depth_q;
       thresh_q    <= depth_q - rate;
@@ -53,7 +58,7 @@ module gk_shaper_bucket
     end else if (refill_i && (tokens_q > thresh_q)) begin
       tokens_d = depth_q - take;
     end else if (refill_i) begin
-      tokens_d = tokens_q + rate - take;
+      tokens_d = tokens_q + token_t'(rate_q) - take;
     end else begin
       tokens_d = tokens_q - take;
     end
@@ -86,6 +91,9 @@ module gk_shaper_bucket
       level_o = {whole[LEVEL_W-2:0], tokens_q[RATE_FRAC_W-1:0] != '0};
     end
   end
+
+  // Every refill adds the rate in force
+  `GK_ASSERT(refill_rate_a, refill_i && !fill_i && !unlimited_i |-> rate_q == cfg_i.rate)
 
   // Tokens stay above one packet of debt
   `GK_ASSERT(bucket_floor_a, unlimited_i || fill_i || (tokens_q >= -MAX_TOKENS))

@@ -364,11 +364,11 @@ doc/design_review.rst.
 | `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,730 bytes against 1,014,784 and 243,847 against 246,784 in a 65,536-cycle window. Their rates add up to 100 Gb/s of packet bytes, more than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The specification now requires committed rates that fit the link in packet bytes (see Shaper in doc/interface.rst), so these two runs lie outside it and stay in the suite as listed failures. At that limit `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass. The scheduler unit testbench's case commit_floor_8 (eight slices whose committed rates fill the link) reports the same shortfall as a known issue of the bench (1 error, `make unit-sched`) |
 | `tb-guarantee_fit_2` and `tb-guarantee_fit_8` fail at other seeds | At seed 1, which CI runs, two 49.35 Gb/s slices get at least 1,001,637 bytes in a 65,536-cycle window against 1,001,468, a margin of 169 bytes, and eight 12.34 Gb/s slices 243,847 against 243,456. At seed 2 the least windows are 1,000,245 (3 of 1,237 short) and 242,594 (1 of 1,096 short), and at seed 3 guarantee_fit_2 gets 1,000,914 (3 of 1,230 short), with `make tb-guarantee_fit_2 TB_SEED=2` and so on. The reference model's Selection rules alone, on the same released packets, meet the bound at these seeds (least 1,002,422, 1,002,317 and 245,459), so the design falls below its own rules by up to 2.2 kB. In the short windows the link is busy in every cycle and the other committed slices take the difference. A replay from the ports finds 11 to 15 decisions between committed slices in the order opposite to the rules, but it cannot see when a head was fetched, so none is a proven fault. Two causes are not separated: a slice gains tokens while it waits for its next decision, and COMMIT_INV_RATE rounds to 17 at 49.35 Gb/s (16.6 exactly), so D runs ahead of the committed rate and is reset to now at every win. The seed 2 and 3 failures are listed in dv/tests/known_issues.txt with the seed |
 | Specification gaps (R19, R22 to R24) | The S and F bound around the V − C raise, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, an earlier hierarchical run after 43 minutes in ABC on the top module alone, and two runs with the area script were stopped in ABC, the second after more than 45 minutes there (`make synth UNIT=gk_sched BUILD=default SYN_ABC_AREA=1`). Two hierarchical runs of this release (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) never reached ABC. The first was stopped after 69 minutes (peak 6.0 GB), 25 of them in the clean-up pass after technology mapping, on a machine at a load of 27 to 39. The second, on the first version of the request grant restructure below, spent 29 of its 31 minutes in Yosys's state machine extraction, because that version made the last-grant register look like a state machine of 64 request inputs, and was stopped. That register is now one-hot and Yosys no longer finds a state machine in gk_sched_req. A third hierarchical run, on commit c21f370 with that fix, reached ABC after about 37 minutes of Yosys, and then mapped the modules one by one at about 15 s each (gk_sched, 18 argmin trees, then the class pickers), so the roughly 470 modules need about two hours of ABC alone. It was stopped for this release after 64 modules had been mapped in about 20 minutes of ABC, so it is a failed run and no figure. Note that the slang front end elaborates every instance as its own module, so a hierarchical run keeps about 470 modules (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees) and ABC maps each of them. The request grant is now found by a prefix OR and one OR per fill level instead of a 64-step search behind a 10-step one, and the commit pulse drives only the last select before the cost multipliers. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
+| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. The best figure on record is at the mid build, on the selection loop of this release (`make synth UNIT=gk_sched BUILD=mid` on commit 4f206ba): 542,020 cells, 59,991 flops, 39,539 buffers added, worst setup slack −40.1 ps and +78.8 ps between registers. All six failing endpoints are cap bucket tokens, reached from the rate field of the configuration port through the 35-bit refill adder (42 levels). The refill now adds a registered copy of the rate, and that change has not been synthesized yet. Before this release's scheduler changes the mid figure was −55.2 ps. At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, and two flat runs with the area script (`SYN_ABC_AREA=1`) were stopped there too. A hierarchical run (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) keeps about 470 modules, because the slang front end elaborates every instance as its own module (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees), and ABC maps them one by one. The first such run was stopped after 69 minutes in Yosys's clean-up after technology mapping (peak 6.0 GB). The second spent 29 of its 31 minutes in state machine extraction, because the last-grant register looked like a state machine of 64 request inputs. That register is now one-hot. The third, on commit c21f370, was stopped after ABC had mapped 64 modules in about 20 minutes. The fourth, on commit f0e474a, reached ABC after about 35 minutes, mapped the argmin trees and class pickers at about 20 s each, and then took about one minute per head FIFO, so ABC alone needs more than two hours |
 | No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis when the hold repair reached the flow's buffer limit, and a third run of gk_qmgr with the port delays referred to a virtual clock that carries the tree's insertion delay stopped there too, with a worst hold slack of −271.0 ps after 4,252 buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level test not run | The `regress` test on the gk_tm netlist in Verilator did not finish building in 60 minutes and was stopped, and no routed netlist exists to check |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
-| Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. A RAM or a narrower field has not been considered |
+| Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. The head FIFO slots are the largest part of the unit. In the mid-build netlist of commit 4f206ba they hold 38,880 of its 59,991 flops (243 bits in each of 160 slots), of which the second field takes 14,400. At the default build the 640 slots of 249 bits hold 159,360 flops. A RAM or a narrower field has not been considered |
 | Release queue of gk_reorder kept in flip-flops | The 64 release queue banks of 128 × 13 bits are below the RAM wrapper's 4,096-bit limit, so they are flip-flops: 107,328 flops without reset and about 85,000 of the unit's 162,000 µm² in the hierarchical run. One register file macro per bank with one 13-bit entry per row (about 18,000 µm²) would need no write mask and adds about 220 ps of read delay, which the unit's slack covers. That change has not been made |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Induction (abc pdr) did not close the release order. No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |
 | Drop event FIFO bound not reached | The specification bounds the wait of a drop event in a full FIFO at 65 cycles plus counter reads, but `tb-drops` reaches waits of 14 cycles only, because ingress backpressure keeps the FIFO from filling from the ports |

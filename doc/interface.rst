@@ -797,9 +797,9 @@ has reached it while the slice is outside the committed tier. The D of a slice t
 committed tier is not limited from below, so the committed rates you set must add up to no more
 than the link rate in packet bytes. Because the MAC spends 20 bytes of preamble and gap on every
 packet, that is the line rate times L / (L + 20), where L is the length of the shortest packet that
-a committed slice sends. The committed guarantee is given for rates within that sum. At the sum
-itself it can be missed, because committed slices that all hold tokens are ordered by key, and the
-key does not follow their tokens. At a win D is clamped to now whenever it leads now, which it does
+a committed slice sends. The committed guarantee is given for rates within that sum, except at the
+sum itself, where it can be missed because committed slices that all hold tokens are ordered by
+key, and the key does not follow their tokens. At a win D is clamped to now whenever it leads now, which it does
 when COMMIT_INV_RATE is rounded up or the slice is served above its rate. A slice can then fall
 more than one maximum packet short of its rate in a 65,536-cycle window. A newly fetched head at an
 empty slice competes from the decision after the next one.

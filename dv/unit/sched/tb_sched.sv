@@ -1298,6 +1298,72 @@ module tb_sched;
     finish_test(ok, committed > 1);
   endtask
 
+  // Two committed slices whose rates fill the link, at a rate where COMMIT_INV_RATE rounds up
+  task automatic test_commit_fit();
+    bit ok;
+    real rate;
+    longint quarter[2][$];
+    longint last[2];
+    start_test("commit_fit_2");
+    set_defaults();
+    use_link();
+
+    // Take 15.42 bytes per cycle, where 256 / rate is 16.6 and the register holds 17
+    rate = real'(int'(15.42 * 8.0 * 4096.0)) / (8.0 * 4096.0);
+    link_bytes_per_cycle = 2.0 * rate;
+    for (int s = 0; s < N; s++) begin
+      if (s < 2) begin
+        slice_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
+        slice_cfg[s].commit.depth = '0;
+        slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+        slice_cfg[s].inv_weight = inv_for_weight(1);
+        len_min[s] = 1518;
+        len_max[s] = MAX_PKT_BYTES;
+        backlog_target[s][2 + s % 6] = 8;
+      end else begin
+        len_min[s] = 256;
+        len_max[s] = MAX_PKT_BYTES;
+        backlog_target[s][2] = 4;
+      end
+    end
+    set_link_inv();
+    reset_all();
+
+    // Measure every slice in quarter windows after the buckets have settled
+    run_cycles(16384);
+    for (int s = 0; s < 2; s++) last[s] = served_bytes[s];
+    for (int k = 0; k < 12; k++) begin
+      run_cycles(65536 / 4);
+      for (int s = 0; s < 2; s++) begin
+        quarter[s].push_back(served_bytes[s] - last[s]);
+        last[s] = served_bytes[s];
+      end
+    end
+
+    // Compare the least window with the committed bytes less one packet
+    ok = 1'b1;
+    for (int s = 0; s < 2; s++) begin
+      longint least;
+      least = -1;
+      for (int k = 0; k + 4 <= quarter[s].size(); k++) begin
+        longint sum;
+        sum = quarter[s][k] + quarter[s][k+1] + quarter[s][k+2] + quarter[s][k+3];
+        if (least < 0 || sum < least) least = sum;
+      end
+      $display("[%0d] slice %0d committed %0.2f bytes per cycle, inverse %0d: least bytes in a 65,536-cycle window %0d, owed %0.0f",
+               cycle, s, rate, slice_cfg[s].commit_inv_rate, least, rate * 65536.0 - MAX_PKT_BYTES);
+      if (real'(least) < rate * 65536.0 - MAX_PKT_BYTES) begin
+        ok = 1'b0;
+        fail($sformatf("slice %0d short of its committed bytes", s));
+      end
+    end
+    drain();
+
+    // The committed key does not follow the tokens once D is clamped to now, so a slice can fall
+    // short at rates that fill the link. This is a known issue of the Selection rules.
+    finish_test(ok, 1'b1);
+  endtask
+
   // Class 0 under a rate cap while class 2 floods the same slice
   task automatic test_capped();
     bit ok;
@@ -1803,6 +1869,7 @@ module tb_sched;
       test_commit_floor(2);
       test_commit_floor(N);
     end
+    if (only == "" || only == "commit_fit") test_commit_fit();
     if (only == "" || only == "peak") test_peak_limited(1'b0);
     if (only == "" || only == "peak_held") test_peak_limited(1'b1);
     if (known_issues != 0) $display("%0d known issues", known_issues);

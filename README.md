@@ -185,7 +185,7 @@ the customer's requirements.
 | FREE_CELLS on a stalled full buffer | NUM_CELLS − 16 − cells held | exact in both rounds (346 with 7,830 cells held, 413 with 7,763) | `make tb-admit_alpha` |
 | Most bytes started by a peak-limited slice in a 65,536-cycle window against a flood | depth, refills over the window and 2,000 cycles of lead, and two maximum packets | 49,579 of 69,863 at 2 Gb/s, 109,871 of 133,185 at 5 Gb/s, 156,275 of 223,957 at 5 Gb/s with a 100,000-byte depth | `make tb-peak_bound` |
 | APB accesses checked by the register model for pslverr and read data, over holes across the map and strobe merges | 0 errors | 6,184 accesses, 0 errors | `make tb-reg_access` |
-| Cycles from an overflowing credit return to irq_o | 2 | 3 (known issue) | `make tb-irq_credit` |
+| Cycles from an overflowing credit return to irq_o, and to the INT_STATUS bit | 2 and 1 | 2 and 1 (3 and 2 before the credit overflow fix in gk_egress) | `make tb-irq_credit` |
 | STATUS.INIT_DONE and INT_STATUS bit 13 read with setup cycles NUM_FLOWS and NUM_FLOWS + 1, and the first cycle with s_axis_tready_o high, after four resets | 0, then 1, and cycle NUM_FLOWS + 2 | 0, then 1, and cycle 16,386 | `make tb-init_status` |
 | Admission decisions matching the model when a cap write lowers a flow's cap below its occupancy in a stream of requests on the flow | all | all (9 flows, 13 or 14 of 40 packets admitted, 0 scoreboard errors) | `make tb-cap_timing` |
 

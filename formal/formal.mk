@@ -1,9 +1,11 @@
 # Formal proofs and their properties in simulation
 FORMAL_OUT = $(abspath $(OUT))/formal
-FORMAL_SBY = $(sort $(wildcard formal/*/*.sby))
+# The induction of the reorder decision order runs past the CI budget, so it has its own target
+FORMAL_LONG_SBY = formal/reorder/gk_reorder_job.sby
+FORMAL_SBY = $(filter-out $(FORMAL_LONG_SBY),$(sort $(wildcard formal/*/*.sby)))
 FORMAL_SIM_DEFS = $(BUILD_DEFS_small)
 
-.PHONY: formal formal-proofs formal-sim $(FORMAL_PROOFS)
+.PHONY: formal formal-proofs formal-sim formal-long $(FORMAL_PROOFS) $(FORMAL_LONG_PROOFS)
 
 formal: formal-proofs formal-sim
 
@@ -18,8 +20,15 @@ formal-proofs: $(FORMAL_PROOFS)
 	@test -n "$(FORMAL_SBY)" || { echo "formal: no .sby files found"; exit 1; }
 	@echo "formal: all $(words $(FORMAL_SBY)) proofs passed"
 
-$(FORMAL_PROOFS): formal-proof-%:
-	@set -e; sby_file=$(filter %/$*.sby,$(FORMAL_SBY)); unit=$$(basename $$(dirname $$sby_file)); \
+# Run the proofs kept out of CI
+FORMAL_LONG_PROOFS = $(addprefix formal-proof-,$(notdir $(FORMAL_LONG_SBY:.sby=)))
+
+formal-long: $(FORMAL_LONG_PROOFS)
+	@echo "formal-long: all $(words $(FORMAL_LONG_SBY)) proofs passed"
+
+$(FORMAL_PROOFS) $(FORMAL_LONG_PROOFS): formal-proof-%:
+	@set -e; sby_file=$(filter %/$*.sby,$(FORMAL_SBY) $(FORMAL_LONG_SBY)); \
+	unit=$$(basename $$(dirname $$sby_file)); \
 	mkdir -p $(FORMAL_OUT)/$$unit; \
 	echo "formal: $$sby_file"; start=$$(date +%s); \
 	if (cd $$(dirname $$sby_file) && sby -f -j 2 --prefix $(FORMAL_OUT)/$$unit/$* $*.sby \

@@ -296,16 +296,17 @@ netlist exists.
 
 `make formal` runs the proofs side by side. Each is described in formal/README.rst. Both
 invariant checkers are also bound into every top-level test as concurrent assertions. The run
-times are wall-clock times on the shared machine, which was loaded by other work.
+times come from one `make -j2 formal` of 1,215 s at a load average of 12 to 23 on the shared
+machine, above the 15-minute aim for CI.
 
 | Property | Harness and sizes | Engine, mode and result | Run time | Make target |
 |---|---|---|---|---|
-| Free, held and queued cells add up to NUM_CELLS | gk_bufmgr, gk_reorder and gk_qmgr at 8 cells, 4 flows, 2 contexts, a 4-number window | smtbmc bitwuzla, bmc of 23 steps, passes; covers reach a full buffer (step 19), a sequence wrap (17) and a window advance (19) | 263 s | `make formal` |
-| Each context releases every number at most once, in serial order | gk_reorder with its pipeline, forwarding and release queue at 2 contexts, 8 cells, a 4-number window | smtbmc bitwuzla, bmc of 18 steps, passes; covers reach every cell inside the unit (12), a wrap (17) and a window advance (17) | 48 s | `make formal` |
-| The release queue lets every job entry out once, in the order of the jobs | gk_reorder_relq with a reference queue at 8 cells, a 4-number window | smtbmc bitwuzla, k-induction of depth 4, passes (unbounded); covers reach a full queue (4) | 297 s (95 s of CPU) | `make formal` |
+| Free, held and queued cells add up to NUM_CELLS | gk_bufmgr, gk_reorder and gk_qmgr at 8 cells, 4 flows, 2 contexts, a 4-number window | smtbmc bitwuzla, bmc of 23 steps, passes; covers reach a full buffer (step 19), a sequence wrap (17) and a window advance (19) | 837 s | `make formal` |
+| Each context releases every number at most once, in serial order | gk_reorder with its pipeline, forwarding and release queue at 2 contexts, 8 cells, a 4-number window | smtbmc bitwuzla, bmc of 18 steps, passes; covers reach every cell inside the unit (12), a wrap (17) and a window advance (17) | 84 s | `make formal` |
+| The release queue lets every job entry out once, in the order of the jobs | gk_reorder_relq with a reference queue at 8 cells, a 4-number window | smtbmc bitwuzla, k-induction of depth 4, passes (unbounded); covers reach a full queue (4) | 113 s | `make formal` |
 | The decision stage writes each context's release jobs in serial order | gk_reorder with its input FIFO, pipeline and forwarding at 2 contexts, 8 cells, a 4-number window | smtbmc bitwuzla, k-induction of depth 2, undecided (no pass) | stopped after 50 min | `make formal-long` |
-| Classification keeps slot E free and releases only held numbers | gk_reorder's scan and decision logic on one row, small build, 64-number window | smtbmc bitwuzla, bmc of 8 steps, passes | 543 s | `make formal` |
-| Buffer manager forwarding, handshakes, cell count and single allocation | gk_bufmgr at 8 cells | abc pdr proves forwarding and handshakes (unbounded), abc bmc3 the cell count and allocation to 17 steps, passes | 167 s | `make formal` |
+| Classification keeps slot E free and releases only held numbers | gk_reorder's scan and decision logic on one row, small build, 64-number window | smtbmc bitwuzla, bmc of 8 steps, passes | 1,084 s | `make formal` |
+| Buffer manager forwarding, handshakes, cell count and single allocation | gk_bufmgr at 8 cells | abc pdr proves forwarding and handshakes (unbounded), abc bmc3 the cell count and allocation to 17 steps, passes | 178 s | `make formal` |
 
 The Murphi models (`make model`) pass at 2 contexts, 3-bit sequence numbers and a 2-slot window.
 
@@ -374,6 +375,6 @@ doc/design_review.rst.
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
 | Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. A RAM or a narrower field has not been considered |
 | Release queue of gk_reorder kept in flip-flops | The 64 release queue banks of 128 × 13 bits are below the RAM wrapper's 4,096-bit limit, so they are flip-flops: 107,328 flops without reset and about 85,000 of the unit's 162,000 µm² in the hierarchical run. One register file macro per bank with one 13-bit entry per row (about 18,000 µm²) would need no write mask and adds about 220 ps of read delay, which the unit's slack covers. That change has not been made |
-| Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Of release order, only the release queue's part is proved for every depth (k-induction). The k-induction of the decision stage's part found seven counterexamples to induction, each closed by an invariant, and then did not return (undecided, `make formal-long`). No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |
+| Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Of release order, only the release queue's part is proved for every depth (k-induction). The k-induction of the decision stage's part found seven counterexamples to induction, each closed by an invariant, and then did not return (undecided, `make formal-long`). No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation. `make -j2 formal` took 1,215 s at a load average of 12 to 23, above the 15-minute aim, of which the classification proof took 1,084 s |
 | Drop event FIFO bound not reached | The specification bounds the wait of a drop event in a full FIFO at 65 cycles plus counter reads, but `tb-drops` reaches waits of 14 cycles only, because ingress backpressure keeps the FIFO from filling from the ports |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |

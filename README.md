@@ -227,7 +227,7 @@ conservative. gk_sched with gk_shaper is not in this table (see Known issues).
 | gk_admit | `make synth UNIT=gk_admit BUILD=default` | 69,076 | 4,586 | 8,158 | 0 | +713.6 ps | +954.4 ps |
 | gk_bufmgr | `make synth UNIT=gk_bufmgr BUILD=default` | 150,718 | 681 | 10,690 | 0 | +624.1 ps | +1,425.3 ps |
 | gk_qmgr | `make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1` | 122,322 | 15,941 | 19,572 | 0 | +624.1 ps | +1,157.2 ps |
-| gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,161 | 4,194 | 2,736 | 0 | +668.8 ps | +1,561.1 ps |
+| gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,100 | 4,193 | 2,731 | 0 | +382.4 ps | +1,592.4 ps |
 | gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,851 | 46,459 | 10,873 | 0 | +477.2 ps | +1,424.3 ps |
 | gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1` | 794,564 | 126,196 | 33,565 | 0 | +534.1 ps | +534.1 ps |
 | gk_ingress | `make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1` | 42,711 | 7,928 | 4,632 | 0 | +896.2 ps | +941.8 ps |
@@ -244,9 +244,11 @@ one unit. gk_egress is mostly its 512-bit data path. Most flops of gk_reorder ha
 run), which the RAM wrapper keeps as flip-flops because each bank is below 4,096 bits. Its worst
 path runs from a context row read register through the scan stage's held-cell sums (53 levels).
 
-The gk_csr figure was measured on commit 58c0161 and the gk_reorder figure on commit c72e8cd. An
+The gk_csr figure was measured on commit 58c0161, the gk_reorder figure on commit c72e8cd and
+the gk_egress figure on commit ba163f2, where the credit overflow leaves gk_egress in the cycle of
+the return and its worst path runs from `credit_valid_i` to `credit_overflow_o` (14 levels). An
 earlier source of gk_reorder (commit be27384), before the tree search of the first free slot and
-the Kogge-Stone sums, gave +144.7 ps over 73 levels in the same run. The gk_admit, gk_bufmgr, gk_qmgr, gk_egress and
+the Kogge-Stone sums, gave +144.7 ps over 73 levels in the same run. The gk_admit, gk_bufmgr, gk_qmgr and
 gk_ingress figures were measured on earlier commits, but the RTL of those units (their own folder
 and rtl/common) is the same in commit 58c0161, so the figures hold for it. For gk_bufmgr this rests
 on the commit history of the two folders, because its run kept no copy of its sources.

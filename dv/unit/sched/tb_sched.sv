@@ -1869,9 +1869,9 @@ module tb_sched;
       test_commit_floor(2);
       test_commit_floor(N);
     end
-    if (only == "" || only == "commit_fit") test_commit_fit();
     if (only == "" || only == "peak") test_peak_limited(1'b0);
     if (only == "" || only == "peak_held") test_peak_limited(1'b1);
+    if (only == "" || only == "commit_fit") test_commit_fit();
     if (known_issues != 0) $display("%0d known issues", known_issues);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

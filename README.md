@@ -79,6 +79,7 @@ The first top-level test installs scapy from PyPI into `build/venv`.
 | `make tb-<test>` | One top-level test at `BUILD` (for example `make tb-uc1_78`) |
 | `make tb-long` | The 100,000-packet use case 1 runs with mixed sizes, and with duplicates and late packets |
 | `make formal` | SymbiYosys proofs side by side, and the buffer manager's proof properties in its unit testbench |
+| `make formal-long` | The k-induction of the reorder decision order, outside CI (undecided, see formal/README.rst) |
 | `make coverage` | Line, branch and cover-point coverage of the unit testbenches and the top-level suite at the small build |
 | `make mutants` | Every row of the mutant table against its unit testbench, with the equivalence proof of each proved waiver |
 | `make mutant-eqy ID=<id>` | The eqy equivalence proof of one row |
@@ -181,12 +182,21 @@ the customer's requirements.
 | Longest wait from a COMMIT access to the switch to its set, same run | 2 × NUM_SLICES + 9 = 137 cycles | 134 cycles | `make tb-uc5_commit_spacing` |
 | Worst lag from fluid GPS across weight, rate and threshold commits | 18,432 bytes | 5,605 bytes | `make tb-uc5_reconfig` |
 | Drop counter reads matching the drop event FIFO rule, and the decision slots behind commit pauses | all | 32 of 32, 30 of 30 | `make tb-drops` |
+| Admission decisions matching the model, alpha 1/8 to 8 on seven slices at once with a reservation and flow caps on a full buffer | all | all (7,197 BUFFER and 287 FLOW_CAP drops in 15,294 packets, 0 scoreboard errors) | `make tb-admit_alpha` |
+| FREE_CELLS on a stalled full buffer | NUM_CELLS − 16 − cells held | exact in both rounds (346 with 7,830 cells held, 413 with 7,763) | `make tb-admit_alpha` |
+| Most bytes started by a peak-limited slice in a 65,536-cycle window against a flood | depth, refills over the window and 2,000 cycles of lead, and two maximum packets | 49,579 of 69,863 at 2 Gb/s, 109,871 of 133,185 at 5 Gb/s, 156,275 of 223,957 at 5 Gb/s with a 100,000-byte depth | `make tb-peak_bound` |
+| APB accesses checked by the register model for pslverr and read data, over holes across the map and strobe merges | 0 errors | 6,184 accesses, 0 errors | `make tb-reg_access` |
+| Cycles from an overflowing credit return to irq_o, and to the INT_STATUS bit | 2 and 1 | 2 and 1 (3 and 2 before the credit overflow fix in gk_egress) | `make tb-irq_credit` |
+| STATUS.INIT_DONE and INT_STATUS bit 13 read with setup cycles NUM_FLOWS and NUM_FLOWS + 1, and the first cycle with s_axis_tready_o high, after four resets | 0, then 1, and cycle NUM_FLOWS + 2 | 0, then 1, and cycle 16,386 | `make tb-init_status` |
+| Admission decisions matching the model when a cap write lowers a flow's cap below its occupancy in a stream of requests on the flow | all | all (9 flows, 13 or 14 of 40 packets admitted, 0 scoreboard errors) | `make tb-cap_timing` |
 
 Every top-level figure above comes from the CI run of `.ci/run` on commit c5e3a26 at seed 1,
 except the two 100,000-packet runs of `make tb-long` (`tb-uc1_imix` and `tb-uc1_dup`), which are
 outside CI. Those two figures were measured before this release changed the scheduler's commit
 switch and the admission occupancy path, and have not been rerun since. The decision rate comes
-from the unit testbench at the small, mid and default builds.
+from the unit testbench at the small, mid and default builds. The rows of `tb-admit_alpha`,
+`tb-peak_bound`, `tb-reg_access`, `tb-irq_credit`, `tb-init_status` and `tb-cap_timing` were measured later with `make tb-<test>` at
+seed 1, and their targets are the rules of the interface specification.
 
 ### Synthesis
 
@@ -217,7 +227,7 @@ conservative. gk_sched with gk_shaper is not in this table (see Known issues).
 | gk_admit | `make synth UNIT=gk_admit BUILD=default` | 69,076 | 4,586 | 8,158 | 0 | +713.6 ps | +954.4 ps |
 | gk_bufmgr | `make synth UNIT=gk_bufmgr BUILD=default` | 150,718 | 681 | 10,690 | 0 | +624.1 ps | +1,425.3 ps |
 | gk_qmgr | `make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1` | 122,322 | 15,941 | 19,572 | 0 | +624.1 ps | +1,157.2 ps |
-| gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,161 | 4,194 | 2,736 | 0 | +668.8 ps | +1,561.1 ps |
+| gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,100 | 4,193 | 2,731 | 0 | +382.4 ps | +1,592.4 ps |
 | gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,851 | 46,459 | 10,873 | 0 | +477.2 ps | +1,424.3 ps |
 | gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1` | 794,564 | 126,196 | 33,565 | 0 | +534.1 ps | +534.1 ps |
 | gk_ingress | `make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1` | 42,711 | 7,928 | 4,632 | 0 | +896.2 ps | +941.8 ps |
@@ -234,9 +244,11 @@ one unit. gk_egress is mostly its 512-bit data path. Most flops of gk_reorder ha
 run), which the RAM wrapper keeps as flip-flops because each bank is below 4,096 bits. Its worst
 path runs from a context row read register through the scan stage's held-cell sums (53 levels).
 
-The gk_csr figure was measured on commit 58c0161 and the gk_reorder figure on commit c72e8cd. An
+The gk_csr figure was measured on commit 58c0161, the gk_reorder figure on commit c72e8cd and
+the gk_egress figure on commit ba163f2, where the credit overflow leaves gk_egress in the cycle of
+the return and its worst path runs from `credit_valid_i` to `credit_overflow_o` (14 levels). An
 earlier source of gk_reorder (commit be27384), before the tree search of the first free slot and
-the Kogge-Stone sums, gave +144.7 ps over 73 levels in the same run. The gk_admit, gk_bufmgr, gk_qmgr, gk_egress and
+the Kogge-Stone sums, gave +144.7 ps over 73 levels in the same run. The gk_admit, gk_bufmgr, gk_qmgr and
 gk_ingress figures were measured on earlier commits, but the RTL of those units (their own folder
 and rtl/common) is the same in commit 58c0161, so the figures hold for it. For gk_bufmgr this rests
 on the commit history of the two folders, because its run kept no copy of its sources.
@@ -330,14 +342,18 @@ run, about twice the 7 GB that one flattening takes.
 ### Formal
 
 `make formal` runs the proofs side by side. Each is described in formal/README.rst. Both
-invariant checkers are also bound into every top-level test as concurrent assertions.
+invariant checkers are also bound into every top-level test as concurrent assertions. The run
+times come from one `make -j2 formal` of 1,215 s at a load average of 12 to 23 on the shared
+machine, above the 15-minute aim for CI.
 
-| Property | Harness and sizes | Mode and depth | Make target |
-|---|---|---|---|
-| Free, held and queued cells add up to NUM_CELLS | gk_bufmgr, gk_reorder and gk_qmgr at 8 cells, 4 flows, 2 contexts, a 4-number window | bmc, 23 steps, passes; covers reach a full buffer (step 19), a sequence wrap (17) and a window advance (19) | `make formal` |
-| Each context releases every number at most once, in serial order | gk_reorder with its pipeline, forwarding and release queue at 2 contexts, 8 cells, a 4-number window | bmc, 18 steps, passes; covers reach every cell inside the unit (12), a wrap (17) and a window advance (17) | `make formal` |
-| Classification keeps slot E free and releases only held numbers | gk_reorder's scan and decision logic on one row, small build, 64-number window | bmc, 8 steps, passes | `make formal` |
-| Buffer manager forwarding, handshakes, cell count and single allocation | gk_bufmgr at 8 cells | forwarding and handshakes by induction, cell count and allocation bmc to 17 steps, passes | `make formal` |
+| Property | Harness and sizes | Engine, mode and result | Run time | Make target |
+|---|---|---|---|---|
+| Free, held and queued cells add up to NUM_CELLS | gk_bufmgr, gk_reorder and gk_qmgr at 8 cells, 4 flows, 2 contexts, a 4-number window | smtbmc bitwuzla, bmc of 23 steps, passes; covers reach a full buffer (step 19), a sequence wrap (17) and a window advance (19) | 837 s | `make formal` |
+| Each context releases every number at most once, in serial order | gk_reorder with its pipeline, forwarding and release queue at 2 contexts, 8 cells, a 4-number window | smtbmc bitwuzla, bmc of 18 steps, passes; covers reach every cell inside the unit (12), a wrap (17) and a window advance (17) | 84 s | `make formal` |
+| The release queue lets every job entry out once, in the order of the jobs | gk_reorder_relq with a reference queue at 8 cells, a 4-number window | smtbmc bitwuzla, k-induction of depth 4, passes (unbounded); covers reach a full queue (4) | 113 s | `make formal` |
+| The decision stage writes each context's release jobs in serial order | gk_reorder with its input FIFO, pipeline and forwarding at 2 contexts, 8 cells, a 4-number window | smtbmc bitwuzla, k-induction of depth 2, undecided (no pass) | stopped after 50 min | `make formal-long` |
+| Classification keeps slot E free and releases only held numbers | gk_reorder's scan and decision logic on one row, small build, 64-number window | smtbmc bitwuzla, bmc of 8 steps, passes | 1,084 s | `make formal` |
+| Buffer manager forwarding, handshakes, cell count and single allocation | gk_bufmgr at 8 cells | abc pdr proves forwarding and handshakes (unbounded), abc bmc3 the cell count and allocation to 17 steps, passes | 178 s | `make formal` |
 
 The Murphi models (`make model`) pass at 2 contexts, 3-bit sequence numbers and a 2-slot window.
 
@@ -398,14 +414,14 @@ doc/design_review.rst.
 |---|---|
 | `tb-uc3_share` fails | With weights 1 to 4,095 the weight-21 slice 23 falls 20,129 bytes behind fluid GPS against a bound of 18,432 (5 of 27,749 checks over, `make tb-uc3_share`, seed 1). The reference model's Selection rules alone, run on the same released packets, fall 21,541 to 25,912 bytes behind, so the bound does not follow from the specification's own rules: V advances by LINK_INV, which counts the weights of every slice, while fluid GPS shares the work among the slices that hold packets only. Advancing V by the weights of the slices that hold a packet keeps the model within 14,626 to 17,541 bytes. Neither the specification nor the design has that rule yet. At seed 2 the test passes (15,385 bytes). At seed 3 the first phase is 21,039 bytes behind, where the rules alone stay within 15,328, and the second phase (weight 63 with 78-byte packets against weight 1 with 9,216-byte packets) is 22,701 bytes behind (1,780 of 117,137 checks over). A likely reading of the second phase, not proved, is that the slice keeps an S from the first phase, where it had weight 1, while the fluid reference catches it up while the link drains |
 | `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,730 bytes against 1,014,784 and 243,847 against 246,784 in a 65,536-cycle window. Their rates add up to 100 Gb/s of packet bytes, more than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The specification now requires committed rates that fit the link in packet bytes (see Shaper in doc/interface.rst), so these two runs lie outside it and stay in the suite as listed failures. At that limit `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass. The scheduler unit testbench's case commit_floor_8 (eight slices whose committed rates fill the link) reports the same shortfall as a known issue of the bench (1 error, `make unit-sched`) |
-| `tb-guarantee_fit_2` and `tb-guarantee_fit_8` fail at other seeds | At seed 1, which CI runs, two 49.35 Gb/s slices get at least 1,001,637 bytes in a 65,536-cycle window against 1,001,468, a margin of 169 bytes, and eight 12.34 Gb/s slices 243,847 against 243,456. At seed 2 the least windows are 1,000,245 (3 of 1,237 short) and 242,594 (1 of 1,096 short), and at seed 3 guarantee_fit_2 gets 1,000,914 (3 of 1,230 short), with `make tb-guarantee_fit_2 TB_SEED=2` and so on. The reference model's Selection rules alone, on the same released packets, meet the bound at these seeds (least 1,002,422, 1,002,317 and 245,459), so the design falls below its own rules by up to 2.2 kB. In the short windows the link is busy in every cycle and the other committed slices take the difference. A replay from the ports finds 11 to 15 decisions between committed slices in the order opposite to the rules, but it cannot see when a head was fetched, so none is a proven fault. Two causes are not separated: a slice gains tokens while it waits for its next decision, and COMMIT_INV_RATE rounds to 17 at 49.35 Gb/s (16.6 exactly), so D runs ahead of the committed rate and is reset to now at every win. The seed 2 and 3 failures are listed in dv/tests/known_issues.txt with the seed |
+| `tb-guarantee_fit_2` and `tb-guarantee_fit_8` fail at other seeds | At seed 1, which CI runs, two 49.35 Gb/s slices get at least 1,001,637 bytes in a 65,536-cycle window against 1,001,468, a margin of 169 bytes, and eight 12.34 Gb/s slices 243,847 against 243,456. guarantee_fit_2 fails at seeds 2 to 7 (least 1,000,245, 1,000,914, 999,079, 999,789, 999,010 and 998,468 bytes) and guarantee_fit_8 at seed 2 (242,594), with `make tb-guarantee_fit_2 TB_SEED=2` and so on. The shortfall comes from the Selection rules, not from the design. A probe of the scheduler leaves at seeds 2 and 3 of guarantee_fit_2 and seed 2 of guarantee_fit_8 found every decision with a committed candidate (about 1,630 per run), every D and every committed bucket level as the Selection and Shaper rules give them from the design's own state, and no decision lost for want of a fetched head. In the short windows the committed slices hold thousands of bytes of tokens throughout, so they share the link by key alone, and the key does not follow their tokens. At a win D is clamped to now whenever it leads now, and it leads now often because COMMIT_INV_RATE rounds 16.6 up to 17 at 49.35 Gb/s. In slice 2's least window at seed 2 the clamp dropped 2,854 cycles of lead from slice 1 and 1,628 from slice 2, which is worth about 19 kB to slice 1. The reference model's rules alone, on the same released packets, fall short too at seeds 4, 5 and 7 (least 1,000,982, 995,257 and 1,001,210). The same model with an exact committed inverse (2^23 / COMMIT_RATE without rounding) meets the bound at seeds 1 to 5 but not at seed 7 (1,000,221), and with committed slices ordered by (head length − tokens) × COMMIT_INV_RATE it also misses at seed 7 (1,001,210). Both were run on private copies of the model and are not in the repository. So the bound does not follow from the rules at the packet-byte limit, and neither candidate closes it. The scheduler unit testbench's case commit_fit_2 (two slices at 15.42 bytes per cycle on a link of twice that, COMMIT_INV_RATE 17) shows the same at seed 1, with every decision checked against the rules. The two slices get at least 998,736 and 998,719 bytes in a window against 1,001,350 at the small build, and 999,171 at the mid build (`make unit-sched BUILD=small` and `BUILD=mid`, reported as a known issue of the bench). At the default build the case passes (1,002,272). The failing seeds of the top-level tests are listed in dv/tests/known_issues.txt |
 | Specification gaps (R19, R22 to R24) | The S and F bound around the V − C raise, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, an earlier hierarchical run after 43 minutes in ABC on the top module alone, and two runs with the area script were stopped in ABC, the second after more than 45 minutes there (`make synth UNIT=gk_sched BUILD=default SYN_ABC_AREA=1`). Two hierarchical runs of this release (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) never reached ABC. The first was stopped after 69 minutes (peak 6.0 GB), 25 of them in the clean-up pass after technology mapping, on a machine at a load of 27 to 39. The second, on the first version of the request grant restructure below, spent 29 of its 31 minutes in Yosys's state machine extraction, because that version made the last-grant register look like a state machine of 64 request inputs, and was stopped. That register is now one-hot and Yosys no longer finds a state machine in gk_sched_req. A third hierarchical run, on commit c21f370 with that fix, reached ABC after about 37 minutes of Yosys, and then mapped the modules one by one at about 15 s each (gk_sched, 18 argmin trees, then the class pickers), so the roughly 470 modules need about two hours of ABC alone. It was stopped for this release after 64 modules had been mapped in about 20 minutes of ABC, so it is a failed run and no figure. Note that the slang front end elaborates every instance as its own module, so a hierarchical run keeps about 470 modules (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees) and ABC maps each of them. The request grant is now found by a prefix OR and one OR per fill level instead of a 64-step search behind a 10-step one, and the commit pulse drives only the last select before the cost multipliers. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
+| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. The best figure on record is at the mid build, on the selection loop of this release (`make synth UNIT=gk_sched BUILD=mid` on commit 4f206ba): 542,020 cells, 59,991 flops, 39,539 buffers added, worst setup slack −40.1 ps and +78.8 ps between registers. All six failing endpoints are cap bucket tokens, reached from the rate field of the configuration port through the 35-bit refill adder (42 levels). The refill now adds a registered copy of the rate, and that change has not been synthesized yet. Before this release's scheduler changes the mid figure was −55.2 ps. At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, and two flat runs with the area script (`SYN_ABC_AREA=1`) were stopped there too. A hierarchical run (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) keeps about 470 modules, because the slang front end elaborates every instance as its own module (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees), and ABC maps them one by one. The first such run was stopped after 69 minutes in Yosys's clean-up after technology mapping (peak 6.0 GB). The second spent 29 of its 31 minutes in state machine extraction, because the last-grant register looked like a state machine of 64 request inputs. That register is now one-hot. The third, on commit c21f370, was stopped after ABC had mapped 64 modules in about 20 minutes. The fourth, on commit f0e474a, reached ABC after about 35 minutes, mapped the argmin trees and class pickers at about 20 s each, and then took about one minute per head FIFO, so ABC alone needs more than two hours. It was stopped after 106 minutes, with 136 of the about 470 modules mapped, because it could not end within this release, so it is a failed run and no figure |
 | No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis when the hold repair reached the flow's buffer limit, and a third run of gk_qmgr with the port delays referred to a virtual clock that carries the tree's insertion delay stopped there too, with a worst hold slack of −271.0 ps after 4,252 buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level checks on an older netlist | The gate-level checks ran on the synthesized gk_tm small netlist of commit 3960dfa, not on the current RTL, and no routed netlist exists. A fresh synthesis of gk_tm was not run, because the synthesis slots were taken and the checks on its netlist would not have finished in the time left. `make gate-test` takes about an hour on 2 cores of a busy machine (see Layout), most of it in the test at about 130 cycles a second and in Verilator's conversion, and the flat copy that it runs on is not proved equivalent to the netlist as one design (see Layout) |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
-| Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. A RAM or a narrower field has not been considered |
+| Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. The head FIFO slots are the largest part of the unit. In the mid-build netlist of commit 4f206ba they hold 38,880 of its 59,991 flops (243 bits in each of 160 slots), of which the second field takes 14,400. At the default build the 640 slots of 249 bits hold 159,360 flops. A RAM or a narrower field has not been considered |
 | Release queue of gk_reorder kept in flip-flops | The 64 release queue banks of 128 × 13 bits are below the RAM wrapper's 4,096-bit limit, so they are flip-flops: 107,328 flops without reset and about 85,000 of the unit's 162,000 µm² in the hierarchical run. One register file macro per bank with one 13-bit entry per row (about 18,000 µm²) would need no write mask and adds about 220 ps of read delay, which the unit's slack covers. That change has not been made |
-| Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Induction (abc pdr) did not close the release order. No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation |
+| Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Of release order, only the release queue's part is proved for every depth (k-induction). The k-induction of the decision stage's part found seven counterexamples to induction, each closed by an invariant, and then did not return (undecided, `make formal-long`). No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation. `make -j2 formal` took 1,215 s at a load average of 12 to 23, above the 15-minute aim, of which the classification proof took 1,084 s |
 | Drop event FIFO bound not reached | The specification bounds the wait of a drop event in a full FIFO at 65 cycles plus counter reads, but `tb-drops` reaches waits of 14 cycles only, because ingress backpressure keeps the FIFO from filling from the ports |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |

@@ -424,4 +424,5 @@ doc/design_review.rst.
 | Release queue of gk_reorder kept in flip-flops | The 64 release queue banks of 128 × 13 bits are below the RAM wrapper's 4,096-bit limit, so they are flip-flops: 107,328 flops without reset and about 85,000 of the unit's 162,000 µm² in the hierarchical run. One register file macro per bank with one 13-bit entry per row (about 18,000 µm²) would need no write mask and adds about 220 ps of read delay, which the unit's slack covers. That change has not been made |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Of release order, only the release queue's part is proved for every depth (k-induction). The k-induction of the decision stage's part found seven counterexamples to induction, each closed by an invariant, and then did not return (undecided, `make formal-long`). No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation. `make -j2 formal` took 1,215 s at a load average of 12 to 23, above the 15-minute aim, of which the classification proof took 1,084 s |
 | Drop event FIFO bound not reached | The specification bounds the wait of a drop event in a full FIFO at 65 cycles plus counter reads, but `tb-drops` reaches waits of 14 cycles only, because ingress backpressure keeps the FIFO from filling from the ports |
+| Checks the top-level tests do not reach | The high words of the 64-bit counters are never non-zero in a test, because 2^32 bytes take over 10^8 cycles, so the capture of a non-zero high word and the CREDIT_OVERFLOWS wrap at 2^32 are unchecked. Whether a cap register write with its setup cycle four cycles after the CAP_CMD access still sees CAP_BUSY is not stated in Per-flow caps, and `tb-reg_access` checks the setups one and three cycles after (refused) and five cycles after (taken) only. The invariants of the release queue's induction proof (formal/reorder/gk_relq_formal.sv) run in the proof only and are not bound into a simulation |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |

@@ -42,5 +42,13 @@ export GDS_ALLOW_EMPTY = fake.*
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
 
+# Cells kept out of the design
+# The platform bars every xp cell, which also takes away ASAP7's hold buffers (HB1xp67 to
+# HB4xp67). They are allowed here, because with BUFx2 as the slowest buffer the hold repair after
+# clock tree synthesis stalled on a port path of gk_qmgr and ran into its buffer limit. The
+# platform's config.mk is read after this file and sets the list outright, hence the override.
+override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* \
+                        N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
+
 # Per-corner figures for pnr_summary.py
 export POST_FINAL_REPORT_TCL = $(GK_SYN_DIR)/pnr_report.tcl

@@ -4,7 +4,9 @@ load_design 1_synth.odb 1_synth.sdc
 
 set summary_file $::env(REPORTS_DIR)/timing_summary.txt
 set paths_file $::env(REPORTS_DIR)/timing_paths.rpt
-set group core_clock
+# Unit ports are timed against the virtual port_clock, so paths that end at an output form their
+# own path group beside core_clock, and both groups are searched.
+set groups {core_clock port_clock}
 
 # The reset net has no buffer tree before placement, so its recovery checks and any path from
 # rst_ni are left out here. The layout run times them once the tree is built.
@@ -25,7 +27,7 @@ foreach bterm [$block getBTerms] {
   }
 }
 if { [llength $unloaded] > 0 } {
-  unset_input_delay -clock $group [get_ports $unloaded]
+  unset_input_delay -clock port_clock [get_ports $unloaded]
 }
 puts "timing: [llength $unloaded] input ports drive nothing"
 
@@ -51,9 +53,10 @@ set buffers [expr {[llength [$block getInsts]] - $cells}]
 puts "timing: repair_design added $buffers buffers"
 
 # Find the worst path
-set worst [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
-if { [llength $worst] != 1 } {
-  puts "timing: no constrained path in group $group"
+set worst [find_timing_paths -path_delay max -path_group $groups -group_path_count 1 \
+  -sort_by_slack]
+if { [llength $worst] == 0 } {
+  puts "timing: no constrained path in groups $groups"
   exit 1
 }
 set worst [lindex $worst 0]
@@ -75,11 +78,11 @@ if { !$start_is_port } {
 }
 
 # Print the worst path before the next search, which frees it
-report_checks -path_delay max -path_group $group -group_path_count 10 \
+report_checks -path_delay max -path_group $groups -group_path_count 10 \
   -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 > $paths_file
 
 # Find the worst path between registers
-set internal [find_timing_paths -path_delay max -path_group $group -group_path_count 1 \
+set internal [find_timing_paths -path_delay max -path_group core_clock -group_path_count 1 \
   -from [all_registers] -to [all_registers]]
 if { [llength $internal] == 1 } {
   set internal [lindex $internal 0]
@@ -93,7 +96,7 @@ if { [llength $internal] == 1 } {
 }
 
 # Collect failing endpoints
-set failing [find_timing_paths -path_delay max -path_group $group \
+set failing [find_timing_paths -path_delay max -path_group $groups \
   -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]
 set tns 0.0
 foreach path $failing {
@@ -122,7 +125,7 @@ puts $out "cells: $cells"
 puts $out "flops: $flops"
 puts $out "area_um2: [format %.2f $area]"
 puts $out "buffers: $buffers"
-puts $out "period_ps: [get_property [get_clocks $group] period]"
+puts $out "period_ps: [get_property [get_clocks core_clock] period]"
 puts $out "worst_slack_ps: [format %.1f $worst_slack]"
 puts $out "start: $start_name"
 puts $out "end: $end_name"

@@ -62,6 +62,18 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# Clock insertion delay of rising edges over every sink and both corners
+sta::redirect_string_begin
+report_clock_latency -clocks core_clock -digits 1
+set latency_text [sta::redirect_string_end]
+if { [regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $latency_text -> low high] } {
+  puts $out "clock_latency_min $low"
+  puts $out "clock_latency_max $high"
+} else {
+  puts $out "clock_latency_min none"
+  puts $out "clock_latency_max none"
+}
 puts $out "time_unit [sta::unit_scale_abbreviation time][sta::unit_suffix time]"
 
 close $out

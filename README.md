@@ -246,12 +246,12 @@ on the commit history of the two folders, because its run kept no copy of its so
 `make pnr UNIT=<unit>` runs the stock OpenROAD flow on ASAP7 at 400 MHz from one configuration
 (syn/config.mk) and one constraints file (syn/constraints.sdc), to a routed design timed at the
 slow (WC) and fast (BC) corners. `syn/pnr_summary.py` then prints cells, macros, area, routed and
-unrouted nets, router DRC violations and the setup and hold slack at each corner, and fails on a
-missing report or figure. Every run is at the small build (8 slices, 1,024 flows, 64 contexts,
-1,024 cells). RAM arrays over 4,096 bits are tiled from the PDK's fakeram (one-port) and
-fakeregfile (1R1W) macros by gk_ram_1rw and gk_ram_1r1w, and smaller arrays stay as flip-flops.
-Every bench simulates the same tiling with the models in dv/macros, and `make unit-ram` checks
-each tiling against a plain array.
+unrouted nets, router DRC violations, the setup and hold slack at each corner and the insertion
+delay of the clock tree, and fails on a missing report or figure. Every run is at the small build
+(8 slices, 1,024 flows, 64 contexts, 1,024 cells). RAM arrays over 4,096 bits are tiled from the
+PDK's fakeram (one-port) and fakeregfile (1R1W) macros by gk_ram_1rw and gk_ram_1r1w, and smaller
+arrays stay as flip-flops. Every bench simulates the same tiling with the models in dv/macros, and
+`make unit-ram` checks each tiling against a plain array.
 
 gk_tm at the small build synthesizes to 524,942 cells, among them 71,996 flip-flops and 142
 macros, on 180,270 µm² (`make pnr` on commit 3960dfa). That is 13 times the 40,000 cells past
@@ -260,28 +260,50 @@ in the memory of this machine, so that run was stopped at the floorplan and the 
 unit by unit with `make pnr UNIT=<unit>`. Most flip-flops of the flat netlist sit in gk_reorder
 (22,908) and in gk_sched with gk_shaper (21,008).
 
-No unit layout has finished. Both unit runs stopped in clock tree synthesis, where the hold
-repair reached the flow's limit on inserted buffers.
+Unit ports are timed against a virtual clock (port_clock), because at the top level the
+neighbouring unit is clocked through the same tree. Its 200 ps of latency is a source latency,
+because the flow's clock tree step marks every clock propagated, virtual ones included, and a
+propagated clock drops its ideal latency. Until the tree is built, core_clock carries the same
+200 ps as ideal latency, so the timing before placement is as it was with no latency on either
+clock. The 200 ps must not exceed the least insertion delay of the tree, or an input would be
+credited with hold margin that the tree does not give, and `make pnr` fails when it does. A
+repeat of the clock tree step on the placed gk_qmgr gave 203.9 to 390.1 ps over both corners.
+
+The platform's list of unused cells bars every xp cell, among them ASAP7's hold buffers (HB1xp67
+to HB4xp67). syn/config.mk allows those four, because with BUFx2 as the slowest buffer the hold
+repair after clock tree synthesis stalls on short port paths and runs into the flow's buffer limit.
+
+Both causes were found by repeating the flow's clock tree step on the placed gk_qmgr of the run on
+commit 0b34801. With the port delays on the ideal edge of core_clock, 4,647 endpoints missed hold
+after the tree was built (−255.5 ns in total), and the repair stopped at its limit of 4,258
+buffers with −272.1 ps left at `lookup_quantum_q[10]`, which `global_cfg_i[24]` reaches through
+one input buffer. A run with a virtual clock and ideal latency (commit cdb68ba) ended the same
+way, because that latency was gone once the tree was built. With the source latency, 2,810
+endpoints missed hold (−20.3 ns in total), and the repair still stalled at −72.1 ps on the same
+path until the hold buffers were allowed.
+
+The synthesis timing (`make synth`) searches the path groups of both clocks, because paths that
+end at an output are captured by port_clock. On the gk_qmgr small netlist the earlier and the
+present constraints give the same summary (+1,152.3 ps at `deq_rsp_o[10]`, no failing endpoint).
+The hold buffers are open to synthesis too, where ABC's buffering step may use them. The figures
+under Synthesis were taken with the earlier cell list, and no unit has been synthesized with the
+present one.
+
+No unit layout has finished. The gk_qmgr run below is the first to pass clock tree synthesis and
+global routing.
 
 | Unit | Cells after synthesis | Macros | Result | Make target |
 |---|---|---|---|---|
+| gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Clock tree step passed with 2,177 hold buffers (2,111 of them HB4xp67), worst hold slack +20.0 ps and worst setup slack +574.7 ps over both corners. Global routing passed with 8 more hold buffers, worst setup slack +485.4 ps and worst hold slack +20.2 ps on global-route parasitics. Detailed routing was still in its first pass at the deadline (10% after 4 minutes on a machine at a load of 11), so there are no routed figures | `make pnr UNIT=gk_qmgr` on commit e0ae02a, from the clock tree step on, over the synthesis and placement of the run on commit 0b34801 (rtl/qmgr and rtl/common are unchanged since) |
 | gk_bufmgr | 16,452 | 32 fakeram7_256x256, 8 fakeregfile_128x64 | Stopped in clock tree synthesis after 9,900 hold buffers, worst hold slack −1,030.7 ps at the buffer macros' write data, worst setup slack −746.2 ps on the read data outputs | `make pnr UNIT=gk_bufmgr` on commit 0b34801 |
+| gk_bufmgr | Same | Same | The flow's clock tree step alone with the present constraints and hold buffers, on the placement above: 1,035 read data outputs miss setup, the worst by 529.0 ps after 1,090 repair passes, when the run was stopped to free memory. No hold figure | Clock tree step of `make pnr UNIT=gk_bufmgr` (cts.tcl) with commit 1f5acd1's settings |
 | gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Stopped in clock tree synthesis after 4,258 hold buffers, worst hold slack −272.1 ps, no setup violation | `make pnr UNIT=gk_qmgr` on commit 0b34801 |
 
-The port delays in syn/constraints.sdc are relative to the ideal edge of core_clock, while after
-clock tree synthesis every register and macro is clocked through the tree. A repeat of the
-flow's clock tree step on the placed gk_qmgr gave 229 to 355 ps of insertion delay, and in
-gk_bufmgr the macro clock sinks average 817 µm of clock wire, because its 32 large macros spread
-over the die. A port path with the 50 ps minimum input delay therefore misses hold by about the
-insertion delay, on thousands of endpoints. At the top level the neighbouring unit's flip-flops
-sit on the same tree, so the ports should be timed against a virtual clock that carries the
-insertion delay, with both minimum and maximum delays kept. One run of gk_qmgr (`make pnr
-UNIT=gk_qmgr` on commit cdb68ba) was made with the port delays referred to a virtual clock with
-200 ps of latency, and the core clock given the same ideal latency before the tree is built. It
-stopped in clock tree synthesis as before: 4,578 endpoints missed hold, the worst by 331.5 ps at
-the write data of an info RAM macro, and after 4,252 hold buffers the worst was still −271.0 ps at
-`lookup_quantum_q[10]`. Because it did not fix the hold repair, that constraint is not in
-syn/constraints.sdc. What holds the remaining paths has not been found.
+The read data outputs of gk_bufmgr miss setup because the row select register of the tiled read
+mux in gk_ram_1rw drives 1,024 bits in each of 8 macro rows. Before the tree is built, its worst
+output path spends about 1.2 ns in the buffer tree of that select across a 483 µm die, and
+arrives at 2,079 ps against 1,900 ps. Select registers repeated per column of macros would
+shorten it, and that change has not been made.
 
 The gate-level checks (`make gate`) ran on the synthesized gk_tm netlist, because no routed
 netlist exists.
@@ -365,7 +387,7 @@ doc/design_review.rst.
 | `tb-guarantee_fit_2` and `tb-guarantee_fit_8` fail at other seeds | At seed 1, which CI runs, two 49.35 Gb/s slices get at least 1,001,637 bytes in a 65,536-cycle window against 1,001,468, a margin of 169 bytes, and eight 12.34 Gb/s slices 243,847 against 243,456. At seed 2 the least windows are 1,000,245 (3 of 1,237 short) and 242,594 (1 of 1,096 short), and at seed 3 guarantee_fit_2 gets 1,000,914 (3 of 1,230 short), with `make tb-guarantee_fit_2 TB_SEED=2` and so on. The reference model's Selection rules alone, on the same released packets, meet the bound at these seeds (least 1,002,422, 1,002,317 and 245,459), so the design falls below its own rules by up to 2.2 kB. In the short windows the link is busy in every cycle and the other committed slices take the difference. A replay from the ports finds 11 to 15 decisions between committed slices in the order opposite to the rules, but it cannot see when a head was fetched, so none is a proven fault. Two causes are not separated: a slice gains tokens while it waits for its next decision, and COMMIT_INV_RATE rounds to 17 at 49.35 Gb/s (16.6 exactly), so D runs ahead of the committed rate and is reset to now at every win. The seed 2 and 3 failures are listed in dv/tests/known_issues.txt with the seed |
 | Specification gaps (R19, R22 to R24) | The S and F bound around the V − C raise, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
 | Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. Flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, an earlier hierarchical run after 43 minutes in ABC on the top module alone, and two runs with the area script were stopped in ABC, the second after more than 45 minutes there (`make synth UNIT=gk_sched BUILD=default SYN_ABC_AREA=1`). Two hierarchical runs of this release (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) never reached ABC. The first was stopped after 69 minutes (peak 6.0 GB), 25 of them in the clean-up pass after technology mapping, on a machine at a load of 27 to 39. The second, on the first version of the request grant restructure below, spent 29 of its 31 minutes in Yosys's state machine extraction, because that version made the last-grant register look like a state machine of 64 request inputs, and was stopped. That register is now one-hot and Yosys no longer finds a state machine in gk_sched_req. A third hierarchical run, on commit c21f370 with that fix, reached ABC after about 37 minutes of Yosys, and then mapped the modules one by one at about 15 s each (gk_sched, 18 argmin trees, then the class pickers), so the roughly 470 modules need about two hours of ABC alone. It was stopped for this release after 64 modules had been mapped in about 20 minutes of ABC, so it is a failed run and no figure. Note that the slang front end elaborates every instance as its own module, so a hierarchical run keeps about 470 modules (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees) and ABC maps each of them. The request grant is now found by a prefix OR and one OR per fill level instead of a 64-step search behind a 10-step one, and the commit pulse drives only the last select before the cost multipliers. The best figure of gk_sched with gk_shaper on record is −55.2 ps at the mid build, on the selection loop as it was before this release's scheduler changes |
-| No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis when the hold repair reached the flow's buffer limit, and a third run of gk_qmgr with the port delays referred to a virtual clock that carries the tree's insertion delay stopped there too, with a worst hold slack of −271.0 ps after 4,252 buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
+| No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. The hold repair after clock tree synthesis now passes on gk_qmgr, which also passed global routing, but its detailed routing did not finish in the session (see Layout). gk_bufmgr misses setup by 529.0 ps on its read data outputs after clock tree synthesis, because of the read select fan-out in gk_ram_1rw. gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level test not run | The `regress` test on the gk_tm netlist in Verilator did not finish building in 60 minutes and was stopped, and no routed netlist exists to check |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
 | Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. A RAM or a narrower field has not been considered |

@@ -797,8 +797,12 @@ has reached it while the slice is outside the committed tier. The D of a slice t
 committed tier is not limited from below, so the committed rates you set must add up to no more
 than the link rate in packet bytes. Because the MAC spends 20 bytes of preamble and gap on every
 packet, that is the line rate times L / (L + 20), where L is the length of the shortest packet that
-a committed slice sends. The committed guarantee is given for rates within that sum. A newly
-fetched head at an empty slice competes from the decision after the next one.
+a committed slice sends. The committed guarantee is given for rates within that sum, except at the
+sum itself, where it can be missed because committed slices that all hold tokens are ordered by
+key, and the key does not follow their tokens. At a win D is clamped to now whenever it leads now, which it does
+when COMMIT_INV_RATE is rounded up or the slice is served above its rate. A slice can then fall
+more than one maximum packet short of its rate in a 65,536-cycle window. A newly fetched head at an
+empty slice competes from the decision after the next one.
 
 Every live S stays within [V − C, V + C] and every live F within [V − C, V + 2C].
 
@@ -983,9 +987,10 @@ The credit counter is 16 bits wide and counts 64-byte units. It is zero after re
 ``credit_units_i`` in every cycle in which ``credit_valid_i`` is high, from cycle 0. A return
 in cycle t is visible to the credit check in cycle t + 1, so the first beat of a packet that
 waited only for credit is valid on ``m_axis`` in cycle t + 3 at the earliest. A return and a
-debit in the same cycle are both applied. A return that would take the counter above 65,535
-saturates it at 65,535, adds one to CREDIT_OVERFLOWS and sets the CREDIT_OVERFLOW interrupt bit.
-Each overflowing return counts once.
+debit in the same cycle are both applied, and the counter saturates only when the result of both
+is above 65,535. Such a return saturates the counter at 65,535, adds one to CREDIT_OVERFLOWS and
+sets the CREDIT_OVERFLOW interrupt bit, with the return's cycle as the event cycle. Each
+overflowing return counts once.
 
 The MAC's credit pool must hold at least 144 units, because a 9,216-byte packet starts only when
 the counter covers all of its beats. The read-ahead of the egress covers a pool of up to 256

@@ -42,7 +42,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
 
-# Cells kept out of the design
+# Keep cells out of the design
 # The platform bars every xp cell, which also takes away ASAP7's hold buffers (HB1xp67 to
 # HB4xp67). They are allowed here, because with BUFx2 as the slowest buffer the hold repair after
 # clock tree synthesis stalled on a port path of gk_qmgr and ran into its buffer limit. The

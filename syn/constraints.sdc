@@ -3,7 +3,7 @@ set clk_period 2500
 set io_max [expr {$clk_period * 0.3}]
 set io_min 50
 
-# Expected clock tree insertion delay
+# Model the clock tree insertion delay
 # This is the low end of what the tree gives on a unit (204 to 390 ps over both corners on the
 # gk_qmgr small layout), so a port path is never credited with more hold margin than the tree has.
 set tree_latency 200

@@ -63,7 +63,7 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Clock insertion delay of rising edges over every sink and both corners
+# Take the insertion delay of rising clock edges over every sink and both corners
 sta::redirect_string_begin
 report_clock_latency -clocks core_clock -digits 1
 set latency_text [sta::redirect_string_end]

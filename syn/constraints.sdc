@@ -4,9 +4,9 @@ set io_max [expr {$clk_period * 0.3}]
 set io_min 50
 
 # Model the clock tree insertion delay
-# It must stay below the least insertion delay of a unit's tree (204 to 390 ps over both corners
+# It must not exceed the least insertion delay of a unit's tree (204 to 390 ps over both corners
 # on gk_qmgr at the small build), so that a port path is never credited with more hold margin than
-# the tree gives. make pnr fails when it does not.
+# the tree gives, and make pnr fails when it does.
 set tree_latency 200
 
 # Core clock

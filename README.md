@@ -299,11 +299,11 @@ under Synthesis were taken with the earlier cell list, and no unit has been synt
 present one.
 
 No unit layout has finished. The gk_qmgr run below is the first to pass clock tree synthesis and
-global routing.
+global routing, and it was stopped in detailed routing.
 
 | Unit | Cells after synthesis | Macros | Result | Make target |
 |---|---|---|---|---|
-| gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Clock tree step passed with 2,177 hold buffers (2,111 of them HB4xp67), worst hold slack +20.0 ps and worst setup slack +574.7 ps over both corners. Global routing passed with 8 more hold buffers, worst setup slack +485.4 ps and worst hold slack +20.2 ps on global-route parasitics. Detailed routing was still in its first pass at the deadline (10% after 4 minutes on a machine at a load of 11), so there are no routed figures | `make pnr UNIT=gk_qmgr` on commit e0ae02a, from the clock tree step on, over the synthesis and placement of the run on commit 0b34801 (rtl/qmgr and rtl/common are unchanged since) |
+| gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Clock tree step passed with 2,177 hold buffers (2,111 of them HB4xp67), worst hold slack +20.0 ps and worst setup slack +574.7 ps over both corners. Global routing passed with 8 more hold buffers, worst setup slack +485.4 ps and worst hold slack +20.2 ps on global-route parasitics. Stopped in detailed routing after 27 minutes of its first pass, at 80% with 2,657 router violations open and 10.0 GB of memory, above the 8 GB a layout may take on this machine, because it could not have finished in the session. There are no routed figures | `make pnr UNIT=gk_qmgr` on commit e0ae02a, from the clock tree step on, over the synthesis and placement of the run on commit 0b34801 (rtl/qmgr and rtl/common are unchanged since) |
 | gk_bufmgr | 16,452 | 32 fakeram7_256x256, 8 fakeregfile_128x64 | Stopped in clock tree synthesis after 9,900 hold buffers, worst hold slack −1,030.7 ps at the buffer macros' write data, worst setup slack −746.2 ps on the read data outputs | `make pnr UNIT=gk_bufmgr` on commit 0b34801 |
 | gk_bufmgr | Same | Same | The flow's clock tree step alone with the present constraints and hold buffers, on the placement above: 1,035 read data outputs miss setup, the worst by 529.0 ps after 1,090 repair passes, when the run was stopped to free memory. No hold figure | Clock tree step of `make pnr UNIT=gk_bufmgr` (cts.tcl) with commit 1f5acd1's settings |
 | gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Stopped in clock tree synthesis after 4,258 hold buffers, worst hold slack −272.1 ps, no setup violation | `make pnr UNIT=gk_qmgr` on commit 0b34801 |
@@ -396,7 +396,7 @@ doc/design_review.rst.
 | `tb-guarantee_fit_2` and `tb-guarantee_fit_8` fail at other seeds | At seed 1, which CI runs, two 49.35 Gb/s slices get at least 1,001,637 bytes in a 65,536-cycle window against 1,001,468, a margin of 169 bytes, and eight 12.34 Gb/s slices 243,847 against 243,456. guarantee_fit_2 fails at seeds 2 to 7 (least 1,000,245, 1,000,914, 999,079, 999,789, 999,010 and 998,468 bytes) and guarantee_fit_8 at seed 2 (242,594), with `make tb-guarantee_fit_2 TB_SEED=2` and so on. The shortfall comes from the Selection rules, not from the design. A probe of the scheduler leaves at seeds 2 and 3 of guarantee_fit_2 and seed 2 of guarantee_fit_8 found every decision with a committed candidate (about 1,630 per run), every D and every committed bucket level as the Selection and Shaper rules give them from the design's own state, and no decision lost for want of a fetched head. In the short windows the committed slices hold thousands of bytes of tokens throughout, so they share the link by key alone, and the key does not follow their tokens. At a win D is clamped to now whenever it leads now, and it leads now often because COMMIT_INV_RATE rounds 16.6 up to 17 at 49.35 Gb/s. In slice 2's least window at seed 2 the clamp dropped 2,854 cycles of lead from slice 1 and 1,628 from slice 2, which is worth about 19 kB to slice 1. The reference model's rules alone, on the same released packets, fall short too at seeds 4, 5 and 7 (least 1,000,982, 995,257 and 1,001,210). The same model with an exact committed inverse (2^23 / COMMIT_RATE without rounding) meets the bound at seeds 1 to 5 but not at seed 7 (1,000,221), and with committed slices ordered by (head length − tokens) × COMMIT_INV_RATE it also misses at seed 7 (1,001,210). Both were run on private copies of the model and are not in the repository. So the bound does not follow from the rules at the packet-byte limit, and neither candidate closes it. The scheduler unit testbench's case commit_fit_2 (two slices at 15.42 bytes per cycle on a link of twice that, COMMIT_INV_RATE 17) shows the same at the small build and seed 1, with every decision checked against the rules: slice 0 gets at least 996,138 bytes in a window against 1,001,350 (`make unit-sched`, reported as a known issue of the bench). The failing seeds of the top-level tests are listed in dv/tests/known_issues.txt |
 | Specification gaps (R19, R22 to R24) | The S and F bound around the V − C raise, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
 | Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. The best figure on record is at the mid build, on the selection loop of this release (`make synth UNIT=gk_sched BUILD=mid` on commit 4f206ba): 542,020 cells, 59,991 flops, 39,539 buffers added, worst setup slack −40.1 ps and +78.8 ps between registers. All six failing endpoints are cap bucket tokens, reached from the rate field of the configuration port through the 35-bit refill adder (42 levels). The refill now adds a registered copy of the rate, and that change has not been synthesized yet. Before this release's scheduler changes the mid figure was −55.2 ps. At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, and two flat runs with the area script (`SYN_ABC_AREA=1`) were stopped there too. A hierarchical run (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) keeps about 470 modules, because the slang front end elaborates every instance as its own module (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees), and ABC maps them one by one. The first such run was stopped after 69 minutes in Yosys's clean-up after technology mapping (peak 6.0 GB). The second spent 29 of its 31 minutes in state machine extraction, because the last-grant register looked like a state machine of 64 request inputs. That register is now one-hot. The third, on commit c21f370, was stopped after ABC had mapped 64 modules in about 20 minutes. The fourth, on commit f0e474a, reached ABC after about 35 minutes, mapped the argmin trees and class pickers at about 20 s each, and then took about one minute per head FIFO, so ABC alone needs more than two hours |
-| No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. The hold repair after clock tree synthesis now passes on gk_qmgr, which also passed global routing, but its detailed routing did not finish in the session (see Layout). gk_bufmgr misses setup by 529.0 ps on its read data outputs after clock tree synthesis, because of the read select fan-out in gk_ram_1rw. gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
+| No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. The hold repair after clock tree synthesis now passes on gk_qmgr, which also passed global routing, but its detailed routing was stopped at 80% of the first pass with 2,657 router violations open and 10.0 GB of memory (see Layout). gk_bufmgr misses setup by 529.0 ps on its read data outputs after clock tree synthesis, because of the read select fan-out in gk_ram_1rw. gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level test not run | The `regress` test on the gk_tm netlist in Verilator did not finish building in 60 minutes and was stopped, and no routed netlist exists to check |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
 | Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. The head FIFO slots are the largest part of the unit. In the mid-build netlist of commit 4f206ba they hold 38,880 of its 59,991 flops (243 bits in each of 160 slots), of which the second field takes 14,400. At the default build the 640 slots of 249 bits hold 159,360 flops. A RAM or a narrower field has not been considered |

@@ -258,12 +258,12 @@ on the commit history of the two folders, because its run kept no copy of its so
 `make pnr UNIT=<unit>` runs the stock OpenROAD flow on ASAP7 at 400 MHz from one configuration
 (syn/config.mk) and one constraints file (syn/constraints.sdc), to a routed design timed at the
 slow (WC) and fast (BC) corners. `syn/pnr_summary.py` then prints cells, macros, area, routed and
-unrouted nets, router DRC violations and the setup and hold slack at each corner, and fails on a
-missing report or figure. Every run is at the small build (8 slices, 1,024 flows, 64 contexts,
-1,024 cells). RAM arrays over 4,096 bits are tiled from the PDK's fakeram (one-port) and
-fakeregfile (1R1W) macros by gk_ram_1rw and gk_ram_1r1w, and smaller arrays stay as flip-flops.
-Every bench simulates the same tiling with the models in dv/macros, and `make unit-ram` checks
-each tiling against a plain array.
+unrouted nets, router DRC violations, the setup and hold slack at each corner and the insertion
+delay of the clock tree, and fails on a missing report or figure. Every run is at the small build
+(8 slices, 1,024 flows, 64 contexts, 1,024 cells). RAM arrays over 4,096 bits are tiled from the
+PDK's fakeram (one-port) and fakeregfile (1R1W) macros by gk_ram_1rw and gk_ram_1r1w, and smaller
+arrays stay as flip-flops. Every bench simulates the same tiling with the models in dv/macros, and
+`make unit-ram` checks each tiling against a plain array.
 
 gk_tm at the small build synthesizes to 524,942 cells, among them 71,996 flip-flops and 142
 macros, on 180,270 µm² (`make pnr` on commit 3960dfa). That is 13 times the 40,000 cells past
@@ -272,28 +272,50 @@ in the memory of this machine, so that run was stopped at the floorplan and the 
 unit by unit with `make pnr UNIT=<unit>`. Most flip-flops of the flat netlist sit in gk_reorder
 (22,908) and in gk_sched with gk_shaper (21,008).
 
-No unit layout has finished. Both unit runs stopped in clock tree synthesis, where the hold
-repair reached the flow's limit on inserted buffers.
+Unit ports are timed against a virtual clock (port_clock), because at the top level the
+neighbouring unit is clocked through the same tree. Its 200 ps of latency is a source latency,
+because the flow's clock tree step marks every clock propagated, virtual ones included, and a
+propagated clock drops its ideal latency. Until the tree is built, core_clock carries the same
+200 ps as ideal latency, so the timing before placement is as it was with no latency on either
+clock. The 200 ps must not exceed the least insertion delay of the tree, or an input would be
+credited with hold margin that the tree does not give, and `make pnr` fails when it does. A
+repeat of the clock tree step on the placed gk_qmgr gave 203.9 to 390.1 ps over both corners.
+
+The platform's list of unused cells bars every xp cell, among them ASAP7's hold buffers (HB1xp67
+to HB4xp67). syn/config.mk allows those four, because with BUFx2 as the slowest buffer the hold
+repair after clock tree synthesis stalls on short port paths and runs into the flow's buffer limit.
+
+Both causes were found by repeating the flow's clock tree step on the placed gk_qmgr of the run on
+commit 0b34801. With the port delays on the ideal edge of core_clock, 4,647 endpoints missed hold
+after the tree was built (−255.5 ns in total), and the repair stopped at its limit of 4,258
+buffers with −272.1 ps left at `lookup_quantum_q[10]`, which `global_cfg_i[24]` reaches through
+one input buffer. A run with a virtual clock and ideal latency (commit cdb68ba) ended the same
+way, because that latency was gone once the tree was built. With the source latency, 2,810
+endpoints missed hold (−20.3 ns in total), and the repair still stalled at −72.1 ps on the same
+path until the hold buffers were allowed.
+
+The synthesis timing (`make synth`) searches the path groups of both clocks, because paths that
+end at an output are captured by port_clock. On the gk_qmgr small netlist the earlier and the
+present constraints give the same summary (+1,152.3 ps at `deq_rsp_o[10]`, no failing endpoint).
+The hold buffers are open to synthesis too, where ABC's buffering step may use them. The figures
+under Synthesis were taken with the earlier cell list, and no unit has been synthesized with the
+present one.
+
+No unit layout has finished. The gk_qmgr run below is the first to pass clock tree synthesis and
+global routing, and it was stopped in detailed routing.
 
 | Unit | Cells after synthesis | Macros | Result | Make target |
 |---|---|---|---|---|
+| gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Clock tree step passed with 2,177 hold buffers (2,111 of them HB4xp67), worst hold slack +20.0 ps and worst setup slack +574.7 ps over both corners. Global routing passed with 8 more hold buffers, worst setup slack +485.4 ps and worst hold slack +20.2 ps on global-route parasitics. Stopped in detailed routing after 27 minutes of its first pass, at 80% with 2,657 router violations open and 10.0 GB of memory, above the 8 GB a layout may take on this machine, because it could not have finished in the session. There are no routed figures | `make pnr UNIT=gk_qmgr` on commit e0ae02a, from the clock tree step on, over the synthesis and placement of the run on commit 0b34801 (rtl/qmgr and rtl/common are unchanged since) |
 | gk_bufmgr | 16,452 | 32 fakeram7_256x256, 8 fakeregfile_128x64 | Stopped in clock tree synthesis after 9,900 hold buffers, worst hold slack −1,030.7 ps at the buffer macros' write data, worst setup slack −746.2 ps on the read data outputs | `make pnr UNIT=gk_bufmgr` on commit 0b34801 |
+| gk_bufmgr | Same | Same | The flow's clock tree step alone with the present constraints and hold buffers, on the placement above: 1,035 read data outputs miss setup, the worst by 529.0 ps after 1,090 repair passes, when the run was stopped to free memory. No hold figure | Clock tree step of `make pnr UNIT=gk_bufmgr` (cts.tcl) with commit 1f5acd1's settings |
 | gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Stopped in clock tree synthesis after 4,258 hold buffers, worst hold slack −272.1 ps, no setup violation | `make pnr UNIT=gk_qmgr` on commit 0b34801 |
 
-The port delays in syn/constraints.sdc are relative to the ideal edge of core_clock, while after
-clock tree synthesis every register and macro is clocked through the tree. A repeat of the
-flow's clock tree step on the placed gk_qmgr gave 229 to 355 ps of insertion delay, and in
-gk_bufmgr the macro clock sinks average 817 µm of clock wire, because its 32 large macros spread
-over the die. A port path with the 50 ps minimum input delay therefore misses hold by about the
-insertion delay, on thousands of endpoints. At the top level the neighbouring unit's flip-flops
-sit on the same tree, so the ports should be timed against a virtual clock that carries the
-insertion delay, with both minimum and maximum delays kept. One run of gk_qmgr (`make pnr
-UNIT=gk_qmgr` on commit cdb68ba) was made with the port delays referred to a virtual clock with
-200 ps of latency, and the core clock given the same ideal latency before the tree is built. It
-stopped in clock tree synthesis as before: 4,578 endpoints missed hold, the worst by 331.5 ps at
-the write data of an info RAM macro, and after 4,252 hold buffers the worst was still −271.0 ps at
-`lookup_quantum_q[10]`. Because it did not fix the hold repair, that constraint is not in
-syn/constraints.sdc. What holds the remaining paths has not been found.
+The read data outputs of gk_bufmgr miss setup because the row select register of the tiled read
+mux in gk_ram_1rw drives 1,024 bits in each of 8 macro rows. Before the tree is built, its worst
+output path spends about 1.2 ns in the buffer tree of that select across a 483 µm die, and
+arrives at 2,079 ps against 1,900 ps. Select registers repeated per column of macros would
+shorten it, and that change has not been made.
 
 The gate-level checks (`make gate`) ran on the synthesized gk_tm netlist, because no routed
 netlist exists.
@@ -417,7 +439,7 @@ doc/design_review.rst.
 | `tb-guarantee_fit_2` and `tb-guarantee_fit_8` fail at other seeds | At seed 1, which CI runs, two 49.35 Gb/s slices get at least 1,001,637 bytes in a 65,536-cycle window against 1,001,468, a margin of 169 bytes, and eight 12.34 Gb/s slices 243,847 against 243,456. guarantee_fit_2 fails at seeds 2 to 7 (least 1,000,245, 1,000,914, 999,079, 999,789, 999,010 and 998,468 bytes) and guarantee_fit_8 at seed 2 (242,594), with `make tb-guarantee_fit_2 TB_SEED=2` and so on. The shortfall comes from the Selection rules, not from the design. A probe of the scheduler leaves at seeds 2 and 3 of guarantee_fit_2 and seed 2 of guarantee_fit_8 found every decision with a committed candidate (about 1,630 per run), every D and every committed bucket level as the Selection and Shaper rules give them from the design's own state, and no decision lost for want of a fetched head. In the short windows the committed slices hold thousands of bytes of tokens throughout, so they share the link by key alone, and the key does not follow their tokens. At a win D is clamped to now whenever it leads now, and it leads now often because COMMIT_INV_RATE rounds 16.6 up to 17 at 49.35 Gb/s. In slice 2's least window at seed 2 the clamp dropped 2,854 cycles of lead from slice 1 and 1,628 from slice 2, which is worth about 19 kB to slice 1. The reference model's rules alone, on the same released packets, fall short too at seeds 4, 5 and 7 (least 1,000,982, 995,257 and 1,001,210). The same model with an exact committed inverse (2^23 / COMMIT_RATE without rounding) meets the bound at seeds 1 to 5 but not at seed 7 (1,000,221), and with committed slices ordered by (head length − tokens) × COMMIT_INV_RATE it also misses at seed 7 (1,001,210). Both were run on private copies of the model and are not in the repository. So the bound does not follow from the rules at the packet-byte limit, and neither candidate closes it. The scheduler unit testbench's case commit_fit_2 (two slices at 15.42 bytes per cycle on a link of twice that, COMMIT_INV_RATE 17) shows the same at seed 1, with every decision checked against the rules. The two slices get at least 998,736 and 998,719 bytes in a window against 1,001,350 at the small build, and 999,171 at the mid build (`make unit-sched BUILD=small` and `BUILD=mid`, reported as a known issue of the bench). At the default build the case passes (1,002,272). The failing seeds of the top-level tests are listed in dv/tests/known_issues.txt |
 | Specification gaps (R19, R22 to R24) | The S and F bound around the V − C raise, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
 | Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. The best figure on record is at the mid build, on the selection loop of this release (`make synth UNIT=gk_sched BUILD=mid` on commit 4f206ba): 542,020 cells, 59,991 flops, 39,539 buffers added, worst setup slack −40.1 ps and +78.8 ps between registers. All six failing endpoints are cap bucket tokens, reached from the rate field of the configuration port through the 35-bit refill adder (42 levels). The refill now adds a registered copy of the rate, and that change has not been synthesized yet. Before this release's scheduler changes the mid figure was −55.2 ps. At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, and two flat runs with the area script (`SYN_ABC_AREA=1`) were stopped there too. A hierarchical run (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) keeps about 470 modules, because the slang front end elaborates every instance as its own module (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees), and ABC maps them one by one. The first such run was stopped after 69 minutes in Yosys's clean-up after technology mapping (peak 6.0 GB). The second spent 29 of its 31 minutes in state machine extraction, because the last-grant register looked like a state machine of 64 request inputs. That register is now one-hot. The third, on commit c21f370, was stopped after ABC had mapped 64 modules in about 20 minutes. The fourth, on commit f0e474a, reached ABC after about 35 minutes, mapped the argmin trees and class pickers at about 20 s each, and then took about one minute per head FIFO, so ABC alone needs more than two hours. It was stopped after 106 minutes, with 136 of the about 470 modules mapped, because it could not end within this release, so it is a failed run and no figure |
-| No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_bufmgr and gk_qmgr stopped in clock tree synthesis when the hold repair reached the flow's buffer limit, and a third run of gk_qmgr with the port delays referred to a virtual clock that carries the tree's insertion delay stopped there too, with a worst hold slack of −271.0 ps after 4,252 buffers (see Layout). gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
+| No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. The hold repair after clock tree synthesis now passes on gk_qmgr, which also passed global routing, but its detailed routing was stopped at 80% of the first pass with 2,657 router violations open and 10.0 GB of memory (see Layout). gk_bufmgr misses setup by 529.0 ps on its read data outputs after clock tree synthesis, because of the read select fan-out in gk_ram_1rw. gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level checks on an older netlist | The gate-level checks ran on the synthesized gk_tm small netlist of commit 3960dfa, not on the current RTL, and no routed netlist exists. A fresh synthesis of gk_tm was not run, because the synthesis slots were taken and the checks on its netlist would not have finished in the time left. `make gate-test` takes about an hour on 2 cores of a busy machine (see Layout), most of it in the test at about 130 cycles a second and in Verilator's conversion, and the flat copy that it runs on is not proved equivalent to the netlist as one design (see Layout) |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
 | Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. The head FIFO slots are the largest part of the unit. In the mid-build netlist of commit 4f206ba they hold 38,880 of its 59,991 flops (243 bits in each of 160 slots), of which the second field takes 14,400. At the default build the 640 slots of 249 bits hold 159,360 flops. A RAM or a narrower field has not been considered |

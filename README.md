@@ -142,7 +142,11 @@ longest test (uc5_commit_spacing, 289 s in that run). The run therefore takes at
 of its CPU work divided by 8 and those chains. If ccache halves the CPU time of the whole mutant
 table as it did for the csr rows, the work comes to about 180 CPU minutes, or about 23 minutes on
 8 busy cores, which is an estimate and not a measurement. `.ci/run` with the new schedule, on a clean clone of commit c87ffaa with
-an empty HOME, passed in 1,756 s (29.3 minutes, 151 CPU minutes) while one synthesis ran beside it.
+an empty HOME, passed in 1,756 s (29.3 minutes, 151 CPU minutes) while one synthesis ran beside it. On a clean clone of commit 8a6ec5e,
+with six more top-level tests at three builds, it passed in 1,902 s (31.7 minutes, 168 CPU
+minutes), again beside one synthesis: 53 top-level runs with 50 passed and 3 listed known
+failures, 5 proofs, 28 mutants killed and 2 waived, and coverage at 99.8% of lines and 99.6% of
+branches with 32 of 32 cover points.
 
 ## Measured results
 

@@ -442,7 +442,7 @@ doc/design_review.rst.
 | `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,730 bytes against 1,014,784 and 243,847 against 246,784 in a 65,536-cycle window. Their rates add up to 100 Gb/s of packet bytes, more than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The specification now requires committed rates that fit the link in packet bytes (see Shaper in doc/interface.rst), so these two runs lie outside it and stay in the suite as listed failures. At that limit `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass. The scheduler unit testbench's case commit_floor_8 (eight slices whose committed rates fill the link) reports the same shortfall as a known issue of the bench (1 error, `make unit-sched`) |
 | `tb-guarantee_fit_2` and `tb-guarantee_fit_8` fail at other seeds | At seed 1, which CI runs, two 49.35 Gb/s slices get at least 1,001,637 bytes in a 65,536-cycle window against 1,001,468, a margin of 169 bytes, and eight 12.34 Gb/s slices 243,847 against 243,456. guarantee_fit_2 fails at seeds 2 to 7 (least 1,000,245, 1,000,914, 999,079, 999,789, 999,010 and 998,468 bytes) and guarantee_fit_8 at seed 2 (242,594), with `make tb-guarantee_fit_2 TB_SEED=2` and so on. The shortfall comes from the Selection rules, not from the design. A probe of the scheduler leaves at seeds 2 and 3 of guarantee_fit_2 and seed 2 of guarantee_fit_8 found every decision with a committed candidate (about 1,630 per run), every D and every committed bucket level as the Selection and Shaper rules give them from the design's own state, and no decision lost for want of a fetched head. In the short windows the committed slices hold thousands of bytes of tokens throughout, so they share the link by key alone, and the key does not follow their tokens. At a win D is clamped to now whenever it leads now, and it leads now often because COMMIT_INV_RATE rounds 16.6 up to 17 at 49.35 Gb/s. In slice 2's least window at seed 2 the clamp dropped 2,854 cycles of lead from slice 1 and 1,628 from slice 2, which is worth about 19 kB to slice 1. The reference model's rules alone, on the same released packets, fall short too at seeds 4, 5 and 7 (least 1,000,982, 995,257 and 1,001,210). The same model with an exact committed inverse (2^23 / COMMIT_RATE without rounding) meets the bound at seeds 1 to 5 but not at seed 7 (1,000,221), and with committed slices ordered by (head length − tokens) × COMMIT_INV_RATE it also misses at seed 7 (1,001,210). Both were run on private copies of the model and are not in the repository. So the bound does not follow from the rules at the packet-byte limit, and neither candidate closes it. The scheduler unit testbench's case commit_fit_2 (two slices at 15.42 bytes per cycle on a link of twice that, COMMIT_INV_RATE 17) shows the same at seed 1, with every decision checked against the rules. The two slices get at least 998,736 and 998,719 bytes in a window against 1,001,350 at the small build, and 999,171 at the mid build (`make unit-sched BUILD=small` and `BUILD=mid`, reported as a known issue of the bench). At the default build the case passes (1,002,272). The failing seeds of the top-level tests are listed in dv/tests/known_issues.txt |
 | Specification gaps (R19, R22 to R24) | The S and F bound around the V − C raise, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. The best figure on record is at the mid build, on the selection loop of this release (`make synth UNIT=gk_sched BUILD=mid` on commit 4f206ba): 542,020 cells, 59,991 flops, 39,539 buffers added, worst setup slack −40.1 ps and +78.8 ps between registers. All six failing endpoints are cap bucket tokens, reached from the rate field of the configuration port through the 35-bit refill adder (42 levels). The refill now adds a registered copy of the rate, and that change has not been synthesized yet. Before this release's scheduler changes the mid figure was −55.2 ps. At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, and two flat runs with the area script (`SYN_ABC_AREA=1`) were stopped there too. A hierarchical run (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) keeps about 470 modules, because the slang front end elaborates every instance as its own module (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees), and ABC maps them one by one. The first such run was stopped after 69 minutes in Yosys's clean-up after technology mapping (peak 6.0 GB). The second spent 29 of its 31 minutes in state machine extraction, because the last-grant register looked like a state machine of 64 request inputs. That register is now one-hot. The third, on commit c21f370, was stopped after ABC had mapped 64 modules in about 20 minutes. The fourth, on commit f0e474a, reached ABC after about 35 minutes, mapped the argmin trees and class pickers at about 20 s each, and then took about one minute per head FIFO, so ABC alone needs more than two hours. It was stopped after 106 minutes, with 136 of the about 470 modules mapped, because it could not end within this release, so it is a failed run and no figure |
+| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. The best figure on record is at the mid build (16 slices), where the unit now meets 400 MHz: `make synth UNIT=gk_sched BUILD=mid` on commit 7bb2f10 gives 545,200 cells, 60,087 flops, 41,290 buffers added and a worst setup slack of +134.0 ps, between registers, from the sweep's cost switch to a head FIFO slot (63 levels), with 0 failing endpoints. The same run on commit 4f206ba gave −40.1 ps (+78.8 ps between registers), where all six failing endpoints were cap bucket tokens reached from the rate field of the configuration port through the 35-bit refill adder (42 levels). The refill now adds a registered copy of the rate. Before this release's scheduler changes the mid figure was −55.2 ps. The default build has eight argmin groups where the mid build has two, and the cost switch drives four times the load, so the mid figure does not carry over. At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, and two flat runs with the area script (`SYN_ABC_AREA=1`) were stopped there too. A hierarchical run (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) keeps about 470 modules, because the slang front end elaborates every instance as its own module (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees), and ABC maps them one by one. The first such run was stopped after 69 minutes in Yosys's clean-up after technology mapping (peak 6.0 GB). The second spent 29 of its 31 minutes in state machine extraction, because the last-grant register looked like a state machine of 64 request inputs. That register is now one-hot. The third, on commit c21f370, was stopped after ABC had mapped 64 modules in about 20 minutes. The fourth, on commit f0e474a, reached ABC after about 35 minutes, mapped the argmin trees and class pickers at about 20 s each, and then took about one minute per head FIFO, so ABC alone needs more than two hours. It was stopped after 106 minutes, with 136 of the about 470 modules mapped, because it could not end within this release, so it is a failed run and no figure |
 | No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. The hold repair after clock tree synthesis now passes on gk_qmgr, which also passed global routing, but its detailed routing was stopped at 80% of the first pass with 2,657 router violations open and 10.0 GB of memory (see Layout). gk_bufmgr misses setup by 529.0 ps on its read data outputs after clock tree synthesis, because of the read select fan-out in gk_ram_1rw. gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
 | Gate-level checks on an older netlist | The gate-level checks ran on the synthesized gk_tm small netlist of commit 3960dfa, not on the current RTL, and no routed netlist exists. A fresh synthesis of gk_tm was not run, because the synthesis slots were taken and the checks on its netlist would not have finished in the time left. `make gate-test` takes about an hour on 2 cores of a busy machine (see Layout), most of it in the test at about 130 cycles a second and in Verilator's conversion, and the flat copy that it runs on is not proved equivalent to the netlist as one design (see Layout) |
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |

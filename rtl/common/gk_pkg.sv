@@ -61,6 +61,9 @@ package gk_pkg;
   localparam int unsigned ROW_DATA_W = DATA_W * BEATS_PER_ROW;
   localparam int unsigned NUM_ROWS = NUM_CELLS * ROWS_PER_CELL;
 
+  // Cycles from a packet buffer read to its data
+  localparam int unsigned BUF_READ_LATENCY = 2;
+
   // Fixed port fields, sized for the largest build
   localparam int unsigned TU_FLOW_W = 14;
   localparam int unsigned TU_SLICE_W = 6;

@@ -1,19 +1,21 @@
 // One-read one-write RAM wrapper
 module gk_ram_1r1w #(
-  parameter  int unsigned DEPTH  = 1024,
-  parameter  int unsigned WIDTH  = 32,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 1024,
+    parameter int unsigned WIDTH = 32,
+    // Size of the whole array that this instance is a part of, which decides flops or macros
+    parameter int unsigned ARRAY_BITS = DEPTH * WIDTH,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk_i,
-  input  logic              rd_en_i,
-  input  logic [ADDR_W-1:0] rd_addr_i,
-  output logic [ WIDTH-1:0] rd_data_o,
-  input  logic              wr_en_i,
-  input  logic [ADDR_W-1:0] wr_addr_i,
-  input  logic [ WIDTH-1:0] wr_data_i
+    input  logic              clk_i,
+    input  logic              rd_en_i,
+    input  logic [ADDR_W-1:0] rd_addr_i,
+    output logic [ WIDTH-1:0] rd_data_o,
+    input  logic              wr_en_i,
+    input  logic [ADDR_W-1:0] wr_addr_i,
+    input  logic [ WIDTH-1:0] wr_data_i
 );
 
-  if (DEPTH * WIDTH <= gk_ram_pkg::FLOP_MAX_BITS) begin : g_array
+  if (ARRAY_BITS <= gk_ram_pkg::FLOP_MAX_BITS) begin : g_array
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rd_data_q;
 

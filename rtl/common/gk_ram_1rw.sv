@@ -1,16 +1,21 @@
 // Single-port RAM wrapper
 module gk_ram_1rw #(
-  parameter  int unsigned DEPTH  = 1024,
-  parameter  int unsigned WIDTH  = 32,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH        = 1024,
+    parameter  int unsigned WIDTH        = 32,
+    parameter  int unsigned READ_LATENCY = 1,
+    localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk_i,
-  input  logic              req_i,
-  input  logic              we_i,
-  input  logic [ADDR_W-1:0] addr_i,
-  input  logic [ WIDTH-1:0] wdata_i,
-  output logic [ WIDTH-1:0] rdata_o
+    input  logic              clk_i,
+    input  logic              req_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
+
+  `include "gk_assert.svh"
+
+  logic [WIDTH-1:0] array_data;
 
   if (DEPTH * WIDTH <= gk_ram_pkg::FLOP_MAX_BITS) begin : g_array
     logic [WIDTH-1:0] mem_q[DEPTH];
@@ -26,7 +31,7 @@ module gk_ram_1rw #(
       end
     end
 
-    assign rdata_o = rdata_q;
+    assign array_data = rdata_q;
 
 `ifndef SYNTHESIS
     function automatic void load(input logic [ADDR_W-1:0] address, input logic [WIDTH-1:0] data);
@@ -45,7 +50,6 @@ module gk_ram_1rw #(
 
     logic [TILE_ADDR_W-1:0] offset;
     logic [      ROW_W-1:0] row;
-    logic [      ROW_W-1:0] rd_row_q;
     logic [      PAD_W-1:0] wdata_pad;
     // The padding columns of the last tile are never read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -120,15 +124,56 @@ module gk_ram_1rw #(
       end
     end
 
-    // Register the read row, as the tiles register their data
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        rd_row_q <= row;
+    if (READ_LATENCY > 1) begin : g_select
+      logic [ ROWS-1:0] rd_select_q;
+      logic [PAD_W-1:0] selected;
+
+      // Register a one-hot select per tile row
+      // The row is decoded ahead of the register so that each tile row has its own select flop.
+      // An encoded select shared by the mux of every tile row missed setup in layout.
+      always_ff @(posedge clk_i) begin
+        for (int unsigned r = 0; r < ROWS; r++) begin
+          rd_select_q[r] <= req_i && !we_i && (row == ROW_W'(r));
+        end
       end
+
+      // Combine the gated tile rows
+      always_comb begin
+        selected = '0;
+        for (int unsigned r = 0; r < ROWS; r++) begin
+          selected = selected | (row_data[r] & {PAD_W{rd_select_q[r]}});
+        end
+      end
+
+      assign array_data = selected[WIDTH-1:0];
+    end else begin : g_select
+      logic [ROW_W-1:0] rd_row_q;
+
+      // Register the read row, as the tiles register their data
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          rd_row_q <= row;
+        end
+      end
+
+      assign array_data = row_data[rd_row_q][WIDTH-1:0];
+    end
+  end
+
+  // Register the selected row for a two-cycle read
+  if (READ_LATENCY > 1) begin : g_output
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      rdata_q <= array_data;
     end
 
-    assign rdata_o = row_data[rd_row_q][WIDTH-1:0];
+    assign rdata_o = rdata_q;
+  end else begin : g_output
+    assign rdata_o = array_data;
   end
+
+  `GK_ASSERT_STATIC(ReadLatencyOneOrTwo, (READ_LATENCY == 1) || (READ_LATENCY == 2))
 
 `ifndef SYNTHESIS
   // Load a row directly, for tests that preset contents

@@ -3,6 +3,7 @@ module ram_check_1r1w #(
   parameter int unsigned DEPTH = 1024,
   parameter int unsigned WIDTH = 32,
   parameter int unsigned OPS = 4000,
+  parameter int unsigned ARRAY_BITS = DEPTH * WIDTH,
   localparam int unsigned LOADS = 16,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -20,8 +21,9 @@ module ram_check_1r1w #(
   logic [ WIDTH-1:0] wr_data;
 
   gk_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH     (DEPTH),
+      .WIDTH     (WIDTH),
+      .ARRAY_BITS(ARRAY_BITS)
   ) u_ram (
       .clk_i    (clk_i),
       .rd_en_i  (rd_en),

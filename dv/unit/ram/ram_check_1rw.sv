@@ -3,6 +3,7 @@ module ram_check_1rw #(
   parameter int unsigned DEPTH = 1024,
   parameter int unsigned WIDTH = 32,
   parameter int unsigned OPS = 4000,
+  parameter int unsigned READ_LATENCY = 1,
   localparam int unsigned LOADS = 16,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -19,8 +20,9 @@ module ram_check_1rw #(
   logic [ WIDTH-1:0] rdata;
 
   gk_ram_1rw #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH       (DEPTH),
+      .WIDTH       (WIDTH),
+      .READ_LATENCY(READ_LATENCY)
   ) u_ram (
       .clk_i  (clk_i),
       .req_i  (req),
@@ -44,7 +46,7 @@ module ram_check_1rw #(
     return row;
   endfunction
 
-  // Compare the read data of the cycle before
+  // Compare the data of a read issued READ_LATENCY cycles before
   task automatic compare(input logic [WIDTH-1:0] expected, input int unsigned address,
                          input string phase);
     if (rdata !== expected) begin
@@ -56,9 +58,9 @@ module ram_check_1rw #(
   endtask
 
   initial begin
-    logic        [WIDTH-1:0] expected;
-    int unsigned             address;
-    bit                      check;
+    logic        [WIDTH-1:0] expected      [READ_LATENCY];
+    int unsigned             address       [READ_LATENCY];
+    bit                      check         [READ_LATENCY];
     logic        [WIDTH-1:0] row;
     logic        [      7:0] field;
 
@@ -72,57 +74,65 @@ module ram_check_1rw #(
     wait (start_i);
 
     // Mix reads, writes and idle cycles, checking every written row that is read
-    check = 1'b0;
-    expected = '0;
-    address = 0;
-    for (int unsigned op = 0; op < OPS; op++) begin
+    for (int unsigned k = 0; k < READ_LATENCY; k++) begin
+      check[k] = 1'b0;
+      expected[k] = '0;
+      address[k] = 0;
+    end
+    for (int unsigned op = 0; op < OPS + READ_LATENCY; op++) begin
       @(negedge clk_i);
-      if (check) begin
-        compare(expected, address, "random");
+      if (check[READ_LATENCY-1]) begin
+        compare(expected[READ_LATENCY-1], address[READ_LATENCY-1], "random");
         reads++;
+      end
+      for (int unsigned k = READ_LATENCY - 1; k > 0; k--) begin
+        check[k] = check[k-1];
+        expected[k] = expected[k-1];
+        address[k] = address[k-1];
+      end
+      if (op >= OPS) begin
+        req = 1'b0;
+        check[0] = 1'b0;
+        continue;
       end
       req = ($urandom_range(0, 4) != 0);
       we = ($urandom_range(0, 1) != 0);
       addr = ADDR_W'($urandom_range(0, DEPTH - 1));
       wdata = random_row();
-      check = req && !we && written[addr];
-      expected = model[addr];
-      address = int'(addr);
+      check[0] = req && !we && written[addr];
+      expected[0] = model[addr];
+      address[0] = int'(addr);
       if (req && we) begin
         model[addr]   = wdata;
         written[addr] = 1'b1;
       end
     end
-    @(negedge clk_i);
-    if (check) begin
-      compare(expected, address, "random");
-      reads++;
-    end
-    req = 1'b0;
 
     // Update one field of a row by reading it and writing the whole row back
     for (int unsigned op = 0; op < OPS / 8; op++) begin
-      address = $urandom_range(0, DEPTH - 1);
-      if (!written[address]) begin
+      int unsigned target;
+      target = $urandom_range(0, DEPTH - 1);
+      if (!written[target]) begin
         continue;
       end
       @(negedge clk_i);
       req  = 1'b1;
       we   = 1'b0;
-      addr = ADDR_W'(address);
-      @(negedge clk_i);
-      compare(model[address], address, "read-modify-write");
+      addr = ADDR_W'(target);
+      repeat (READ_LATENCY) @(negedge clk_i);
+      compare(model[target], target, "read-modify-write");
       row = rdata;
       field = row[WIDTH-1-:8] + 8'd1;
       row[WIDTH-1-:8] = field;
       we = 1'b1;
       wdata = row;
-      model[address][WIDTH-1-:8] = field;
+      model[target][WIDTH-1-:8] = field;
       @(negedge clk_i);
       we = 1'b0;
       @(negedge clk_i);
       req = 1'b0;
-      compare(model[address], address, "read after read-modify-write");
+      repeat (READ_LATENCY - 1) @(negedge clk_i);
+      compare(model[target], target, "read after read-modify-write");
       reads += 2;
     end
 
@@ -141,12 +151,13 @@ module ram_check_1rw #(
       addr = ADDR_W'(loaded[k]);
       @(negedge clk_i);
       req = 1'b0;
+      repeat (READ_LATENCY - 1) @(negedge clk_i);
       compare(model[loaded[k]], loaded[k], "load");
       reads++;
     end
 
-    $display("ram: %0d x %0d single-port, %0d reads checked, %0d errors", DEPTH, WIDTH, reads,
-             errors_o);
+    $display("ram: %0d x %0d single-port, read latency %0d, %0d reads checked, %0d errors", DEPTH,
+             WIDTH, READ_LATENCY, reads, errors_o);
     if (reads < OPS / 8) begin
       errors_o++;
       $display("ERROR %m: only %0d reads checked", reads);

@@ -3,7 +3,7 @@
 
 module tb_ram;
 
-  localparam int unsigned NUM_CHECKS = 8;
+  localparam int unsigned NUM_CHECKS = 12;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
 
   logic                         clk;
@@ -99,6 +99,52 @@ module tb_ram;
       .errors_o(errors[7])
   );
 
+  // Banks of one array split over several wrappers, each below the flop limit on its own
+  ram_check_1r1w #(
+      .DEPTH     (128),
+      .WIDTH     (52),
+      .ARRAY_BITS(106_496)
+  ) u_regfile_split_deep (
+      .clk_i   (clk),
+      .start_i (start),
+      .done_o  (done[8]),
+      .errors_o(errors[8])
+  );
+
+  ram_check_1r1w #(
+      .DEPTH     (16),
+      .WIDTH     (40),
+      .ARRAY_BITS(10_240)
+  ) u_regfile_split_short (
+      .clk_i   (clk),
+      .start_i (start),
+      .done_o  (done[9]),
+      .errors_o(errors[9])
+  );
+
+  // Two-cycle reads, as the packet buffer uses them
+  ram_check_1rw #(
+      .DEPTH       (2048),
+      .WIDTH       (1024),
+      .READ_LATENCY(2)
+  ) u_ram_buffer_two_cycle (
+      .clk_i   (clk),
+      .start_i (start),
+      .done_o  (done[10]),
+      .errors_o(errors[10])
+  );
+
+  ram_check_1rw #(
+      .DEPTH       (128),
+      .WIDTH       (32),
+      .READ_LATENCY(2)
+  ) u_flops_1rw_two_cycle (
+      .clk_i   (clk),
+      .start_i (start),
+      .done_o  (done[11]),
+      .errors_o(errors[11])
+  );
+
   // Name the checks
   initial begin
     names = '{
@@ -109,7 +155,11 @@ module tb_ram;
         "fakeram 300x70",
         "fakeram 5000x39",
         "flops 10x146",
-        "flops 128x32"
+        "flops 128x32",
+        "regfile 128x52 of a split array",
+        "regfile 16x40 of a split array",
+        "fakeram 2048x1024, two-cycle read",
+        "flops 128x32, two-cycle read"
     };
   end
 
@@ -129,6 +179,13 @@ module tb_ram;
         u_ram_narrow.u_ram.g_array.COLUMNS != 3)
       count++;
     if (u_ram_tall.u_ram.g_array.SHAPE != 3 || u_ram_tall.u_ram.g_array.ROWS != 3) count++;
+    if (u_regfile_split_deep.u_ram.g_array.SHAPE != 2 ||
+        u_regfile_split_deep.u_ram.g_array.ROWS != 1 || u_regfile_split_deep.u_ram.g_array.COLUMNS != 1)
+      count++;
+    if (u_regfile_split_short.u_ram.g_array.SHAPE != 0 ||
+        u_regfile_split_short.u_ram.g_array.ROWS != 1 ||
+        u_regfile_split_short.u_ram.g_array.COLUMNS != 1)
+      count++;
     return count;
   endfunction
 

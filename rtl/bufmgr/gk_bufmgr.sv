@@ -126,8 +126,9 @@ module gk_bufmgr
   assign buf_addr = wr_slot_q ? buf_wr_row_i : buf_rd_row_i;
 
   gk_ram_1rw #(
-      .DEPTH(NUM_ROWS),
-      .WIDTH(ROW_DATA_W)
+      .DEPTH       (NUM_ROWS),
+      .WIDTH       (ROW_DATA_W),
+      .READ_LATENCY(BUF_READ_LATENCY)
   ) u_buffer (
       .clk_i  (clk_i),
       .req_i  (buf_req),

@@ -122,9 +122,9 @@ module gk_egress_read
   assign buf_rd_row_o = {row_cell, row_q[0]};
 
   // Reserve data FIFO space and announce the packet
-  logic [1:0] row_beats;
-  logic [1:0] row_beats_q;
-  logic       row_valid_q;
+  logic [                 1:0] row_beats;
+  logic [                 1:0] row_beats_q [BUF_READ_LATENCY];
+  logic [BUF_READ_LATENCY-1:0] row_valid_q;
 
   assign row_beats       = (last_row && desc.odd_beats) ? 2'd1 : 2'd2;
   assign reserve_o       = issue;
@@ -132,18 +132,25 @@ module gk_egress_read
   assign info_push_o     = issue && (row_q == '0);
   assign info_o          = '{pkt: desc.pkt, beats: desc.beats};
 
+  // Follow each read until its row arrives
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_valid_q <= 1'b0;
-      row_beats_q <= '0;
+      row_valid_q <= '0;
+      for (int unsigned k = 0; k < BUF_READ_LATENCY; k++) begin
+        row_beats_q[k] <= '0;
+      end
     end else begin
-      row_valid_q <= issue;
-      row_beats_q <= row_beats;
+      row_valid_q[0] <= issue;
+      row_beats_q[0] <= row_beats;
+      for (int unsigned k = 1; k < BUF_READ_LATENCY; k++) begin
+        row_valid_q[k] <= row_valid_q[k-1];
+        row_beats_q[k] <= row_beats_q[k-1];
+      end
     end
   end
 
-  assign row_valid_o = row_valid_q;
-  assign row_beats_o = row_beats_q;
+  assign row_valid_o = row_valid_q[BUF_READ_LATENCY-1];
+  assign row_beats_o = row_beats_q[BUF_READ_LATENCY-1];
 
   `GK_ASSERT_NEVER(DescOverflow, desc_push && desc_full)
   `GK_ASSERT_NEVER(ReadInWriteSlot, buf_rd_valid_o && wr_slot_i)

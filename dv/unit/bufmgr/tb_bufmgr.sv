@@ -8,6 +8,7 @@ module tb_bufmgr;
   localparam int N = NUM_CELLS;
   localparam int CYCLE_LIMIT = 2_000_000;
   localparam int MAX_CHAIN = 6;
+  localparam int ROW_READ_CYCLES = 2;
 
   typedef int cell_list_t[$];
 
@@ -88,8 +89,8 @@ module tb_bufmgr;
   // Reads waiting for their data
   bit link_check;
   int link_expect;
-  bit row_check;
-  logic [ROW_DATA_W-1:0] row_expect;
+  bit row_check[ROW_READ_CYCLES];
+  logic [ROW_DATA_W-1:0] row_expect[ROW_READ_CYCLES];
   int link_reads;
   int row_reads;
 
@@ -119,7 +120,9 @@ module tb_bufmgr;
     if (!rst_ni) begin
       cycle = 0;
       link_check = 1'b0;
-      row_check = 1'b0;
+      for (int k = 0; k < ROW_READ_CYCLES; k++) begin
+        row_check[k] = 1'b0;
+      end
     end else begin
       // Check slots and the free count
       if (wr_slot !== ((cycle % 2) == 0)) begin
@@ -135,15 +138,20 @@ module tb_bufmgr;
         error("alloc_valid_o with an empty model free list");
       end
 
-      // Check read data from the cycle before
+      // Check link data read one cycle before and row data read two cycles before
       if (link_check && (int'(link_rd_next) != link_expect)) begin
         error($sformatf("link read %0d, expected %0d", link_rd_next, link_expect));
       end
-      if (row_check && (buf_rd_data !== row_expect)) begin
+      if (row_check[ROW_READ_CYCLES-1] &&
+          (buf_rd_data !== row_expect[ROW_READ_CYCLES-1])) begin
         error("row read data mismatch");
       end
       link_check = 1'b0;
-      row_check  = 1'b0;
+      for (int k = ROW_READ_CYCLES - 1; k > 0; k--) begin
+        row_check[k]  = row_check[k-1];
+        row_expect[k] = row_expect[k-1];
+      end
+      row_check[0] = 1'b0;
 
       // Take reads before this cycle's writes
       if (link_rd_valid) begin
@@ -152,8 +160,8 @@ module tb_bufmgr;
         link_reads++;
       end
       if (buf_rd_valid) begin
-        row_check  = 1'b1;
-        row_expect = row_model[int'(buf_rd_row)];
+        row_check[0]  = 1'b1;
+        row_expect[0] = row_model[int'(buf_rd_row)];
         row_reads++;
       end
 

@@ -7,6 +7,7 @@ module tb_egress;
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned MAC_POOL = 256;
+  localparam int unsigned FIRST_BEAT_CYCLES = 6;
 
   // Credit return patterns
   typedef enum int {
@@ -51,6 +52,7 @@ module tb_egress;
   logic                           buf_rd_valid;
   logic      [         ROW_W-1:0] buf_rd_row;
   logic      [    ROW_DATA_W-1:0] buf_rd_data;
+  logic      [    ROW_DATA_W-1:0] buf_rd_stage;
   logic                           link_rd_valid;
   logic      [        CELL_W-1:0] link_rd_cell;
   logic      [        CELL_W-1:0] link_rd_next;
@@ -209,14 +211,15 @@ module tb_egress;
     return KEEP_W'((65'(1) << bytes) - 1);
   endfunction
 
-  // Serve buffer and link reads one cycle later
+  // Serve buffer reads two cycles later and link reads one cycle later
   always @(posedge clk) begin
     if (buf_rd_valid) begin
       if (wr_slot) error("row read in a write slot");
-      buf_rd_data <= buf_mem[buf_rd_row];
+      buf_rd_stage <= buf_mem[buf_rd_row];
     end else begin
-      buf_rd_data <= 'x;
+      buf_rd_stage <= 'x;
     end
+    buf_rd_data <= buf_rd_stage;
     if (link_rd_valid) begin
       if (wr_slot) error("link read in a write slot");
       link_rd_next <= link_mem[link_rd_cell];
@@ -563,7 +566,8 @@ module tb_egress;
       error("decision not taken in the first cycle");
     wait_done(1, 200);
     $display("[%0d]   decision to first beat: %0d cycles", cycle, first_beat_latency);
-    if (first_beat_latency != 5) error("first beat latency differs from 5 cycles");
+    if (first_beat_latency != FIRST_BEAT_CYCLES)
+      error($sformatf("first beat latency differs from %0d cycles", FIRST_BEAT_CYCLES));
     repeat (50) @(posedge clk);
     if (completed != 1) error("second packet sent without credit");
     first_return_units = 1;

@@ -15,6 +15,41 @@ bind gk_reorder gk_reorder_order_props u_order_props (
     .splice_head_i   (splice_o.head)
 );
 
+bind gk_reorder_relq gk_relq_props u_props (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .job_i         (job_i),
+    .enq_valid_i   (enq_valid_o),
+    .enq_ready_i   (enq_ready_i),
+    .enq_head_i    (enq_head_o),
+    .order_valid_i (order_valid_q),
+    .order_mask_i  (order_mask_q),
+    .order_handle_i(order_handle_q),
+    .order_gaps_i  (order_gaps_q),
+    .count_valid_i (count_valid_q),
+    .count_mask_i  (count_mask_q),
+    .count_handle_i(count_handle_q),
+    .count_shift_i (count_shift_q),
+    .count_total_i (count_total_q),
+    .pack_valid_i  (pack_valid_q),
+    .pack_handle_i (pack_handle_q),
+    .pack_total_i  (pack_total_q),
+    .write_ptr_i   (write_ptr_q),
+    .read_ptr_i    (read_ptr_q),
+    .stored_i      (stored_q),
+    .tail_i        (tail_q),
+    .read_pending_i(read_pending_q),
+    .read_bank_i   (read_bank_q),
+    .read_slot_i   (read_slot_q),
+    .read_data_i   (read_data),
+    .bank_rd_en_i  (bank_rd_en),
+    .bank_wr_en_i  (bank_wr_en),
+    .bank_wr_addr_i(bank_wr_addr),
+    .bank_wr_data_i(bank_wr_data),
+    .out_count_i   (out_count_q),
+    .out_i         (out_q)
+);
+
 bind gk_tm gk_cells_props u_cells_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

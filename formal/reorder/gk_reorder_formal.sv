@@ -121,7 +121,7 @@ module gk_reorder_formal
                    u_dut.u_rows.rd_en_i && u_dut.u_rows.wr_en_i
                    && (u_dut.u_rows.rd_addr_i == u_dut.u_rows.wr_addr_i))
 
-  for (genvar b = 0; b < WINDOW; b++) begin : gen_bank_check
+  for (genvar b = 0; b < RELQ_BANKS; b++) begin : gen_bank_check
     `GK_ASSERT_NEVER(BankReadMeetsWrite,
                      u_dut.u_relq.g_bank[b].u_bank.rd_en_i && u_dut.u_relq.g_bank[b].u_bank.wr_en_i
                      && (u_dut.u_relq.g_bank[b].u_bank.rd_addr_i

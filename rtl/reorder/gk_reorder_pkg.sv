@@ -13,6 +13,15 @@ package gk_reorder_pkg;
   // The scan stage also reads and rotates the row, so it takes fewer levels of the held-cell sums
   localparam int unsigned HELD_SPLIT = WIN_W / 2 - 1;
 
+  // Release queue banks, each row holding consecutive handles side by side. A window of fewer
+  // than 16 numbers, as in the proofs, keeps two banks.
+  localparam int unsigned RELQ_LANES = (WINDOW >= 16) ? 4 : WINDOW / 2;
+  localparam int unsigned RELQ_LANE_W = $clog2(RELQ_LANES);
+  localparam int unsigned RELQ_BANKS = WINDOW / RELQ_LANES;
+  localparam int unsigned RELQ_BANK_W = WIN_W - RELQ_LANE_W;
+  localparam int unsigned RELQ_DEPTH = NUM_CELLS / WINDOW;
+  localparam int unsigned RELQ_ROW_W = $clog2(RELQ_DEPTH);
+
   typedef logic [WINDOW-1:0][PKT_CELLS_W-1:0] gk_cells_t;
   typedef logic [WINDOW-1:0][HELD_SUM_W-1:0] gk_cell_sums_t;
   typedef logic [WINDOW-1:0][POS_W-1:0] gk_gap_counts_t;
@@ -93,6 +102,8 @@ package gk_reorder_pkg;
     logic [WIN_W-1:0]              pkt_index;
     logic [CELL_W-1:0]             pkt_handle;
   } gk_ro_job_t;
+
+  typedef logic [RELQ_LANES-1:0][CELL_W-1:0] gk_relq_word_t;
 
   // Rotate so that bit i of the result is bit (i + amount) of the input
   function automatic logic [WINDOW-1:0] rot_down(logic [WINDOW-1:0] value,

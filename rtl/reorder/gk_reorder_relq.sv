@@ -14,8 +14,6 @@ module gk_reorder_relq
 
   `include "gk_assert.svh"
 
-  localparam int unsigned BANK_DEPTH = NUM_CELLS / WINDOW;
-  localparam int unsigned BANK_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
   localparam int unsigned LEVELS = WIN_W;
   localparam int unsigned OUT_DEPTH = 2;
 
@@ -154,34 +152,81 @@ module gk_reorder_relq
     end
   end
 
-  // Bank write: rotate the packed entries to the write pointer
+  // Bank words of consecutive handles side by side
   logic [CELL_W-1:0] write_ptr_q;
   logic [CELL_W-1:0] read_ptr_q;
   logic [CELL_CNT_W-1:0] stored_q;
-  logic [WINDOW-1:0] bank_wr_en;
-  logic [WINDOW-1:0][BANK_W-1:0] bank_wr_addr;
-  handle_vec_t bank_wr_data;
+  gk_relq_word_t tail_q;
+  gk_relq_word_t tail_d;
+  logic [WINDOW-1:0] lane_valid;
+  handle_vec_t lane_data;
   logic [WIN_W-1:0] write_lane;
-  logic [CELL_W-WIN_W-1:0] write_row;
+  logic [RELQ_ROW_W-1:0] write_row;
+  logic [RELQ_BANK_W-1:0] write_bank;
+  logic [RELQ_LANE_W-1:0] write_slot;
+  logic [CELL_W-1:0] next_write_ptr;
+  logic [RELQ_BANK_W-1:0] next_bank;
+  logic [RELQ_BANKS-1:0] bank_wr_en;
+  logic [RELQ_BANKS-1:0][RELQ_ROW_W-1:0] bank_wr_addr;
+  gk_relq_word_t [RELQ_BANKS-1:0] bank_wr_data;
 
   assign write_lane = write_ptr_q[WIN_W-1:0];
-  assign write_row  = write_ptr_q[CELL_W-1:WIN_W];
+  assign write_row = write_ptr_q[CELL_W-1:WIN_W];
+  assign write_bank = write_ptr_q[WIN_W-1:RELQ_LANE_W];
+  assign write_slot = write_ptr_q[RELQ_LANE_W-1:0];
+  assign next_write_ptr = write_ptr_q + CELL_W'(pack_total_q);
+  assign next_bank = next_write_ptr[WIN_W-1:RELQ_LANE_W];
 
+  // Rotate the packed entries to the write pointer
   always_comb begin
-    for (int b = 0; b < WINDOW; b++) begin
+    for (int p = 0; p < WINDOW; p++) begin
       logic [WIN_W-1:0] offset;
-      offset = WIN_W'(b) - write_lane;
-      bank_wr_en[b] = pack_valid_q && (POS_W'(offset) < pack_total_q);
-      bank_wr_addr[b] = BANK_W'(write_row + ((WIN_W'(b) < write_lane) ? 1 : 0));
-      bank_wr_data[b] = pack_handle_q[offset];
+      offset = WIN_W'(p) - write_lane;
+      lane_valid[p] = POS_W'(offset) < pack_total_q;
+      lane_data[p] = pack_handle_q[offset];
+    end
+  end
+
+  // Write every word that the job completes. The macros have no write mask, so the entries
+  // below the write pointer in its word come from the tail copy. Lanes below the pointer in
+  // its own bank belong to the next row and are never written here.
+  always_comb begin
+    for (int b = 0; b < RELQ_BANKS; b++) begin
+      gk_relq_word_t word;
+      for (int k = 0; k < RELQ_LANES; k++) begin
+        word[k] = lane_data[b*RELQ_LANES+k];
+        if ((RELQ_BANK_W'(b) == write_bank) && (RELQ_LANE_W'(k) < write_slot)) begin
+          word[k] = tail_q[k];
+        end
+      end
+      bank_wr_en[b]   = pack_valid_q && lane_valid[b*RELQ_LANES+RELQ_LANES-1];
+      bank_wr_addr[b] = write_row + RELQ_ROW_W'(RELQ_BANK_W'(b) < write_bank);
+      bank_wr_data[b] = word;
+    end
+  end
+
+  // Keep the word at the next write pointer, which stays out of the banks until it fills
+  always_comb begin
+    for (int k = 0; k < RELQ_LANES; k++) begin
+      tail_d[k] = tail_q[k];
+      if (lane_valid[{next_bank, RELQ_LANE_W'(k)}]) begin
+        tail_d[k] = lane_data[{next_bank, RELQ_LANE_W'(k)}];
+      end
     end
   end
 
   // Bank read for the output buffer
   logic read_issue;
+  logic read_from_tail;
   logic read_pending_q;
-  logic [WIN_W-1:0] read_bank_q;
-  logic [WINDOW-1:0][CELL_W-1:0] bank_rd_data;
+  logic read_tail_q;
+  logic [RELQ_BANK_W-1:0] read_bank;
+  logic [RELQ_BANK_W-1:0] read_bank_q;
+  logic [RELQ_LANE_W-1:0] read_slot_q;
+  logic [CELL_W-1:0] tail_entry_q;
+  logic [RELQ_BANKS-1:0] bank_rd_en;
+  gk_relq_word_t [RELQ_BANKS-1:0] bank_rd_data;
+  gk_relq_word_t read_word;
   logic [OUT_DEPTH-1:0][CELL_W-1:0] out_q;
   logic [1:0] out_count_q;
   logic out_pop;
@@ -190,16 +235,32 @@ module gk_reorder_relq
   assign out_pop = enq_valid_o && enq_ready_i;
   assign read_issue = (stored_q != '0) &&
                       ((2'(out_count_q) + 2'(read_pending_q) - 2'(out_pop)) < 2'(OUT_DEPTH));
-  assign read_data = bank_rd_data[read_bank_q];
 
-  for (genvar b = 0; b < WINDOW; b++) begin : g_bank
+  // Read entries of the unfilled word from the tail copy. A full queue has both pointers on
+  // one entry, and then the word is in the banks.
+  assign read_from_tail = (read_ptr_q[CELL_W-1:RELQ_LANE_W] == write_ptr_q[CELL_W-1:RELQ_LANE_W]) &&
+                          (read_ptr_q[RELQ_LANE_W-1:0] < write_slot);
+
+  assign read_bank = read_ptr_q[WIN_W-1:RELQ_LANE_W];
+
+  always_comb begin
+    for (int b = 0; b < RELQ_BANKS; b++) begin
+      bank_rd_en[b] = read_issue && !read_from_tail && (read_bank == RELQ_BANK_W'(b));
+    end
+  end
+
+  assign read_word = bank_rd_data[read_bank_q];
+  assign read_data = read_tail_q ? tail_entry_q : read_word[read_slot_q];
+
+  for (genvar b = 0; b < RELQ_BANKS; b++) begin : g_bank
     gk_ram_1r1w #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(CELL_W)
+        .DEPTH     (RELQ_DEPTH),
+        .WIDTH     ($bits(gk_relq_word_t)),
+        .ARRAY_BITS(NUM_CELLS * CELL_W)
     ) u_bank (
         .clk_i    (clk_i),
-        .rd_en_i  (read_issue && (read_ptr_q[WIN_W-1:0] == WIN_W'(b))),
-        .rd_addr_i(BANK_W'(read_ptr_q[CELL_W-1:WIN_W])),
+        .rd_en_i  (bank_rd_en[b]),
+        .rd_addr_i(read_ptr_q[CELL_W-1:WIN_W]),
         .rd_data_o(bank_rd_data[b]),
         .wr_en_i  (bank_wr_en[b]),
         .wr_addr_i(bank_wr_addr[b]),
@@ -213,15 +274,23 @@ module gk_reorder_relq
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       stored_q <= '0;
+      tail_q <= '0;
       read_pending_q <= 1'b0;
+      read_tail_q <= 1'b0;
       read_bank_q <= '0;
+      read_slot_q <= '0;
+      tail_entry_q <= '0;
     end else begin
       if (pack_valid_q) begin
-        write_ptr_q <= write_ptr_q + CELL_W'(pack_total_q);
+        write_ptr_q <= next_write_ptr;
+        tail_q <= tail_d;
       end
       if (read_issue) begin
-        read_ptr_q  <= read_ptr_q + CELL_W'(1);
-        read_bank_q <= read_ptr_q[WIN_W-1:0];
+        read_ptr_q   <= read_ptr_q + CELL_W'(1);
+        read_tail_q  <= read_from_tail;
+        read_bank_q  <= read_bank;
+        read_slot_q  <= read_ptr_q[RELQ_LANE_W-1:0];
+        tail_entry_q <= tail_q[read_ptr_q[RELQ_LANE_W-1:0]];
       end
       stored_q <= stored_q + (pack_valid_q ? CELL_CNT_W'(pack_total_q) : '0) -
                   CELL_CNT_W'(read_issue);
@@ -251,6 +320,10 @@ module gk_reorder_relq
 
   `GK_ASSERT_STATIC(cells_fill_banks, (NUM_CELLS % WINDOW) == 0)
   `GK_ASSERT_STATIC(cells_above_window, NUM_CELLS > WINDOW)
+  `GK_ASSERT_STATIC(window_fills_words, (WINDOW % RELQ_LANES) == 0)
+  `GK_ASSERT_NEVER(
+      relq_read_meets_write,
+      bank_rd_en[read_bank] && bank_wr_en[read_bank] && (bank_wr_addr[read_bank] == read_ptr_q[CELL_W-1:WIN_W]))
   `GK_ASSERT(
       relq_no_overflow,
       {1'b0, used_o} + (pack_valid_q ? (CELL_CNT_W + 1)'(pack_total_q) : '0) <= (CELL_CNT_W + 1)'(NUM_CELLS))

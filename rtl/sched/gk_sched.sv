@@ -68,11 +68,11 @@ module gk_sched
   logic [NUM_SLICES-1:0][VT_W-1:0] leaf_s, leaf_f, leaf_d;
 
   // Cost recompute after a commit, and the inverses in force
-  logic [NUM_SLICES-1:0][HEAD_DEPTH-1:0][LEN_W-1:0] slot_len;
-  logic [HEAD_DEPTH-1:0][LEN_W-1:0] fix_len;
+  logic [NUM_SLICES-1:0][FRONT_DEPTH-1:0][LEN_W-1:0] slot_len;
+  logic [FRONT_DEPTH-1:0][LEN_W-1:0] fix_len;
   logic fix_valid, soon, switch_set, pend_load, set_idle;
   logic [SLICE_W-1:0] fix_slice;
-  gk_cost_t [HEAD_DEPTH-1:0] fix_cost;
+  gk_cost_t [FRONT_DEPTH-1:0] fix_cost;
   gk_inv_t [NUM_SLICES-1:0] active_inv, force_inv_q, pend_inv_q, pend_inv_d;
   logic [INV_W-1:0] force_link_inv_q, pend_link_inv_q, pend_link_inv_d;
   gk_tier_cfg_t [NUM_SLICES-1:0] active_tier, force_tier_q, pend_tier_q, pend_tier_d;
@@ -243,29 +243,41 @@ module gk_sched
 
   assign shp_tier_cfg_o = force_tier_q;
 
-  // Hold picked packets and keep the leaf state per slice
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
-    gk_sched_head u_head (
-        .clk_i,
-        .rst_ni,
-        .push_i      (push_valid && (push_slice == SLICE_W'(s))),
-        .push_data_i (push_data),
-        .pop_i       (leaf_win[s]),
-        .head_valid_o(head_valid[s]),
-        .next_valid_o(next_valid[s]),
-        .head_o      (head[s]),
-        .next_cost_o (next_cost[s]),
-        .popped_o    (popped[s]),
-        .count_o     (head_count[s]),
-        .slot_len_o  (slot_len[s]),
-        .fix_i       (fix_valid && (fix_slice == SLICE_W'(s))),
-        .fix_len_i   (fix_len),
-        .fix_cost_i  (fix_cost),
-        .soon_i      (soon),
-        .switch_i    (switch_set),
-        .idle_i      (set_idle)
-    );
+  // Hold picked packets
+  gk_sched_head u_head (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i     (push_valid),
+      .push_slice_i     (push_slice),
+      .push_data_i      (push_data),
+      .pop_i            (leaf_win),
+      .pop_valid_i      (decide),
+      .pop_slice_i      (win_slice),
+      .force_inv_i      (force_inv_q),
+      .force_link_inv_i (force_link_inv_q),
+      .pend_inv_i       (pend_inv_q),
+      .pend_link_inv_i  (pend_link_inv_q),
+      .active_inv_i     (active_inv),
+      .active_link_inv_i(global_cfg_i.link_inv),
+      .pend_load_i      (pend_load),
+      .head_valid_o     (head_valid),
+      .next_valid_o     (next_valid),
+      .head_o           (head),
+      .next_cost_o      (next_cost),
+      .popped_o         (popped),
+      .count_o          (head_count),
+      .slot_len_o       (slot_len),
+      .fix_i            (fix_valid),
+      .fix_slice_i      (fix_slice),
+      .fix_len_i        (fix_len),
+      .fix_cost_i       (fix_cost),
+      .soon_i           (soon),
+      .switch_i         (switch_set),
+      .idle_i           (set_idle)
+  );
 
+  // Keep the leaf state per slice
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     gk_sched_leaf u_leaf (
         .clk_i,
         .rst_ni,

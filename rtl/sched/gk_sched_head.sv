@@ -1,121 +1,353 @@
-// Slice head FIFO
+// Head FIFOs of all slices
 module gk_sched_head
   import gk_pkg::*;
   import gk_sched_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 push_i,
-    input  gk_slot_t                             push_data_i,
-    input  logic                                 pop_i,
-    output logic                                 head_valid_o,
-    output logic                                 next_valid_o,
-    output gk_head_t                             head_o,
-    output gk_cost_t                             next_cost_o,
-    output gk_pkt_t                              popped_o,
-    output logic     [HEAD_CNT_W-1:0]            count_o,
-    output logic     [HEAD_DEPTH-1:0][LEN_W-1:0] slot_len_o,
-    input  logic                                 fix_i,
-    input  logic     [HEAD_DEPTH-1:0][LEN_W-1:0] fix_len_i,
-    input  gk_cost_t [HEAD_DEPTH-1:0]            fix_cost_i,
-    input  logic                                 soon_i,
-    input  logic                                 switch_i,
-    input  logic                                 idle_i
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   push_valid_i,
+    input  logic     [    SLICE_W-1:0]                             push_slice_i,
+    input  gk_slot_t                                               push_data_i,
+    input  logic     [ NUM_SLICES-1:0]                             pop_i,
+    input  logic                                                   pop_valid_i,
+    input  logic     [    SLICE_W-1:0]                             pop_slice_i,
+    input  gk_inv_t  [ NUM_SLICES-1:0]                             force_inv_i,
+    input  logic     [      INV_W-1:0]                             force_link_inv_i,
+    input  gk_inv_t  [ NUM_SLICES-1:0]                             pend_inv_i,
+    input  logic     [      INV_W-1:0]                             pend_link_inv_i,
+    input  gk_inv_t  [ NUM_SLICES-1:0]                             active_inv_i,
+    input  logic     [      INV_W-1:0]                             active_link_inv_i,
+    input  logic                                                   pend_load_i,
+    output logic     [ NUM_SLICES-1:0]                             head_valid_o,
+    output logic     [ NUM_SLICES-1:0]                             next_valid_o,
+    output gk_head_t [ NUM_SLICES-1:0]                             head_o,
+    output gk_cost_t [ NUM_SLICES-1:0]                             next_cost_o,
+    output gk_pkt_t  [ NUM_SLICES-1:0]                             popped_o,
+    output logic     [ NUM_SLICES-1:0][ HEAD_CNT_W-1:0]            count_o,
+    output logic     [ NUM_SLICES-1:0][FRONT_DEPTH-1:0][LEN_W-1:0] slot_len_o,
+    input  logic                                                   fix_i,
+    input  logic     [    SLICE_W-1:0]                             fix_slice_i,
+    input  logic     [FRONT_DEPTH-1:0][      LEN_W-1:0]            fix_len_i,
+    input  gk_cost_t [FRONT_DEPTH-1:0]                             fix_cost_i,
+    input  logic                                                   soon_i,
+    input  logic                                                   switch_i,
+    input  logic                                                   idle_i
 );
 
   `include "gk_assert.svh"
 
-gk_slot_t mem_q[HEAD_DEPTH];
-  logic [HEAD_PTR_W-1:0] rd_ptr_q, wr_ptr_q, popped_ptr_q, next_ptr;
-  logic [HEAD_CNT_W-1:0] count_q;
-  logic [HEAD_DEPTH-1:0] fix_hit;
+  localparam int unsigned RAM_DEPTH = NUM_SLICES * HEAD_DEPTH;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
 
-  function automatic logic [HEAD_PTR_W-1:0] ptr_inc(logic [HEAD_PTR_W-1:0] ptr);
-    return (ptr == HEAD_PTR_W'(HEAD_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  // Slice state
+  logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] count_q;
+  logic [NUM_SLICES-1:0][HEAD_PTR_W-1:0] rd_slot_q;
+  logic [NUM_SLICES-1:0][FRONT_CNT_W-1:0] front_fill;
+  logic [NUM_SLICES-1:0][FRONT_PTR_W-1:0] front_slot;
+  gk_pkt_t [NUM_SLICES-1:0] desc_q;
+
+  // Pushes
+  logic [HEAD_PTR_W-1:0] push_slot;
+  logic push_front, push_empty;
+  logic [NUM_SLICES-1:0] push_hit;
+  gk_front_t push_entry;
+
+  // Pops and descriptor reloads
+  logic pop_q, desc_read, desc_load_q;
+  logic [SLICE_W-1:0] pop_slice_q, desc_slice_q;
+  gk_pkt_t desc_rd_data;
+
+  // Refills
+  logic [NUM_SLICES-1:0] need, pick;
+  logic refill, first;
+  logic [SLICE_W-1:0] refill_slice;
+  logic [NUM_SLICES-1:0][RAM_ADDR_W-1:0] refill_row;
+  logic [RAM_ADDR_W-1:0] refill_addr, desc_addr, push_addr;
+  logic [LEN_W-1:0] len_rd_data;
+  logic read_valid_q, take_valid_q, cost_valid_q;
+  logic [SLICE_W-1:0] read_slice_q, take_slice_q, cost_slice_q;
+  logic [FRONT_PTR_W-1:0] refill_front, read_front_q, take_front_q, cost_front_q;
+  logic [LEN_W-1:0] take_len_q, cost_len_q;
+  gk_cost_part_t part_q, next_part_q;
+  gk_front_t refill_entry;
+  gk_inv_t take_force_inv, take_pend_inv;
+  logic [INV_W-1:0] take_pend_link_inv;
+
+  function automatic logic [HEAD_PTR_W-1:0] slot_add(logic [HEAD_PTR_W-1:0] slot,
+                                                     logic [HEAD_CNT_W-1:0] offset);
+    logic [HEAD_PTR_W:0] sum;
+    sum = (HEAD_PTR_W + 1)'(slot) + (HEAD_PTR_W + 1)'(offset);
+    return (sum >= (HEAD_PTR_W + 1)'(HEAD_DEPTH)) ? HEAD_PTR_W'(sum - (HEAD_PTR_W + 1)'(HEAD_DEPTH))
+        : HEAD_PTR_W'(sum);
   endfunction
 
-  assign next_ptr = ptr_inc(rd_ptr_q);
+  function automatic logic [RAM_ADDR_W-1:0] ram_addr(logic [SLICE_W-1:0] slice,
+                                                     logic [HEAD_PTR_W-1:0] slot);
+    return RAM_ADDR_W'(slice) * RAM_ADDR_W'(HEAD_DEPTH) + RAM_ADDR_W'(slot);
+  endfunction
 
-  // Rewrite the new costs only where the slot still holds a packet of the length that was costed.
-  // A slot can be popped and pushed again between the read and the write, and a packet of the
-  // same length has the same costs.
+  // Lowest set bit, by a prefix OR of the bits below each position
+  function automatic logic [NUM_SLICES-1:0] first_set(logic [NUM_SLICES-1:0] bits);
+    logic [NUM_SLICES-1:0] below;
+    below = bits << 1;
+    for (int step = 1; step < NUM_SLICES; step *= 2) begin
+      below |= below << step;
+    end
+    return bits & ~below;
+  endfunction
+
+  // Place a push behind the last entry of its slice. It goes straight to the front when no entry
+  // of the slice waits in the RAM, behind the slots that refills in flight have reserved, and to
+  // the RAM otherwise.
+  assign push_slot = slot_add(rd_slot_q[push_slice_i], count_q[push_slice_i]);
+  assign push_front = (HEAD_CNT_W'(front_fill[push_slice_i]) == count_q[push_slice_i])
+      && (front_fill[push_slice_i] < FRONT_CNT_W'(FRONT_DEPTH));
+  assign push_addr = ram_addr(push_slice_i, push_slot);
+  assign push_empty = count_q[push_slice_i] == '0;
+  assign push_entry = '{
+          len: push_data_i.head.pkt.info.len,
+          cost: push_data_i.head.cost,
+          cost_next: push_data_i.cost_next
+      };
+
   always_comb begin
-    for (int p = 0; p < HEAD_DEPTH; p++) begin
-      fix_hit[p] = fix_i && (mem_q[p].head.pkt.info.len == fix_len_i[p])
-          && !(push_i && (wr_ptr_q == HEAD_PTR_W'(p)));
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      push_hit[s] = push_valid_i && (push_slice_i == SLICE_W'(s));
     end
   end
 
-  // Store entries, rewrite new costs and switch every slot to them, payload is not reset
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < HEAD_DEPTH; p++) begin
-      if (push_i && (wr_ptr_q == HEAD_PTR_W'(p))) begin
-        mem_q[p] <= push_data_i;
-        if (switch_i) begin
-          mem_q[p].head.cost <= push_data_i.cost_next;
-        end
-      end else begin
-        if (fix_hit[p]) begin
-          mem_q[p].cost_next <= fix_cost_i[p];
-        end
-        if (switch_i) begin
-          mem_q[p].head.cost <= mem_q[p].cost_next;
+  // Count entries and advance the head slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q   <= '0;
+      rd_slot_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        count_q[s] <= count_q[s] + HEAD_CNT_W'(push_hit[s]) - HEAD_CNT_W'(pop_i[s]);
+        if (pop_i[s]) begin
+          rd_slot_q[s] <= slot_add(rd_slot_q[s], HEAD_CNT_W'(1));
         end
       end
     end
   end
+
+  // Store every descriptor, and every length for the refills
+  gk_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH($bits(gk_pkt_t))
+  ) u_desc (
+      .clk_i,
+      .rd_en_i  (desc_read),
+      .rd_addr_i(desc_addr),
+      .rd_data_o(desc_rd_data),
+      .wr_en_i  (push_valid_i),
+      .wr_addr_i(push_addr),
+      .wr_data_i(push_data_i.head.pkt)
+  );
+
+  gk_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(LEN_W)
+  ) u_len (
+      .clk_i,
+      .rd_en_i  (refill),
+      .rd_addr_i(refill_addr),
+      .rd_data_o(len_rd_data),
+      .wr_en_i  (push_valid_i),
+      .wr_addr_i(push_addr),
+      .wr_data_i(push_data_i.head.pkt.info.len)
+  );
+
+  // Read the descriptor of the new head in the cycle after a pop. The old one stays in place
+  // until then, as the decided packet.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_q        <= 1'b0;
+      pop_slice_q  <= '0;
+      desc_load_q  <= 1'b0;
+      desc_slice_q <= '0;
+    end else begin
+      pop_q        <= pop_valid_i;
+      pop_slice_q  <= pop_slice_i;
+      desc_load_q  <= desc_read;
+      desc_slice_q <= pop_slice_q;
+    end
+  end
+
+  assign desc_read = pop_q && (count_q[pop_slice_q] != '0);
+  assign desc_addr = ram_addr(pop_slice_q, rd_slot_q[pop_slice_q]);
+
+  // Load a descriptor from a push into an empty FIFO or from the RAM, payload is not reset
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (desc_load_q && (desc_slice_q == SLICE_W'(s))) begin
+        desc_q[s] <= desc_rd_data;
+      end else if (push_hit[s] && push_empty) begin
+        desc_q[s] <= push_data_i.head.pkt;
+      end
+    end
+  end
+
+  // Refill a front that has room while the RAM holds entries of its slice. The slice that has
+  // just won goes first, so that it can win every decision.
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      need[s] = (HEAD_CNT_W'(front_fill[s]) < count_q[s])
+          && (front_fill[s] < FRONT_CNT_W'(FRONT_DEPTH));
+    end
+  end
+
+  assign first  = pop_q && need[pop_slice_q];
+  assign pick   = first ? (NUM_SLICES'(1) << pop_slice_q) : first_set(need);
+  assign refill = need != '0;
+
+  // Form the row of every slice and select through the one-hot pick, to keep the pick off the
+  // slot adders
+  always_comb begin
+    refill_slice = '0;
+    refill_addr  = '0;
+    refill_front = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      refill_row[s] = ram_addr(SLICE_W'(s), slot_add(rd_slot_q[s], HEAD_CNT_W'(front_fill[s])));
+      if (pick[s]) begin
+        refill_slice |= SLICE_W'(s);
+        refill_addr |= refill_row[s];
+        refill_front |= front_slot[s];
+      end
+    end
+  end
+
+  // Cost a refilled length as a response is costed, with the set in force and with the set being
+  // recomputed, so that a commit also switches the entries that wait in the RAM
+  assign take_force_inv = force_inv_i[take_slice_q];
+  assign take_pend_inv = pend_load_i ? active_inv_i[take_slice_q] : pend_inv_i[take_slice_q];
+  assign take_pend_link_inv = pend_load_i ? active_link_inv_i : pend_link_inv_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ptr_q     <= '0;
-      wr_ptr_q     <= '0;
-      popped_ptr_q <= '0;
-      count_q      <= '0;
+      read_valid_q <= 1'b0;
+      read_slice_q <= '0;
+      read_front_q <= '0;
+      take_valid_q <= 1'b0;
+      take_slice_q <= '0;
+      take_front_q <= '0;
+      take_len_q   <= '0;
+      cost_valid_q <= 1'b0;
+      cost_slice_q <= '0;
+      cost_front_q <= '0;
+      cost_len_q   <= '0;
+      part_q       <= '0;
+      next_part_q  <= '0;
     end else begin
-      if (push_i) begin
-        wr_ptr_q <= ptr_inc(wr_ptr_q);
-      end
-      if (pop_i) begin
-        rd_ptr_q     <= next_ptr;
-        popped_ptr_q <= rd_ptr_q;
-      end
-      count_q <= count_q + HEAD_CNT_W'(push_i) - HEAD_CNT_W'(pop_i);
+      read_valid_q <= refill;
+      read_slice_q <= refill_slice;
+      read_front_q <= refill_front;
+      take_valid_q <= read_valid_q;
+      take_slice_q <= read_slice_q;
+      take_front_q <= read_front_q;
+      take_len_q   <= len_rd_data;
+      cost_valid_q <= take_valid_q;
+      cost_slice_q <= take_slice_q;
+      cost_front_q <= take_front_q;
+      cost_len_q   <= take_len_q;
+      part_q       <= cost_part(take_len_q, take_force_inv, force_link_inv_i);
+      next_part_q  <= cost_part(take_len_q, take_pend_inv, take_pend_link_inv);
     end
   end
 
-  // Show the new costs of the next packet in the cycle before the switch, for the winner's
-  // precompute, and those of the head in the switch cycle, for the reload
-  assign head_valid_o = count_q != '0;
-  assign next_valid_o = count_q > HEAD_CNT_W'(1);
-  assign head_o = '{
-          pkt: mem_q[rd_ptr_q].head.pkt,
-          cost: switch_i ? mem_q[rd_ptr_q].cost_next : mem_q[rd_ptr_q].head.cost
+  assign refill_entry = '{
+          len: cost_len_q,
+          cost: cost_total(part_q),
+          cost_next: cost_total(next_part_q)
       };
-  assign next_cost_o = soon_i ? mem_q[next_ptr].cost_next : mem_q[next_ptr].head.cost;
-  assign popped_o = mem_q[popped_ptr_q].head.pkt;
-  assign count_o = count_q;
-  always_comb begin
-    for (int p = 0; p < HEAD_DEPTH; p++) begin
-      slot_len_o[p] = mem_q[p].head.pkt.info.len;
+
+  // Hold the head and the three entries after it in flops
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_front
+    gk_cost_t head_cost;
+    logic [LEN_W-1:0] head_len;
+
+    gk_sched_front u_front (
+        .clk_i,
+        .rst_ni,
+        .reserve_i   (pick[s] && refill),
+        .push_i      (push_hit[s] && push_front),
+        .push_data_i (push_entry),
+        .land_i      (cost_valid_q && (cost_slice_q == SLICE_W'(s))),
+        .land_slot_i (cost_front_q),
+        .land_data_i (refill_entry),
+        .pop_i       (pop_i[s]),
+        .head_valid_o(head_valid_o[s]),
+        .next_valid_o(next_valid_o[s]),
+        .head_len_o  (head_len),
+        .head_cost_o (head_cost),
+        .next_cost_o (next_cost_o[s]),
+        .fill_o      (front_fill[s]),
+        .wr_slot_o   (front_slot[s]),
+        .slot_len_o  (slot_len_o[s]),
+        .fix_i       (fix_i && (fix_slice_i == SLICE_W'(s))),
+        .fix_len_i,
+        .fix_cost_i,
+        .soon_i,
+        .switch_i,
+        .idle_i
+    );
+
+    // The descriptor of a new head follows its length by two cycles. The leaves read only the
+    // length, and a slice wins at most every second cycle.
+    always_comb begin
+      head_o[s] = '{pkt: desc_q[s], cost: head_cost};
+      head_o[s].pkt.info.len = head_len;
     end
+
+    assign popped_o[s] = desc_q[s];
+    assign count_o[s]  = count_q[s];
+
+    // Refills keep a next packet in the front for a slice that wins every decision
+    `GK_ASSERT(front_keep_a, count_q[s] > HEAD_CNT_W'(1) |-> next_valid_o[s])
+
+`ifndef SYNTHESIS
+    // The descriptor of a head agrees with its length from the second cycle after a pop
+    logic [1:0] popped_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        popped_q <= '0;
+      end else begin
+        popped_q <= {popped_q[0], pop_i[s]};
+      end
+    end
+
+    `GK_ASSERT(desc_len_a, head_valid_o[s] && (popped_q == '0) |-> desc_q[s].info.len == head_len)
+`endif
   end
 
-  // Never overfill or pop an empty FIFO
-  `GK_ASSERT_NEVER(head_overflow_a, push_i && !pop_i && (count_q == HEAD_CNT_W'(HEAD_DEPTH)))
-  `GK_ASSERT_NEVER(head_underflow_a, pop_i && (count_q == '0))
+  // Never overfill or pop an empty FIFO, and never refill a full front
+  `GK_ASSERT_NEVER(
+      head_overflow_a,
+      push_valid_i && !pop_i[push_slice_i] && (count_q[push_slice_i] == HEAD_CNT_W'(HEAD_DEPTH)))
+  `GK_ASSERT_NEVER(head_underflow_a, (pop_i & ~head_valid_o) != '0)
+  `GK_ASSERT(one_pop_a, $onehot0(pop_i) && (pop_valid_i == (pop_i != '0)))
+  `GK_ASSERT(pop_slice_a, pop_valid_i |-> pop_i[pop_slice_i])
 
-  // Every rewrite lands before the switch
-  `GK_ASSERT_NEVER(fix_at_switch_a, fix_i && (soon_i || switch_i))
+  // A read never meets a write on one address
+  `GK_ASSERT_NEVER(desc_collide_a, desc_read && push_valid_i && (desc_addr == push_addr))
+  `GK_ASSERT_NEVER(len_collide_a, refill && push_valid_i && (refill_addr == push_addr))
 
-  // Both cost sets agree on every held packet while no recompute is pending
-  for (genvar p = 0; p < HEAD_DEPTH; p++) begin : g_held
-    logic [HEAD_PTR_W:0] offset, level;
-    assign offset = (HEAD_PTR_W + 1)'(p) + (HEAD_PTR_W + 1)'(HEAD_DEPTH)
-        - (HEAD_PTR_W + 1)'(rd_ptr_q);
-    assign level = (offset >= (HEAD_PTR_W + 1)'(HEAD_DEPTH))
-        ? offset - (HEAD_PTR_W + 1)'(HEAD_DEPTH) : offset;
-    `GK_ASSERT(costs_agree_a,
-               idle_i && (32'(level) < 32'(count_q)) |-> mem_q[p].head.cost == mem_q[p].cost_next)
+`ifndef SYNTHESIS
+  // Keep what was written, to compare every read back with it
+  gk_pkt_t written[RAM_DEPTH];
+  logic [RAM_ADDR_W-1:0] desc_addr_q, len_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (push_valid_i) begin
+      written[push_addr] <= push_data_i.head.pkt;
+    end
+    desc_addr_q <= desc_addr;
+    len_addr_q  <= refill_addr;
   end
+
+  `GK_ASSERT(desc_read_back_a, desc_load_q |-> desc_rd_data == written[desc_addr_q])
+  `GK_ASSERT(len_read_back_a, read_valid_q |-> len_rd_data == written[len_addr_q].info.len)
+`endif
 
 endmodule

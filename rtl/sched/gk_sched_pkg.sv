@@ -14,6 +14,11 @@ package gk_sched_pkg;
   localparam int unsigned HEAD_DEPTH = 10;
   localparam int unsigned HEAD_PTR_W = $clog2(HEAD_DEPTH);
   localparam int unsigned HEAD_CNT_W = $clog2(HEAD_DEPTH + 1);
+  // The head and three more entries of each FIFO are kept in flops, the rest in RAM. A slice that
+  // wins every decision reaches the fourth entry just as the refill read at its first win lands.
+  localparam int unsigned FRONT_DEPTH = 4;
+  localparam int unsigned FRONT_PTR_W = $clog2(FRONT_DEPTH);
+  localparam int unsigned FRONT_CNT_W = $clog2(FRONT_DEPTH + 1);
   localparam int unsigned TAG_DEPTH = 16;
   localparam int unsigned TAG_CNT_W = $clog2(TAG_DEPTH + 1);
   localparam int unsigned OUT_DEPTH = 2;
@@ -79,6 +84,13 @@ package gk_sched_pkg;
   } gk_part_t;
 
 
+  // Head FIFO entry kept in flops, a length with its costs under both sets
+  typedef struct packed {
+    logic [LEN_W-1:0] len;
+    gk_cost_t         cost;
+    gk_cost_t         cost_next;
+  } gk_front_t;
+
   // Request in flight to the queue manager
   typedef struct packed {
     logic [SLICE_W-1:0] slice;
@@ -134,6 +146,31 @@ package gk_sched_pkg;
 
   function automatic logic [COST_W-1:0] part_sum(gk_part_t part);
     return COST_W'(part.lo) + (COST_W'(part.hi) << HALF_W);
+  endfunction
+
+  // Costs of one packet, as partial products and summed. Every costing of a head packet goes
+  // through these two steps, a register apart.
+  typedef struct packed {
+    gk_part_t w;
+    gk_part_t l;
+    gk_part_t c;
+  } gk_cost_part_t;
+
+  function automatic gk_cost_part_t cost_part(logic [LEN_W-1:0] len, gk_inv_t inv,
+                                              logic [INV_W-1:0] link_inv);
+    gk_cost_part_t part;
+    part.w = part_mul(len, inv.inv_weight);
+    part.l = part_mul(len, link_inv);
+    part.c = part_mul(len, inv.commit_inv_rate);
+    return part;
+  endfunction
+
+  function automatic gk_cost_t cost_total(gk_cost_part_t part);
+    gk_cost_t cost;
+    cost.wcost = part_sum(part.w);
+    cost.lcost = part_sum(part.l);
+    cost.ccost = part_sum(part.c);
+    return cost;
   endfunction
 
   function automatic logic [VT_W-1:0] cost_ext(logic [COST_W-1:0] cost);

@@ -57,8 +57,7 @@ module gk_sched_req
   logic rsp_valid_q;
   gk_pkt_t rsp_pkt_q;
   gk_tag_t rsp_tag_q;
-  gk_part_t part_w_q, part_l_q, part_c_q;
-  gk_part_t next_w_q, next_l_q, next_c_q;
+  gk_cost_part_t part_q, next_q;
 
   // Lowest set bit, by a prefix OR of the bits below each position
   function automatic logic [NUM_SLICES-1:0] first_set(logic [NUM_SLICES-1:0] bits);
@@ -206,23 +205,15 @@ module gk_sched_req
       rsp_valid_q <= 1'b0;
       rsp_pkt_q   <= '0;
       rsp_tag_q   <= '0;
-      part_w_q    <= '0;
-      part_l_q    <= '0;
-      part_c_q    <= '0;
-      next_w_q    <= '0;
-      next_l_q    <= '0;
-      next_c_q    <= '0;
+      part_q      <= '0;
+      next_q      <= '0;
     end else begin
       rsp_valid_q <= deq_rsp_valid_i;
       if (deq_rsp_valid_i) begin
         rsp_pkt_q <= deq_rsp_i;
         rsp_tag_q <= rsp_tag;
-        part_w_q  <= part_mul(deq_rsp_i.info.len, rsp_force_inv.inv_weight);
-        part_l_q  <= part_mul(deq_rsp_i.info.len, force_link_inv_i);
-        part_c_q  <= part_mul(deq_rsp_i.info.len, rsp_force_inv.commit_inv_rate);
-        next_w_q  <= part_mul(deq_rsp_i.info.len, rsp_pend_inv.inv_weight);
-        next_l_q  <= part_mul(deq_rsp_i.info.len, rsp_pend_link_inv);
-        next_c_q  <= part_mul(deq_rsp_i.info.len, rsp_pend_inv.commit_inv_rate);
+        part_q    <= cost_part(deq_rsp_i.info.len, rsp_force_inv, force_link_inv_i);
+        next_q    <= cost_part(deq_rsp_i.info.len, rsp_pend_inv, rsp_pend_link_inv);
       end
     end
   end
@@ -234,17 +225,9 @@ module gk_sched_req
   assign push_data_o = '{
           head: '{
               pkt: rsp_pkt_q,
-              cost: '{
-                  wcost: part_sum(part_w_q),
-                  lcost: part_sum(part_l_q),
-                  ccost: part_sum(part_c_q)
-              }
+              cost: cost_total(part_q)
           },
-          cost_next: '{
-              wcost: part_sum(next_w_q),
-              lcost: part_sum(next_l_q),
-              ccost: part_sum(next_c_q)
-          }
+          cost_next: cost_total(next_q)
       };
 
   // Return the length to the class picker and the caps

@@ -3,21 +3,21 @@ module gk_sched_sweep
   import gk_pkg::*;
   import gk_sched_pkg::*;
 (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic                                                 commit_i,
-    input  logic                                                 phase_b_i,
-    input  gk_inv_t  [NUM_SLICES-1:0]                            pend_inv_i,
-    input  logic     [     INV_W-1:0]                            pend_link_inv_i,
-    input  logic     [NUM_SLICES-1:0][HEAD_DEPTH-1:0][LEN_W-1:0] slot_len_i,
-    output logic                                                 fix_valid_o,
-    output logic     [   SLICE_W-1:0]                            fix_slice_o,
-    output logic     [HEAD_DEPTH-1:0][     LEN_W-1:0]            fix_len_o,
-    output gk_cost_t [HEAD_DEPTH-1:0]                            fix_cost_o,
-    output logic                                                 soon_o,
-    output logic                                                 switch_o,
-    output logic                                                 pend_load_o,
-    output logic                                                 idle_o
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   commit_i,
+    input  logic                                                   phase_b_i,
+    input  gk_inv_t  [ NUM_SLICES-1:0]                             pend_inv_i,
+    input  logic     [      INV_W-1:0]                             pend_link_inv_i,
+    input  logic     [ NUM_SLICES-1:0][FRONT_DEPTH-1:0][LEN_W-1:0] slot_len_i,
+    output logic                                                   fix_valid_o,
+    output logic     [    SLICE_W-1:0]                             fix_slice_o,
+    output logic     [FRONT_DEPTH-1:0][      LEN_W-1:0]            fix_len_o,
+    output gk_cost_t [FRONT_DEPTH-1:0]                             fix_cost_o,
+    output logic                                                   soon_o,
+    output logic                                                   switch_o,
+    output logic                                                   pend_load_o,
+    output logic                                                   idle_o
 );
 
   `include "gk_assert.svh"
@@ -28,12 +28,12 @@ module gk_sched_sweep
 
   logic read_valid_q, read_last_q;
   logic [SLICE_W-1:0] read_slice_q;
-  logic [HEAD_DEPTH-1:0][LEN_W-1:0] read_len_q;
+  logic [FRONT_DEPTH-1:0][LEN_W-1:0] read_len_q;
 
   logic mul_valid_q, mul_last_q;
   logic [SLICE_W-1:0] mul_slice_q;
-  logic [HEAD_DEPTH-1:0][LEN_W-1:0] mul_len_q;
-  gk_part_t [HEAD_DEPTH-1:0] part_w_q, part_l_q, part_c_q;
+  logic [FRONT_DEPTH-1:0][LEN_W-1:0] mul_len_q;
+  gk_cost_part_t [FRONT_DEPTH-1:0] part_q;
 
   logic done_q, soon_q;
 
@@ -52,8 +52,9 @@ module gk_sched_sweep
     end
   end
 
-  // Walk the slices, every slot of one slice per cycle. Slots do not move when a packet leaves,
-  // so a walk by slot sees every packet held throughout.
+  // Walk the slices, every front slot of one slice per cycle. Slots do not move when a packet
+  // leaves, so a walk by slot sees every packet held throughout. Entries behind the front are
+  // costed with both sets on their way in from the RAM and need no walk.
   assign last = slice_q == SLICE_W'(NUM_SLICES - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,18 +92,14 @@ module gk_sched_sweep
       mul_last_q  <= 1'b0;
       mul_slice_q <= '0;
       mul_len_q   <= '0;
-      part_w_q    <= '0;
-      part_l_q    <= '0;
-      part_c_q    <= '0;
+      part_q      <= '0;
     end else begin
       mul_valid_q <= read_valid_q;
       mul_last_q  <= read_last_q;
       mul_slice_q <= read_slice_q;
       mul_len_q   <= read_len_q;
-      for (int p = 0; p < HEAD_DEPTH; p++) begin
-        part_w_q[p] <= part_mul(read_len_q[p], pend_inv_i[read_slice_q].inv_weight);
-        part_l_q[p] <= part_mul(read_len_q[p], pend_link_inv_i);
-        part_c_q[p] <= part_mul(read_len_q[p], pend_inv_i[read_slice_q].commit_inv_rate);
+      for (int p = 0; p < FRONT_DEPTH; p++) begin
+        part_q[p] <= cost_part(read_len_q[p], pend_inv_i[read_slice_q], pend_link_inv_i);
       end
     end
   end
@@ -113,12 +110,8 @@ module gk_sched_sweep
   assign fix_len_o   = mul_len_q;
 
   always_comb begin
-    for (int p = 0; p < HEAD_DEPTH; p++) begin
-      fix_cost_o[p] = '{
-          wcost: part_sum(part_w_q[p]),
-          lcost: part_sum(part_l_q[p]),
-          ccost: part_sum(part_c_q[p])
-      };
+    for (int p = 0; p < FRONT_DEPTH; p++) begin
+      fix_cost_o[p] = cost_total(part_q[p]);
     end
   end
 

@@ -24,9 +24,8 @@ module gk_shaper_bucket
 
   localparam token_t MAX_TOKENS = token_t'(MAX_PKT_BYTES) <<< RATE_FRAC_W;
 
-  token_t tokens_q, tokens_d, rate, depth, take;
-  token_t min_depth_q, depth_q, thresh_q;
-  logic [RATE_W-1:0] rate_q;
+  token_t tokens_q, tokens_d, rate, depth, take, floor_depth, full;
+  logic raised, clip;
 
   assign rate  = token_t'(cfg_i.rate);
   assign depth = token_t'(cfg_i.depth) <<< RATE_FRAC_W;
@@ -34,31 +33,24 @@ module gk_shaper_bucket
 
   localparam token_t FLOOR_TOKENS = MAX_TOKENS * token_t'(FLOOR_PACKETS);
 
-  // Raise the depth to one refill plus the floor. The refill adds a registered copy of the
-  // rate, because the rate comes from the configuration port too late for the token adder. A
-  // commit holds the refill for three cycles, so the copy always holds the rate in force.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rate_q      <= '0;
-      min_depth_q <= '0;
-      depth_q     <= '0;
-      thresh_q    <= '0;
-    end else begin
-      rate_q      <= cfg_i.rate;
-      min_depth_q <= rate + FLOOR_TOKENS;
-      depth_q     <= (depth > min_depth_q) ? depth : min_depth_q;
-      thresh_q    <= depth_q - rate;
-    end
-  end
+  // Raise the depth to one refill plus the floor
+  assign floor_depth = rate + FLOOR_TOKENS;
+  assign raised = depth > floor_depth;
+  assign full = raised ? depth : floor_depth;
 
-  // Refill up to the depth and take debits
+  // Refill up to the depth and take debits. Nothing derived from the settings is kept per bucket,
+  // so each term is formed from the settings in the refill cycle. The clip test is split over
+  // both depths, because tokens + rate above rate + floor is tokens above the floor, which keeps
+  // every path to one three-input add and two selects.
+  assign clip = (tokens_q + rate > depth) && (tokens_q > FLOOR_TOKENS);
+
   always_comb begin
     if (fill_i || unlimited_i) begin
-      tokens_d = depth_q;
-    end else if (refill_i && (tokens_q > thresh_q)) begin
-      tokens_d = depth_q - take;
+      tokens_d = full;
+    end else if (refill_i && clip) begin
+      tokens_d = raised ? depth - take : floor_depth - take;
     end else if (refill_i) begin
-      tokens_d = tokens_q + token_t'(rate_q) - take;
+      tokens_d = tokens_q + rate - take;
     end else begin
       tokens_d = tokens_q - take;
     end
@@ -92,8 +84,8 @@ module gk_shaper_bucket
     end
   end
 
-  // Every refill adds the rate in force
-  `GK_ASSERT(refill_rate_a, refill_i && !fill_i && !unlimited_i |-> rate_q == cfg_i.rate)
+  // Every refill sees the settings of the cycle before
+  `GK_ASSERT(refill_stable_a, refill_i && !fill_i && !unlimited_i |-> $stable(cfg_i))
 
   // Tokens stay above one packet of debt
   `GK_ASSERT(bucket_floor_a, unlimited_i || fill_i || (tokens_q >= -MAX_TOKENS))

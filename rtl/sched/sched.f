@@ -3,6 +3,7 @@ gk_sched_argmin.sv
 gk_sched_class.sv
 gk_sched_req.sv
 gk_sched_sweep.sv
+gk_sched_front.sv
 gk_sched_head.sv
 gk_sched_leaf.sv
 gk_sched.sv

@@ -912,8 +912,34 @@ module tb_sched;
     end
   endtask
 
+  // Count the errors the simulator has reported, design assertion failures included
+  int unsigned errors_at_start;
+  int unsigned error_limit;
+
+  function automatic int unsigned simulator_errors();
+    return $c("Verilated::threadContextp()->errorCount()");
+  endfunction
+
+  // Raise the error limit for a known issue that trips a design assertion, and restore it after
+  // the case. The simulator stops the run at its first error otherwise.
+  function automatic void expect_design_errors(bit expected);
+    if (expected) begin
+      error_limit = $c("Verilated::threadContextp()->errorLimit()");
+      $c("Verilated::threadContextp()->errorLimit(1000000000);");
+    end else begin
+      $c("Verilated::threadContextp()->errorLimit(", error_limit, ");");
+    end
+  endfunction
+
   // A test listed as a known issue reports its failure without failing the run
   task automatic finish_test(bit ok, bit known = 1'b0);
+    int unsigned design_failures;
+    design_failures = simulator_errors() - errors_at_start;
+    if (design_failures != 0) begin
+      ok = 1'b0;
+      errors++;
+      $display("[%0d] ERROR %s: %0d design assertion failures", cycle, test_name, design_failures);
+    end
     if (ok && errors == 0) begin
       passed++;
       $display("[%0d] PASS %s (%0d ordering checks)", cycle, test_name, ordering_checks);
@@ -929,6 +955,7 @@ module tb_sched;
   task automatic start_test(string name);
     test_name = name;
     ordering_checks = 0;
+    errors_at_start = simulator_errors();
     $display("[%0d] start %s", cycle, name);
   endtask
 
@@ -1643,6 +1670,73 @@ module tb_sched;
     finish_test(ok);
   endtask
 
+  // The last slice alone, holding ten fetched heads while a commit cuts its weight from 4,095 to
+  // 1 and a second one restores it. It wins every decision, each checked by the model, and every
+  // head takes the new weight cost at the switch.
+  task automatic test_weight_cut_heads();
+    bit ok;
+    int unsigned target;
+    int unsigned weights[2];
+    start_test("weight_cut_ten_heads");
+    set_defaults();
+    use_link();
+    link_bytes_per_cycle = 40.0;
+    target = N - 1;
+    slice_cfg[target].inv_weight = inv_for_weight(4095);
+    len_min[target] = 64;
+    len_max[target] = 300;
+    backlog_target[target][2] = 16;
+    set_link_inv();
+    reset_all();
+    run_cycles(warmup_cycles + 1000);
+    ok = 1'b1;
+    weights = '{1, 4095};
+
+    foreach (weights[k]) begin
+      longint fetched, start, switch_index;
+      int guard;
+
+      // Wait for a full head FIFO, then commit the new weight
+      guard = 0;
+      while (responded[target].size() - decided[target] < HEAD_DEPTH && guard < 2000) begin
+        @(negedge clk);
+        guard++;
+      end
+      fetched = responded[target].size() - decided[target];
+      shadow_cfg[target].inv_weight = inv_for_weight(weights[k]);
+      do_commit();
+      if (fetched != HEAD_DEPTH) begin
+        ok = 1'b0;
+        fail($sformatf("slice %0d holds %0d fetched heads at the commit, wanted %0d", target,
+                       fetched, HEAD_DEPTH));
+      end
+
+      // Let every held head and as many new ones be decided under the new weight
+      while (switch_due >= 0) @(negedge clk);
+      switch_index = expect_commit_decisions;
+      start = decisions;
+      guard = 0;
+      while (decisions - start < 2 * HEAD_DEPTH && guard < 20000) begin
+        @(negedge clk);
+        guard++;
+      end
+      $display("[%0d] weight %0d from decision %0d in switch cycle %0d, %0d heads held at the commit, %0d decisions since",
+               cycle, weights[k], switch_index, last_switch, fetched, decisions - start);
+      if (decisions - start < 2 * HEAD_DEPTH) begin
+        ok = 1'b0;
+        fail("decisions stopped after the switch");
+      end
+    end
+
+    // Only the target slice was backlogged, so it won every decision
+    if (served_bytes[target] != total_served()) begin
+      ok = 1'b0;
+      fail("another slice won a decision");
+    end
+    drain();
+    finish_test(ok);
+  endtask
+
   // A backlogged slice whose committed rate is changed, switched off and on again
   task automatic test_switch_rate();
     bit ok;
@@ -1689,8 +1783,7 @@ module tb_sched;
     finish_test(ok);
   endtask
 
-  // Check every live S against [V - C, V + C] while the design's own assertions are off, so
-  // that a known issue that trips them still shows as an error of its case
+  // Check every live S against [V - C, V + C] beside the design's own assertion
   bit range_check;
   longint range_errors;
 
@@ -1749,11 +1842,9 @@ module tb_sched;
     end
     set_link_inv();
 
-    // Known issue: with held_behind the design's S range assertion fails between a V update
-    // and the raise of a held slice to V - C, so the bench checks the range itself instead
+    // Let the design's assertion failures of the known issue run on, counted as case errors
     if (held_behind) begin
-      $display("[%0d] design assertions off for this case, the bench checks the S range", cycle);
-      $assertoff;
+      expect_design_errors(1'b1);
       range_errors = 0;
       range_check = 1'b1;
     end
@@ -1818,10 +1909,12 @@ module tb_sched;
     drain();
     if (held_behind) begin
       range_check = 1'b0;
-      $display("[%0d] %0d cycles with a live S outside [V - C, V + C], design assertions on again",
-               cycle, range_errors);
-      $asserton;
+      $display("[%0d] %0d cycles with a live S outside [V - C, V + C]", cycle, range_errors);
+      expect_design_errors(1'b0);
     end
+
+    // V runs more than C past the S of a slice held by its peak bucket, and the design's S range
+    // assertion fails. This is a known issue of the Selection rules.
     finish_test(ok, held_behind);
   endtask
 
@@ -1864,6 +1957,7 @@ module tb_sched;
       test_switch_rate();
       test_switch_guarantee();
     end
+    if (only == "" || only == "switch" || only == "weight_cut") test_weight_cut_heads();
     if (only == "" || only == "commit_floor") begin
       test_commit_floor(1);
       test_commit_floor(2);

@@ -662,6 +662,66 @@
       regs.poll(REG_CAP_CMD, 0, 0);
     endtask
 
+    // CAP_BUSY at setups a + 1 to a + 5, one cap read command per probe
+    task cap_busy_setups();
+      int unsigned flow;
+      int unsigned busy_reads;
+      int unsigned refusals;
+      progress("CAP_BUSY at setups a + 1 to a + 5");
+      flow = NUM_FLOWS / 2 + 1;
+      busy_reads = 0;
+      refusals = 0;
+      regs.write(REG_CAP_INDEX, flow);
+      regs.write(REG_CAP_VALUE, 11);
+      regs.write(REG_CAP_CMD, 2);
+      regs.poll(REG_CAP_CMD, 0, 0);
+      for (int unsigned k = 1; k <= 5; k++) begin
+        for (int unsigned probe = 0; probe < 3; probe++) begin
+          gk_apb_txn cmd;
+          gk_apb_txn t;
+          bit busy;
+          bit want;
+          want = (k <= 3);
+
+          // Read the cap, then probe in setup cycle a + k
+          direct.edge_ending(env.vif.cycle + 2);
+          direct.write(REG_CAP_CMD, 1, cmd);
+          if (cmd.slverr) gk_log::error("cap read command refused with CAP_BUSY clear");
+          if (k > 1) direct.edge_ending(cmd.cycle + k - 1);
+          case (probe)
+            0: begin
+              direct.read(REG_STATUS, t);
+              busy = t.rdata[STATUS_CAP_BUSY];
+            end
+            1: begin
+              direct.read(REG_CAP_CMD, t);
+              busy = t.rdata[0];
+            end
+            default: begin
+              direct.write(REG_CAP_VALUE, 11, t);
+              busy = t.slverr;
+            end
+          endcase
+          if (t.cycle - t.wait_states - 1 != cmd.cycle + k)
+            gk_log::error($sformatf("CAP_BUSY probe has setup %0d, wanted a + %0d = %0d",
+                                    t.cycle - t.wait_states - 1, k, cmd.cycle + k));
+          if (busy != want)
+            gk_log::error($sformatf("%s with setup a + %0d: CAP_BUSY %0d, expected %0d",
+                                    probe == 0 ? "STATUS read" : probe == 1 ? "CAP_CMD read" :
+                                    "CAP_VALUE write", k, busy, want));
+          if (probe < 2) busy_reads += busy;
+          else refusals += busy;
+          regs.poll(REG_CAP_CMD, 0, 0);
+          regs.check(REG_CAP_VALUE, 11, "cap read back after a probe");
+        end
+      end
+      progress($sformatf("CAP_BUSY read set in %0d of 10 reads and %0d of 5 writes refused (expected 6 and 3)",
+                         busy_reads, refusals));
+      regs.write(REG_CAP_VALUE, NUM_CELLS);
+      regs.write(REG_CAP_CMD, 2);
+      regs.poll(REG_CAP_CMD, 0, 0);
+    endtask
+
     virtual task body();
       bit [15:0] every[$];
       direct = new(env);
@@ -688,6 +748,7 @@
       strobe_merges();
       wait_states();
       cap_window();
+      cap_busy_setups();
 
       // Random writes and reads with strobes, each checked by the register model
       every = mapped;

@@ -1124,7 +1124,10 @@
       ctx = 52;
       progress("alpha and reordering of slice 4 change together in mid-stream");
 
-      // Start from an empty buffer with no reservations
+      // Start from an empty buffer with no reservations. At the small build the earlier phases
+      // leave 118 cells held behind buffer-drop holes in contexts 32 and 33 of slice 2, which
+      // cuts the shared cells from 900 to 782. The model then refuses the last sequence pair ahead
+      // of the commit at alpha 1/8 (88 cells against a limit of 86), so the holes are filled first.
       release_held();
       for (int unsigned s = 0; s < NUM_SLICES; s++) regs.slice_write(s, S_RESERVED_CELLS, 0);
       regs.slice_write(slice, S_ALPHA_SHIFT, 3'b101);

@@ -393,6 +393,45 @@ module tb_csr;
   int unsigned events_last;
   int unsigned max_after_afull;
 
+  // Cycle-exact counter model
+  localparam int unsigned FIFO_DEPTH = 64;
+  localparam int unsigned AFULL_LEVEL = 24;
+
+  typedef struct {
+    gk_drop_t        drop;
+    longint unsigned sent;
+    longint unsigned slots;
+  } queued_drop_t;
+
+  queued_drop_t    drop_queue        [$];
+  longint unsigned seen_tx_bytes     [NUM_SLICES];
+  longint unsigned seen_tx_pkts      [NUM_SLICES];
+  longint unsigned passed_drops      [NUM_SLICES] [16];
+  longint unsigned passed_tuser;
+  longint unsigned drop_slots;
+  bit              slot_open;
+  bit              slot_taken;
+  longint unsigned slot_cycle;
+  longint unsigned slot_value;
+  bit              status_afull;
+  bit              check_afull;
+  int unsigned     afull_errors;
+  int unsigned     most_ahead;
+  int unsigned     longest_wait;
+  int unsigned     wait_slots;
+  bit              afull_was;
+  int unsigned     afull_rises;
+
+  // Directed event sources
+  longint unsigned tx_budget;
+  longint unsigned resume_budget;
+  bit              resume_armed;
+  bit              tx_gaps;
+  int unsigned     budget_slice;
+  bit              fill_drops;
+  int unsigned     fill_rate;
+  int unsigned     fill_slice;
+
   function automatic gk_drop_t random_drop();
     gk_drop_t d;
     d.slice  = SLICE_W'($urandom_range(NUM_SLICES - 1));
@@ -412,6 +451,124 @@ module tb_csr;
     drop_events++;
   endfunction
 
+  // Low-word counter kind (0 none, 1 transmit, 2 drop)
+  function automatic int unsigned counter_kind(logic [15:0] addr);
+    int unsigned reason;
+    if (addr[2]) return 0;
+    if (addr >= 16'h3000 && addr < 16'h3000 + 16'(NUM_SLICES * 16)) return 1;
+    if (addr == 16'h3800) return 2;
+    if (addr >= 16'h4000 && addr < 16'h4000 + 16'(NUM_SLICES * 128)) begin
+      reason = addr[6:3];
+      if (addr[1:0] == 0 && reason >= 1 && reason <= 10 && reason != 6) return 2;
+    end
+    return 0;
+  endfunction
+
+  function automatic longint unsigned seen_count(logic [15:0] addr);
+    int unsigned s;
+    if (addr == 16'h3800) return passed_tuser;
+    if (addr < 16'h4000) begin
+      s = (addr - 16'h3000) / 16;
+      return addr[3] ? seen_tx_pkts[s] : seen_tx_bytes[s];
+    end
+    s = (addr - 16'h4000) / 128;
+    return passed_drops[s][addr[6:3]];
+  endfunction
+
+  // Track one cycle of counter inputs
+  function automatic void watch_cycle();
+    bit drop_slot;
+    int unsigned kind;
+    int unsigned holds;
+    drop_slot = 1'b0;
+    holds = drop_queue.size();
+
+    // Find the low-word read slot
+    if (psel && !penable) begin
+      slot_open  = 1'b1;
+      slot_taken = 1'b0;
+      if (!pwrite && paddr == 16'h0010) status_afull = (holds >= AFULL_LEVEL);
+    end else if (psel && penable && slot_open) begin
+      kind = pwrite ? 0 : counter_kind(paddr);
+      if (kind == 0) slot_open = 1'b0;
+      else if (kind == 2 || !tx_valid) begin
+        slot_open  = 1'b0;
+        slot_taken = 1'b1;
+        slot_cycle = cycle;
+        slot_value = seen_count(paddr);
+        if (kind == 2) begin
+          drop_slot = 1'b1;
+          drop_slots++;
+        end else if (resume_armed) begin
+          tx_budget    = resume_budget;
+          resume_armed = 1'b0;
+        end
+      end
+    end
+
+    // Check drop_afull_o against occupancy
+    if (drop_afull && !afull_was) afull_rises++;
+    afull_was = drop_afull;
+    if (check_afull && (drop_afull !== (holds >= AFULL_LEVEL))) begin
+      afull_errors++;
+      if (afull_errors <= 5)
+        error($sformatf("drop_afull_o %b with %0d events held", drop_afull, holds));
+    end
+
+    // Pop outside drop read slots
+    if (!drop_slot && holds != 0) begin
+      queued_drop_t q;
+      int unsigned waited, reads;
+      q      = drop_queue.pop_front();
+      waited = int'(cycle - q.sent);
+      reads  = int'(drop_slots - q.slots);
+      if (waited > FIFO_DEPTH + reads)
+        error($sformatf("event of cycle %0d left after %0d cycles and %0d read slots", q.sent,
+                        waited, reads));
+      if (waited - reads > longest_wait) begin
+        longest_wait = waited - reads;
+        wait_slots   = reads;
+      end
+      if (q.drop.reason == DROP_TUSER) passed_tuser++;
+      else passed_drops[q.drop.slice][q.drop.reason]++;
+    end
+
+    // Queue this cycle's events, ingress first
+    if (ing_drop_valid) begin
+      if (drop_queue.size() > most_ahead) most_ahead = drop_queue.size();
+      if (drop_queue.size() >= FIFO_DEPTH) error("testbench sent an event into a full FIFO");
+      drop_queue.push_back('{drop: ing_drop, sent: cycle, slots: drop_slots});
+    end
+    if (ro_drop_valid) begin
+      if (drop_queue.size() > most_ahead) most_ahead = drop_queue.size();
+      if (drop_queue.size() >= FIFO_DEPTH) error("testbench sent an event into a full FIFO");
+      drop_queue.push_back('{drop: ro_drop, sent: cycle, slots: drop_slots});
+    end
+    if (tx_valid) begin
+      seen_tx_bytes[tx.slice] += tx.len;
+      seen_tx_pkts[tx.slice]++;
+    end
+  endfunction
+
+  function automatic void clear_watch();
+    drop_queue.delete();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      seen_tx_bytes[s] = 0;
+      seen_tx_pkts[s]  = 0;
+      for (int r = 0; r < 16; r++) passed_drops[s][r] = 0;
+    end
+    passed_tuser = 0;
+    drop_slots   = 0;
+    slot_open    = 1'b0;
+    slot_taken   = 1'b0;
+    most_ahead   = 0;
+    longest_wait = 0;
+    wait_slots   = 0;
+    afull_errors = 0;
+    afull_was    = 1'b0;
+    afull_rises  = 0;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_valid       <= 1'b0;
@@ -424,16 +581,38 @@ module tb_csr;
       afull_prev  = 1'b0;
       after_afull = 0;
       events_last = 0;
+      clear_watch();
     end else begin
       int unsigned budget;
+      int unsigned room;
       bit ing_fire, ro_fire;
       gk_drop_t d;
 
-      // Send a transmit event every other cycle. With hot counters, also send bursts of 60
-      // back-to-back events, the longest run the egress can produce while draining its buffer.
+      watch_cycle();
+
+      // Spend the byte budget on one slice. Leave one cycle in eight idle, because a transmit
+      // counter read waits for a cycle without an update.
       tx_phase = !tx_phase;
       tx_every_cycle = hot && (((cycle / 60) % 2) == 0);
-      if (tx_enable && (tx_phase || tx_every_cycle)) begin
+      if (tx_budget != 0) begin
+        gk_tx_t t;
+        if (tx_gaps && (cycle % 8 == 7)) begin
+          tx_valid <= 1'b0;
+        end else begin
+          t.slice = SLICE_W'(budget_slice);
+          if (tx_budget > 2 * MAX_PKT_BYTES) t.len = LEN_W'(MAX_PKT_BYTES);
+          else if (tx_budget > MAX_PKT_BYTES) t.len = LEN_W'(tx_budget / 2);
+          else t.len = LEN_W'(tx_budget);
+          tx_budget -= t.len;
+          tx_valid  <= 1'b1;
+          tx        <= t;
+          model_tx_bytes[t.slice] += t.len;
+          model_tx_pkts[t.slice]++;
+        end
+
+      // Send a transmit event every other cycle. With hot counters, also send bursts of 60
+      // back-to-back events, the longest run the egress can produce while draining its buffer.
+      end else if (tx_enable && (tx_phase || tx_every_cycle)) begin
         gk_tx_t t;
         t.slice = SLICE_W'($urandom_range(NUM_SLICES - 1));
         if (hot && $urandom_range(1)) t.slice = SLICE_W'(1);
@@ -446,30 +625,51 @@ module tb_csr;
         tx_valid <= 1'b0;
       end
 
-      // Flood drops, sending at most DROP_ROOM events from the first cycle of drop_afull_o
-      if (drop_afull && !afull_prev) after_afull = events_last;
-      else if (drop_afull) after_afull += 0;
-      afull_prev = drop_afull;
-      budget = drop_afull ? ((after_afull < DROP_ROOM) ? DROP_ROOM - after_afull : 0) : 2;
-      ing_fire = drop_enable && (budget > 0) && ($urandom_range(99) < drop_rate);
-      if (ing_fire) budget--;
-      ro_fire = drop_enable && (budget > 0) && ($urandom_range(99) < drop_rate);
-      ing_drop_valid <= ing_fire;
-      ro_drop_valid  <= ro_fire;
-      if (ing_fire) begin
-        d = random_drop();
-        ing_drop <= d;
-        count_drop(d);
-      end
-      if (ro_fire) begin
-        d = random_drop();
-        ro_drop <= d;
-        count_drop(d);
-      end
-      events_last = int'(ing_fire) + int'(ro_fire);
-      if (drop_afull) begin
-        after_afull += events_last;
-        if (after_afull > max_after_afull) max_after_afull = after_afull;
+      // Fill the FIFO to its depth, ignoring drop_afull_o
+      if (fill_drops) begin
+        room = FIFO_DEPTH - drop_queue.size();
+        ing_fire = (room >= 1) && ($urandom_range(99) < fill_rate);
+        ro_fire = (room >= 1 + int'(ing_fire)) && ($urandom_range(99) < fill_rate);
+        ing_drop_valid <= ing_fire;
+        ro_drop_valid  <= ro_fire;
+        d.slice  = SLICE_W'(fill_slice);
+        d.reason = DROP_IP;
+        if (ing_fire) begin
+          ing_drop <= d;
+          count_drop(d);
+        end
+        d.reason = DROP_DUPLICATE;
+        if (ro_fire) begin
+          ro_drop <= d;
+          count_drop(d);
+        end
+      end else begin
+
+        // Flood drops, sending at most DROP_ROOM events from the first cycle of drop_afull_o
+        if (drop_afull && !afull_prev) after_afull = events_last;
+        else if (drop_afull) after_afull += 0;
+        afull_prev = drop_afull;
+        budget = drop_afull ? ((after_afull < DROP_ROOM) ? DROP_ROOM - after_afull : 0) : 2;
+        ing_fire = drop_enable && (budget > 0) && ($urandom_range(99) < drop_rate);
+        if (ing_fire) budget--;
+        ro_fire = drop_enable && (budget > 0) && ($urandom_range(99) < drop_rate);
+        ing_drop_valid <= ing_fire;
+        ro_drop_valid  <= ro_fire;
+        if (ing_fire) begin
+          d = random_drop();
+          ing_drop <= d;
+          count_drop(d);
+        end
+        if (ro_fire) begin
+          d = random_drop();
+          ro_drop <= d;
+          count_drop(d);
+        end
+        events_last = int'(ing_fire) + int'(ro_fire);
+        if (drop_afull) begin
+          after_afull += events_last;
+          if (after_afull > max_after_afull) max_after_afull = after_afull;
+        end
       end
     end
   end
@@ -486,6 +686,11 @@ module tb_csr;
     tx_enable   = 1'b0;
     drop_enable = 1'b0;
     busy_enable = 1'b0;
+    tx_budget    = 0;
+    resume_armed = 1'b0;
+    tx_gaps      = 1'b0;
+    fill_drops   = 1'b0;
+    check_afull  = 1'b0;
     repeat (3) @(posedge clk);
     for (int u = 0; u < INIT_UNITS; u++) init_delay[u] = $urandom_range(10, 3000);
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -953,6 +1158,168 @@ module tb_csr;
     finish_test("counters", errors_before);
   endtask
 
+  // Check a low word at its slot
+  task automatic expect_low(logic [15:0] low, output longint unsigned at_slot);
+    apb_read(low);
+    at_slot = slot_value;
+    if (last_error) error($sformatf("counter %h read refused", low));
+    else if (!slot_taken) error($sformatf("no slot seen for the read of %h", low));
+    else if (last_rdata !== slot_value[31:0])
+      error($sformatf("read of %h got %h, count at slot %0d was %h", low, last_rdata, slot_cycle,
+                      slot_value));
+  endtask
+
+  task automatic expect_pair(logic [15:0] low, output longint unsigned at_slot);
+    expect_low(low, at_slot);
+    apb_read(low + 4);
+    if (last_rdata !== at_slot[63:32])
+      error($sformatf("high word %h got %h, count at the low slot was %h", low + 4, last_rdata,
+                      at_slot));
+  endtask
+
+  // Byte counter carry
+  task automatic test_counter_carry();
+    int unsigned errors_before;
+    int unsigned slice;
+    longint unsigned value;
+    longint unsigned next_report;
+    int unsigned pairs;
+    logic [15:0] bytes_low, packets_low;
+    errors_before = errors;
+    slice = NUM_SLICES - 1;
+    bytes_low = 16'h3000 + 16'(slice * 16);
+    packets_low = bytes_low + 8;
+    $display("[%0d] RUN 64-bit byte counter carry of slice %0d", cycle, slice);
+    apply_reset();
+    while (!init_done) @(posedge clk);
+
+    // Climb to 2^32 - 64 under reads
+    budget_slice = slice;
+    tx_gaps = 1'b1;
+    tx_budget = 64'h1_0000_0000 - 64;
+    next_report = cycle + 100_000;
+    pairs = 0;
+    while (tx_budget != 0) begin
+      expect_pair(bytes_low, value);
+      expect_pair(packets_low, value);
+      pairs++;
+      if (cycle >= next_report) begin
+        $display("[%0d]   %0d bytes counted, %0d read pairs checked", cycle,
+                 seen_tx_bytes[slice], pairs);
+        next_report += 100_000;
+      end
+    end
+    repeat (4) @(posedge clk);
+    if (seen_tx_bytes[slice] != 64'h0_FFFF_FFC0)
+      error($sformatf("testbench reached %h bytes instead of 2^32 - 64", seen_tx_bytes[slice]));
+
+    // Carry between the two halves
+    resume_budget = 64'd40 * MAX_PKT_BYTES;
+    resume_armed = 1'b1;
+    expect_low(bytes_low, value);
+    if (value != 64'h0_FFFF_FFC0) error($sformatf("slot count %h before the carry", value));
+    repeat (2) @(posedge clk);
+    apb_read(bytes_low + 4);
+    if (seen_tx_bytes[slice] < 64'h1_0000_0000)
+      error("testbench did not carry the counter before the high read");
+    if (last_rdata !== 32'h0)
+      error($sformatf("high word read after the carry got %h, captured high word was 0",
+                      last_rdata));
+    $display("[%0d]   low word read at %h, high word read as %h with %h counted", cycle, value,
+             last_rdata, seen_tx_bytes[slice]);
+
+    // Check the high word past the carry
+    while (tx_budget != 0) begin
+      expect_pair(bytes_low, value);
+      expect_pair(packets_low, value);
+    end
+    tx_budget = 64'd20_000 * MAX_PKT_BYTES;
+    while (tx_budget != 0) expect_pair(bytes_low, value);
+    repeat (4) @(posedge clk);
+    expect_pair(bytes_low, value);
+    if (value[63:32] != 1) error($sformatf("byte count %h after the carry", value));
+
+    // Compare every counter once idle
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      read_counter(16'h3000 + 16'(s * 16), value);
+      if (value != seen_tx_bytes[s])
+        error($sformatf("slice %0d bytes %h model %h", s, value, seen_tx_bytes[s]));
+      read_counter(16'h3008 + 16'(s * 16), value);
+      if (value != seen_tx_pkts[s])
+        error($sformatf("slice %0d packets %h model %h", s, value, seen_tx_pkts[s]));
+    end
+    $display("[%0d]   slice %0d ends at %0d bytes in %0d packets", cycle, slice,
+             seen_tx_bytes[slice], seen_tx_pkts[slice]);
+    tx_gaps = 1'b0;
+    finish_test("counter carry", errors_before);
+  endtask
+
+  // Full drop event FIFO
+  task automatic test_drop_fifo_full();
+    int unsigned errors_before;
+    longint unsigned value;
+    logic [15:0] ip_low, duplicate_low;
+    errors_before = errors;
+    fill_slice = NUM_SLICES / 2;
+    ip_low = 16'h4000 + 16'(fill_slice * 128 + DROP_IP * 8);
+    duplicate_low = 16'h4000 + 16'(fill_slice * 128 + DROP_DUPLICATE * 8);
+    $display("[%0d] RUN drop event FIFO at its depth of %0d", cycle, FIFO_DEPTH);
+    apply_reset();
+    while (!init_done) @(posedge clk);
+    check_afull = 1'b1;
+
+    // Fill the FIFO and keep it full
+    fill_rate  = 100;
+    fill_drops = 1'b1;
+    for (int i = 0; i < 400; i++) begin
+      if (i % 8 == 7) begin
+        apb_read(16'h0010);
+        if (last_rdata[3] !== status_afull)
+          error($sformatf("STATUS.DROP_AFULL %b, expected %b", last_rdata[3], status_afull));
+      end else begin
+        expect_pair((i % 2) ? ip_low : duplicate_low, value);
+      end
+      if (i % 100 == 99)
+        $display("[%0d]   %0d reads, %0d events held, longest wait %0d cycles plus read slots",
+                 cycle, i + 1, drop_queue.size(), longest_wait);
+    end
+
+    // Vary arrivals around the threshold
+    fill_rate = 45;
+    for (int i = 0; i < 400; i++) begin
+      if (i % 8 == 7) begin
+        apb_read(16'h0010);
+        if (last_rdata[3] !== status_afull)
+          error($sformatf("STATUS.DROP_AFULL %b, expected %b", last_rdata[3], status_afull));
+      end else begin
+        expect_pair((i % 2) ? ip_low : duplicate_low, value);
+      end
+    end
+
+    // Drain and compare both counters
+    fill_drops = 1'b0;
+    while (drop_queue.size() != 0) expect_pair(ip_low, value);
+    repeat (4) @(posedge clk);
+    expect_pair(ip_low, value);
+    if (value != model_drops[fill_slice][DROP_IP])
+      error($sformatf("IP drops %0d, sent %0d", value, model_drops[fill_slice][DROP_IP]));
+    expect_pair(duplicate_low, value);
+    if (value != model_drops[fill_slice][DROP_DUPLICATE])
+      error($sformatf("duplicate drops %0d, sent %0d", value,
+                      model_drops[fill_slice][DROP_DUPLICATE]));
+    check_afull = 1'b0;
+    $display("[%0d]   %0d events, at most %0d ahead of an event, longest wait %0d cycles plus %0d read slots (bound %0d)",
+             cycle, drop_events, most_ahead, longest_wait, wait_slots, FIFO_DEPTH);
+    if (most_ahead != FIFO_DEPTH - 1) error($sformatf("FIFO never full, %0d ahead at most", most_ahead));
+    if (longest_wait != FIFO_DEPTH)
+      error($sformatf("longest wait %0d cycles plus read slots, expected %0d", longest_wait,
+                      FIFO_DEPTH));
+    if (afull_errors != 0) error($sformatf("drop_afull_o wrong in %0d cycles", afull_errors));
+    $display("[%0d]   drop_afull_o rose %0d times", cycle, afull_rises);
+    if (afull_rises < 2) error("drop_afull_o did not fall and rise again");
+    finish_test("drop FIFO full", errors_before);
+  endtask
+
   initial begin
     rst_n   = 1'b0;
     cycle   = 0;
@@ -968,6 +1335,15 @@ module tb_csr;
     hot = 1'b0;
     drop_enable = 1'b0;
     busy_enable = 1'b0;
+    tx_budget = 0;
+    resume_budget = 0;
+    resume_armed = 1'b0;
+    tx_gaps = 1'b0;
+    budget_slice = 0;
+    fill_drops = 1'b0;
+    fill_rate = 0;
+    fill_slice = 0;
+    check_afull = 1'b0;
     for (int u = 0; u < INIT_UNITS; u++) init_delay[u] = 100;
     repeat (2) @(posedge clk);
 
@@ -980,6 +1356,8 @@ module tb_csr;
     test_caps();
     test_status_inputs();
     test_counters(NUM_SLICES * 400);
+    test_drop_fifo_full();
+    test_counter_carry();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -100,9 +100,52 @@ def shuf(items, count, seed):
     return out.splitlines()
 
 
+def read_table():
+    with TABLE.open() as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def add_rows(seed):
+    """Draw one new row of the same kind for every row whose line is gone from the tree."""
+    sys.path.insert(0, str(Path(__file__).resolve().parent))
+    import run  # pylint: disable=import-outside-toplevel
+
+    table = read_table()
+    commits = run.drawn_commits()
+    gone = [r for r in table if run.locate(ROOT, r, commits.get(r["id"])) is None]
+    if not gone:
+        print("draw: every row's line is still in the tree, nothing to add")
+        return 0
+    taken = {(r["unit"], r["old"]) for r in table}
+    rows = [r for r in candidates() if (r[0], r[4].strip()) not in taken]
+    keyed = {f"{r[1]}:{r[2]}": r for r in rows}
+    round_number = sum(1 for r in table if int(r["id"]) > 30) + 1
+    added = []
+    for kind in ("control", "data"):
+        need = sum(1 for r in gone if r["kind"] == kind)
+        if not need:
+            continue
+        keys = [k for k, r in keyed.items() if r[3] == kind]
+        print(f"draw: {need} {kind} rows gone, drawing from {len(keys)} lines")
+        for key in shuf(keys, need, f"{seed}-add{round_number}-{kind}"):
+            unit, path, number, kind_, line = keyed[key]
+            new = mutate(line)
+            added.append([len(table) + len(added) + 1, unit, path, number, kind_, line.strip(),
+                          new.strip() if new else "", UNITS[unit]])
+    for row in gone:
+        print(f"draw: row {row['id']} ({row['file']}) is gone")
+    with TABLE.open("a", newline="") as handle:
+        csv.writer(handle, delimiter="\t", lineterminator="\n").writerows(added)
+    print(f"draw: added {len(added)} rows to {TABLE.relative_to(ROOT)}")
+    return 0
+
+
 def main():
     if TABLE.exists():
-        print(f"{TABLE.name} exists; the draw is done once and rows are only added")
+        if sys.argv[1:] == ["--add"]:
+            return add_rows(SEED_FILE.read_text().strip())
+        print(f"{TABLE.name} exists; the draw is done once and rows are only added (--add)")
         return 1
     seed = SEED_FILE.read_text().strip()
     rows = candidates()

@@ -41,7 +41,7 @@ def copy_tree(work):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for part in ("rtl", "dv", "include", "Makefile"):
+    for part in ("rtl", "dv", "formal", "include", "Makefile"):
         source = ROOT / part
         if source.is_dir():
             shutil.copytree(source, work / part, ignore=shutil.ignore_patterns("build"))

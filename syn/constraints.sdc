@@ -3,39 +3,59 @@ set clk_period 2500
 set io_max [expr {$clk_period * 0.3}]
 set io_min 50
 
-# Model the clock tree insertion delay
-# It must not exceed the least insertion delay of a unit's tree (204 to 390 ps over both corners
-# on gk_qmgr at the small build), so that a port path is never credited with more hold margin than
-# the tree gives, and make pnr fails when it does.
-set tree_latency 200
-
-# Core clock
-# Until the tree is built the core clock carries the same latency as the port clock, so the
-# pre-placement timing sees the ports exactly as with no latency on either clock.
+# Define the core clock
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
-set_clock_latency $tree_latency [get_clocks core_clock]
 set_clock_uncertainty 50 [get_clocks core_clock]
 
-# Port clock
-# At the top level the neighbouring unit is clocked through the same tree, so port delays count
-# from a virtual clock that keeps the insertion delay after clock tree synthesis. The latency must
-# be a source latency, because clock_tree_synthesis marks every clock propagated, virtual ones
-# included, and a propagated clock drops its ideal latency.
-create_clock -name port_clock -period $clk_period
-set_clock_latency -source $tree_latency [get_clocks port_clock]
-set_clock_uncertainty 50 [get_clocks port_clock]
+# Pick the port reference
+# At the top level the neighbouring unit is clocked by the same tree, so port delays count from
+# the clock at one of this unit's own flip-flops. Its arrival follows the tree at each corner,
+# which a fixed latency on a virtual clock cannot do, and the clock uncertainty covers the skew
+# between the reference and the other sinks. The first name in sorted order is taken so that a
+# rerun of synthesis picks the same flip-flop.
+set clock_pins {}
+foreach pin [get_pins -of_objects [get_cells -hierarchical -filter "ref_name =~ DFF*"] \
+  -filter "name == CLK"] {
+  lappend clock_pins [get_full_name $pin]
+}
+if { [llength $clock_pins] == 0 } {
+  error "constraints: no flip-flop to count the port delays from"
+}
+set reference [get_pins [lindex [lsort $clock_pins] 0]]
 
-# Port drive and load
+# Set port drive and load
 # Every unit port faces another unit's logic at the top level, so ports are modelled as a
 # small buffer driving a few gate inputs rather than as ideal.
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2 [all_outputs]
 
-# Port delays
+# Find inputs that drive nothing
+set idle_inputs {}
+foreach bterm [[ord::get_db_block] getBTerms] {
+  set net [$bterm getNet]
+  if { [$bterm getIoType] == "INPUT" && ($net == "NULL" || [llength [$net getITerms]] == 0) } {
+    lappend idle_inputs [$bterm getName]
+  }
+}
+set timed_inputs $inputs
+if { [llength $idle_inputs] > 0 } {
+  set timed_inputs [delete_from_list $inputs [get_ports $idle_inputs]]
+}
+
+# Set port delays
 # Thirty percent of the cycle is left to the neighbour on each side of a port. The reset is
 # timed like any input because it is released synchronously to core_clock.
-set_input_delay -max $io_max -clock port_clock $inputs
-set_input_delay -min $io_min -clock port_clock $inputs
-set_output_delay -max $io_max -clock port_clock [all_outputs]
-set_output_delay -min $io_min -clock port_clock [all_outputs]
+set_input_delay -max $io_max -clock core_clock -reference_pin $reference $timed_inputs
+set_input_delay -min $io_min -clock core_clock -reference_pin $reference $timed_inputs
+set_output_delay -max $io_max -clock core_clock -reference_pin $reference [all_outputs]
+set_output_delay -min $io_min -clock core_clock -reference_pin $reference [all_outputs]
+
+# Time idle inputs from the clock edge
+# Inputs that drive nothing start no path. Their delays have no reference pin, because OpenSTA
+# crashes in its next arrival search after unset_input_delay removes a delay that has one, and
+# the synthesis timing run removes the delays of these inputs.
+if { [llength $idle_inputs] > 0 } {
+  set_input_delay -max $io_max -clock core_clock [get_ports $idle_inputs]
+  set_input_delay -min $io_min -clock core_clock [get_ports $idle_inputs]
+}

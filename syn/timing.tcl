@@ -4,9 +4,8 @@ load_design 1_synth.odb 1_synth.sdc
 
 set summary_file $::env(REPORTS_DIR)/timing_summary.txt
 set paths_file $::env(REPORTS_DIR)/timing_paths.rpt
-# Unit ports are timed against the virtual port_clock, so paths that end at an output form their
-# own path group beside core_clock, and both groups are searched.
-set groups {core_clock port_clock}
+# Port delays count from core_clock at a reference flip-flop, so every path is in its group.
+set groups {core_clock}
 
 # The reset net has no buffer tree before placement, so its recovery checks and any path from
 # rst_ni are left out here. The layout run times them once the tree is built.
@@ -27,7 +26,7 @@ foreach bterm [$block getBTerms] {
   }
 }
 if { [llength $unloaded] > 0 } {
-  unset_input_delay -clock port_clock [get_ports $unloaded]
+  unset_input_delay -clock core_clock [get_ports $unloaded]
 }
 puts "timing: [llength $unloaded] input ports drive nothing"
 

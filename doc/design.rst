@@ -28,8 +28,9 @@ Slots and unit latencies
 ------------------------
 
 gk_bufmgr drives ``wr_slot_o``, which is 1 in cycle 0 and then alternates. Buffer row writes and
-link writes from gk_ingress use write slots. Row reads and egress link reads use read slots, and
-their data returns in the next cycle. gk_qmgr has its own alternation, with enqueues accepted in
+link writes from gk_ingress use write slots. Row reads and egress link reads use read slots. A
+link read returns its data in the next cycle and a row read in the second cycle after the read
+(``BUF_READ_LATENCY`` in ``gk_pkg``). gk_qmgr has its own alternation, with enqueues accepted in
 even cycles and dequeue requests in odd cycles.
 
 The port latencies of the interface specification are sums of these unit latencies, and the
@@ -56,7 +57,7 @@ units are connected without registers in gk_tm.
    * - Decision made to ``dec_valid_o`` (gk_sched)
      - 2 cycles
    * - Decision transfer to first ``m_axis`` beat (gk_egress, empty FIFOs)
-     - 5 or 6 cycles
+     - 6 or 7 cycles
    * - Last ``m_axis`` beat to release and transmit event (gk_egress)
      - 1 cycle
    * - Release presented to the cycle in which a request sees it (gk_admit)
@@ -150,7 +151,9 @@ Buffer manager (gk_bufmgr)
 
 The packet buffer is one 1RW RAM of NUM_CELLS × 2 rows of 1,024 bits, with the row address
 {cell, row bit}. Writes use even cycles and reads odd cycles, so each direction moves 512 bits per
-cycle.
+cycle. A read returns its row two cycles later from a register behind the tile rows, because the
+select of 1,024-bit rows from all tile rows does not fit in the cycle of the macro read (see RAM
+macros).
 
 The link RAM (1R1W, NUM_CELLS × 13 bits at the default build) holds the next cell of every cell.
 The free list is a linked list through it, with a head, a tail and a count. A 4-entry prefetch
@@ -223,21 +226,39 @@ Release queue
 
 Each classification that frees packets writes one job carrying copies of the handles, so a later
 write to the row cannot change it. A job passes three register stages (ordering from E, counting
-the gaps, compaction), and is then rotated onto 64 banks of NUM_CELLS / 64 entries and written in
-one cycle (``gk_reorder_relq``). The gaps below every entry are counted by the same kind of prefix
+the gaps, compaction), and is then rotated to the write pointer and written in one cycle
+(``gk_reorder_relq``). The gaps below every entry are counted by the same kind of prefix
 network over the empty slots, with its first three levels in the ordering stage. The queue holds one
 handle per cell of the build, so it cannot overflow and jobs never wait. The output gives one
 handle per ``enq_ready_i`` handshake, in job order.
+
+The handles are stored in 16 banks of NUM_CELLS / 64 rows, each row holding four consecutive
+handles (52 bits at the default build), so handle n sits in bank (n / 4) mod 16 at row n / 64.
+The banks are ``gk_ram_1r1w`` instances of one array of NUM_CELLS handles, which at every build is
+above the flip-flop limit at every shipped build, so each bank is one fakeregfile macro (128 × 64 at the default build,
+64 × 64 at the mid build and 32 × 46 at the small build). A job of up to 64 handles completes at
+most 16 rows, one in each bank. Because the macros have no write mask, the row at the write
+pointer is never written while it is partly filled. Its handles are kept in a tail copy of one
+row in flip-flops, merged into the row when a later job fills it, and read from there while the
+row is unfilled. The read of the next handle is issued one cycle before it enters the two-entry
+output buffer, and the macro's read delay (218 ps at the slow corner) falls in that cycle. A read
+and a write of one bank row in one cycle cannot happen, because the queue never holds more than
+NUM_CELLS handles (assertion ``relq_read_meets_write``).
 
 Hole timer
 ~~~~~~~~~~
 
 gk_rtimer counts ticks of 256 × TICK_FACTOR cycles in a 7-bit tick number, and keeps a wheel of
-64 buckets, each a linked list of contexts through a NUM_CONTEXTS-entry link RAM. It starts
-counting in the cycle before ``s_axis_tready_o`` first rises, which gk_ingress marks with its
-``open_o`` output, so tick edges can be placed from the port. At the small and mid builds that
-cycle comes four cycles after INIT_DONE, because the ingress waits for room in the admission and
-descriptor queues. A context is on
+64 buckets, each a linked list of contexts through a NUM_CONTEXTS-entry link RAM. Its first
+256-cycle period starts in the first cycle that ``run_i`` is high. gk_tm drives ``run_i`` from
+the ``open_o`` output of gk_ingress, which is high from the cycle before ``s_axis_tready_o``
+first rises, so the first period starts in the cycle that the interface specification gives
+(Reordering, Timing) and tick edges can be placed from the port. At the small and mid builds
+that cycle comes four cycles after INIT_DONE, because the ingress waits for room in the admission
+and descriptor queues. The reorder unit bench raises ``run_i`` four cycles after INIT_DONE as
+well. Its case "first tick periods from the stream open" checks that ticks 1 to 3 start exactly
+256, 512 and 768 cycles after that cycle, and in every cycle it compares ``now_tick_o`` with a
+tick model written from the rules of the specification. A context is on
 the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1 and appends the context
 to bucket deadline mod 64 if it is not on the wheel. At every tick edge the bucket of the new
 tick joins the due list, and due contexts are issued as timer events in list order.
@@ -328,7 +349,7 @@ Class pickers and requests
 
 gk_sched keeps a packet count per slice and class from the enqueue notes, so a request never names
 an empty class. Each slice has a class picker (``gk_sched_class``) and a head FIFO of 10 packets
-(``gk_sched_head``). A slice may request while its FIFO count plus its requests in flight is below
+(see Head FIFO storage). A slice may request while its FIFO count plus its requests in flight is below
 the FIFO depth. Among those, the slices with the fewest packets held or in flight are served first,
 round robin among equals, and a slice is never granted in two consecutive cycles (``gk_sched_req``).
 The grant is found without a search: a slice is urgent when no requesting slice holds fewer packets
@@ -344,6 +365,75 @@ The head FIFOs only fill while decisions are slower than requests. gk_qmgr serve
 every two cycles, the same as the decision rate, so while the egress keeps up each FIFO holds
 about one packet and the loop serves slices in the order their heads arrive. Weighted sharing is
 exact once the egress limits the decision rate.
+
+Head FIFO storage
+~~~~~~~~~~~~~~~~~
+
+The head FIFOs of all slices are one module (``gk_sched_head``). Each slice keeps its head and
+the three entries after it in flops (``gk_sched_front``), as a length with its costs under the
+set in force and under the set being recomputed. These are what the leaves read in parallel.
+Every descriptor is also written to a descriptor RAM, and every length to a length RAM, both
+1R1W RAMs behind ``gk_ram_1r1w`` with one row per slice and FIFO slot (NUM_SLICES × 10 rows).
+The RAMs hold no costs.
+
+A push goes straight into the front when no entry of its slice waits in the RAM and the front
+has a free slot. Otherwise it waits in the RAM and is refilled from there. A refill read reserves
+the next front slot of its slice and is written into that slot when it lands, so a push that
+arrives while a refill is in flight takes the slot behind it and the entries stay in order. A
+slice needs a refill while its taken and reserved front slots are fewer than four and fewer than
+its entries. One length is read per cycle. The slice that won the decision of the previous cycle
+goes first, and the lowest slice number is taken otherwise. A refill passes through these stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - r
+     - The slice is picked and its length RAM row is read
+   * - r + 1
+     - The length is registered
+   * - r + 2
+     - The length is multiplied with the set in force and with the set being recomputed
+   * - r + 3
+     - The halves are added and the entry is written into the front, which shows it in r + 4
+
+A slice that wins every decision pops in cycles t, t + 2 and t + 4. The read in t + 1 is shown in
+t + 5, the first cycle of the decision that needs it as the next packet, so the decision rate
+holds with no margin. Assertion ``front_keep_a`` checks that a slice with two or more entries
+always has a next packet in its front.
+
+Each slice also keeps the descriptor of its head in a register. The register keeps the decided
+packet in the cycle after a pop, which is where the output FIFO and the ahead count read it. In
+that cycle the descriptor of the new head is read from the descriptor RAM, and it is loaded one
+cycle later. A push into an empty FIFO loads the register directly. The ``head`` output to the
+leaves therefore carries the new head's length at once and the rest of its descriptor from the
+second cycle after the pop. The leaves read only the length.
+
+A read never meets a write on one row, because a push writes the slot behind the last entry of
+its slice and every read is of a slot in front of it. The FIFO checks are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Check
+   * - ``head_overflow_a``, ``head_underflow_a``
+     - No push into a full FIFO and no pop of an empty one
+   * - ``front_overflow_a``, ``front_underflow_a``
+     - The same for the four front slots of a slice
+   * - ``land_taken_a``
+     - A refill never lands in a slot that holds an entry
+   * - ``costs_agree_a``
+     - Both cost fields of every held front entry agree while no recompute is pending
+   * - ``desc_read_back_a``, ``len_read_back_a``
+     - Every RAM read returns what was pushed into that row (simulation only)
+   * - ``desc_len_a``
+     - The head descriptor agrees with the front length from the second cycle after a pop
+   * - ``desc_collide_a``, ``len_collide_a``
+     - No read and write of one RAM row in the same cycle
 
 Selection loop
 ~~~~~~~~~~~~~~
@@ -393,8 +483,12 @@ The committed bucket has a depth floor of rate + 4 × 9,216 bytes (``COMMIT_FLOO
 the peak and cap buckets rate + 9,216 bytes. The interface specification derives the committed
 floor from the 72-cell limit on decisions ahead of the link.
 
-A commit holds the refill for three cycles, until the depth and threshold registers that follow
-the rate hold the new set, so that no refill mixes an old depth with a new rate.
+A bucket keeps only its tokens. The raised depth, the clip test and the refilled tokens are
+formed from the active settings in the refill cycle itself. The clip test (tokens + rate above
+the raised depth) is split into tokens + rate above the configured depth and tokens above the
+floor, so that no path holds more than one three-input add and two selects. A commit holds the
+refill for three cycles, as the interface specification states, and assertion
+``refill_stable_a`` checks that the settings do not change in the cycle before a refill.
 
 The tiers do not follow the active set directly. ``tier_o`` masks the committed level with
 COMMIT_RATE zero or not in force, and the peak bucket is held full by PEAK_RATE.UNLIMITED in
@@ -431,7 +525,7 @@ packets are fetched.
 Commit switch
 ~~~~~~~~~~~~~
 
-The costs of a fetched packet are kept in its head FIFO slot, in two fields: the costs under the
+The costs of a fetched packet are kept in its front slot, in two fields: the costs under the
 set in force, which the leaves read, and the costs under the set being recomputed. A response is
 multiplied with both sets on its way in (six half multiplies instead of three), so a packet
 fetched during a recompute needs no rewrite. gk_sched keeps both sets of departure settings in
@@ -445,22 +539,25 @@ recompute is pending.
 Both are reset to zero and load the active set at the end of cycle 0. gk_shaper takes the tier
 settings in force through ``tier_cfg_i``.
 
-``gk_sched_sweep`` starts a recompute on a commit pulse when none runs, and walks the slices, all
-10 slots of one slice per cycle. It reads the lengths, multiplies them in the same two
-half-multiply stages as a response (30 half multiplies side by side), and writes the second
-fields two cycles later. Decisions go on during the walk, so a slot can be popped and refilled
+``gk_sched_sweep`` starts a recompute on a commit pulse when none runs, and walks the slices, the
+4 front slots of one slice per cycle. It reads the lengths, multiplies them in the same two
+half-multiply stages as a response (12 costs side by side), and writes the second fields two
+cycles later. Entries behind the front need no walk. A refill is multiplied with both sets on its
+way in from the RAM, exactly as a response is, and a refill multiplied in the start cycle or later
+takes the new set. One multiplied earlier is in the front by the time the walk reads its slice.
+A commit that cuts a weight therefore reaches the entries waiting in the RAM at the same decision
+as those in the front. Decisions go on during the walk, so a slot can be popped and refilled
 between the read and the write. The write is therefore made only when the slot still holds a
 packet of the length that was read, because a packet of the same length has the same costs. A
-walk by physical slot sees every packet that stays in its FIFO, because slots do not move when
+walk by physical slot sees every packet that stays in its front, because slots do not move when
 the head leaves. A commit during a walk only sets ``again_q``, and the next walk starts in the
 switch cycle with the newest set, so a commit never cancels or delays a switch.
 
 After the last write the sweep waits for a first cycle (``soon``). In that cycle the set in force
-loads the recomputed set, and the head FIFOs show the new costs of the next packet, so that the
+loads the recomputed set, and the fronts show the new costs of the next packet, so that the
 winner of the decision in progress precomputes its new F and key from them. In the second cycle
-that follows (``switch_set``) the head FIFOs show the new costs of the head, every leaf reloads F
-and its key through ``reload_i``, and every slot copies its second field into the first. While
-no recompute is pending, both fields of every held slot agree (assertion ``costs_agree_a``).
+that follows (``switch_set``) the fronts show the new costs of the head, every leaf reloads F
+and its key through ``reload_i``, and every front slot copies its second field into the first.
 
 The walk covers NUM_SLICES slices from the cycle after its start, and the last write lands 2
 cycles after its read. The switch is therefore in the first odd cycle at or after
@@ -468,9 +565,9 @@ s + NUM_SLICES + 4 for a start in cycle s, as the interface specification states
 ``decisions_q`` counts decisions, and ``commit_decisions_q`` takes the count including the
 decision of the switch cycle, which gk_csr shows as COMMIT_DECISIONS.
 
-The second field costs 90 flops per slot, 57,600 flops at the default build, which is the price
-of never stopping the decisions. A recompute by head and next packet only would need a multiplier
-per slice to recost the entries that move up after the switch.
+The second field costs 90 flops per front slot, 23,040 flops at the default build, which is the
+price of never stopping the decisions. A recompute by head and next packet only would need a
+multiplier per slice to recost the entries that move up after the switch.
 
 Measured decision rate in ``make unit-sched``, with responses after 6 or 8 cycles at every build:
 
@@ -496,10 +593,12 @@ one row per read slot, starting with row 0 of the head cell, and reads the next-
 row 0 of every cell except the last, two read slots ahead of its use. Rows are read ahead of the
 credit check into a data FIFO of 128 beats (``gk_egress_data``, two banks of 64 × 512 bits)
 whenever it has room for two more beats, and at most 64 packets can be between their first row
-read and their first beat. Their info waits in a 64-entry FIFO (``gk_egress_ram_fifo``) whose
-body is a 1R1W RAM behind a two-entry flop head. A push goes straight to the head while the RAM
-holds nothing older, so an entry is visible in the cycle after its push, and the head is refilled
-from the RAM at one entry per cycle, so it never runs empty while entries wait.
+read and their first beat. The room is reserved when a row is read, and the row is written two
+cycles later, when its data arrives, so rows in flight never overrun the FIFO. The packet info
+waits in a 64-entry FIFO (``gk_egress_ram_fifo``) whose body is a 1R1W RAM behind a two-entry flop
+head. A push goes straight to the head while the RAM holds nothing older, so an entry is visible
+in the cycle after its push, and the head is refilled from the RAM at one entry per cycle, so it
+never runs empty while entries wait.
 
 A packet with an odd beat count costs one read slot more than its beats, so 3-beat packets get
 only 0.75 useful beats per cycle. After a long packet credits build up and are spent in a burst,
@@ -574,7 +673,7 @@ RAMs at the default build
      - 1R1W
    * - Release queue
      - gk_reorder
-     - 64 banks of 128 × 13
+     - 16 banks of 128 × 52
      - 1R1W
    * - Timer links
      - gk_rtimer
@@ -620,7 +719,9 @@ RAMs at the default build
 RAM macros
 ----------
 
-``gk_ram_1rw`` and ``gk_ram_1r1w`` keep an array of 4,096 bits or fewer in flip-flops. A larger
+``gk_ram_1rw`` and ``gk_ram_1r1w`` keep an array of 4,096 bits or fewer in flip-flops. A unit
+that splits one array over several ``gk_ram_1r1w`` instances passes the size of the whole array
+(``ARRAY_BITS``), so that the choice follows the array and not the instance. A larger
 array is tiled in depth and width from the macros of the ASAP7 PDK: the one-port fakeram7 macros
 (64 × 256, 256 × 256, 256 × 32 and 2,048 × 39) for ``gk_ram_1rw``, and the 1R1W fakeregfile macros
 (32 × 46, 64 × 64 and 128 × 64) for ``gk_ram_1r1w``. ``gk_ram_pkg`` picks the shape whose tiling
@@ -628,20 +729,110 @@ has the least total macro area. The wrapper decodes the upper address bits to th
 tile row and registers the row of each read, so that the read data of the tile row is selected in
 the next cycle. The same tiling is simulated, with models of the macros in ``dv/macros``.
 
-Read data of a macro array is valid only in the cycle after the read. The models return unknown
-data after any cycle without a read, and after a write on the one-port RAM, because the PDK's
-library promises no output hold. The flip-flop form holds its data, but a user must not rely on
-that, since the same array can become a macro at another build.
+``gk_ram_1rw`` also has a two-cycle read (``READ_LATENCY`` = 2), which the packet buffer uses. There
+the row is decoded before it is registered, into one select flop per tile row, and each tile row
+gates its own read data into an OR of all tile rows. The result is registered again, so the
+output is driven by a flop. At the small build the encoded select of the one-cycle form fanned
+out to 1,024 mux bits in each of 8 tile rows, and the read data outputs of gk_bufmgr missed setup
+after clock tree synthesis. The flip-flop form adds the same output register, so an array has the
+same latency in either form.
+
+Read data of a macro array is valid only in the cycle after the read, or only in the second cycle
+after it with the two-cycle read. The models return unknown data after any cycle without a read,
+and after a write on the one-port RAM, because the PDK's library promises no output hold. The
+flip-flop form holds its data, but a user must not rely on that, since the same array can become a
+macro at another build.
 
 Writes are always whole rows. The fakeram macros have no write mask, and the mask of the
 fakeregfile macros is tied high. Where a unit changes one field of a row, it reads the row, merges
 the field and writes the whole row back (read-modify-write). The admission flow words, the context
 rows, the flow table and the counters of gk_csr are updated this way.
 ``make unit-ram`` checks each tiling shape, partial last tiles in depth and width, the flip-flop
-form and such a read-modify-write against a plain array.
+form, the two-cycle read in both forms and such a read-modify-write against a plain array.
 
 A test can preset a row in either form with the wrapper's ``load`` function (for example
 ``u_ram.load(address, data)``), which reaches the flip-flops or the macro models. At the small
 build the design contains 142 macros: 32 fakeram7_256x256 in the packet buffer, one
 fakeram7_256x32 for the shadow slice registers of gk_csr, 49 fakeregfile_128x64, 36
 fakeregfile_64x64 and 24 fakeregfile_32x46.
+
+Layout
+------
+
+Every unit is laid out at the small build from the same flow configuration
+(``syn/config.mk``) and constraints (``syn/constraints.sdc``). The die is sized for 40%
+utilization and global placement aims at a density of 0.55. The flow's macro placer places
+the RAM macros with a halo of 2 µm, and the I/O pins are placed by the flow around the die
+edge.
+
+Port constraints
+~~~~~~~~~~~~~~~~
+
+A unit port faces another unit at the top level, and the two are clocked by the same tree.
+Port delays are therefore counted from ``core_clock`` at one of the unit's own flip-flops
+(``set_input_delay -reference_pin``), the first clock pin of a ``DFF*`` cell in sorted name
+order. Before the tree is built that arrival is the ideal edge, and afterwards it follows the
+tree at each corner. The clock uncertainty of 50 ps covers the skew between the reference and
+the other sinks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constraint
+     - Value
+     - Applies to
+   * - Clock period
+     - 2,500 ps
+     - ``clk_i``
+   * - Clock uncertainty (setup and hold)
+     - 50 ps
+     - ``core_clock``
+   * - Maximum input and output delay
+     - 750 ps
+     - every port except ``clk_i``
+   * - Minimum input and output delay
+     - 50 ps
+     - every port except ``clk_i``
+   * - Input drive
+     - BUFx2_ASAP7_75t_R
+     - every input except ``clk_i``
+   * - Output load
+     - 2 fF
+     - every output
+
+``rst_ni`` is timed like a data input, with recovery and removal checks, because it is
+released synchronously to ``clk_i``.
+
+Inputs that drive nothing get the same delays without the reference pin. They start no path,
+and the timing step of ``make synth`` removes their delays to save run time, which crashes
+OpenSTA when the removed delay has a reference pin.
+
+An earlier set of constraints counted the port delays from a virtual clock with a fixed
+source latency of 200 ps. The tree of gk_ingress inserts 227 to 304 ps at BC and 316 to 426 ps
+at WC, so at WC every input path was charged up to 226 ps of skew that the top level does not
+have. Hold repair after clock tree synthesis then stopped at the flow's limit of 8,224 buffers
+with −50.2 ps left.
+
+Hold at the macros
+~~~~~~~~~~~~~~~~~~
+
+The clock tree step puts the macro clock pins on a branch of their own, which is not balanced
+exactly with the flip-flop branch. The macro libraries give a setup and hold time of 50 ps at
+every corner. A flip-flop that drives a macro's write data without logic in between therefore
+needs up to 90 ps of hold buffering at BC (gk_ingress, where the flip-flop was clocked at
+254 ps and the macro at 304 ps). ``syn/config.mk`` allows the PDK's hold buffers (HB1xp67 to
+HB4xp67), which such paths need, although the platform bars every xp cell.
+
+Hold repair on gk_ingress inserted 7,992 buffers after the clock tree step and ended at
++20.0 ps. That is close to the flow's buffer limit, which the earlier run reached at 8,224
+buffers. If you add flip-flops that feed the staging RAMs or the ports of gk_ingress without
+logic in between, check the buffer count in the clock tree step's log.
+
+Checks
+~~~~~~
+
+``make pnr UNIT=<unit>`` ends with ``syn/pnr_summary.py``, which fails when a report or figure
+is missing, when a net is unrouted, when the router leaves a DRC violation, or when the worst
+setup or hold slack at WC or BC is negative. It also prints the range of the clock tree's
+insertion delay.

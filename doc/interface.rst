@@ -605,8 +605,8 @@ Hole timeout
 ~~~~~~~~~~~~
 
 Ticks are 256 × TICK_FACTOR cycles long and follow each other without a gap. The tick counter
-counts periods of 256 cycles, and the first period starts in the cycle before ``s_axis_tready_o``
-first goes high after reset. A tick ends with the first period that brings its length to at
+counts periods of 256 cycles from the cycle that the Timing table below gives for the first
+period. A tick ends with the first period that brings its length to at
 least TICK_FACTOR periods, compared with the TICK_FACTOR in force in the last cycle of that
 period. A commit that changes TICK_FACTOR therefore applies to the tick in progress from the end
 of the current period. For example, with TICK_FACTOR 4 and a tick that has lasted 2 periods, a
@@ -646,6 +646,10 @@ Timing
      - ``tlast`` + 106, exact
    * - Released packet offered to the flow queues, with an empty release queue
      - ``tlast`` + 36 or + 37
+   * - First 256-cycle period of the hole timer starts
+     - The cycle before ``s_axis_tready_o`` first goes high after reset (cycle t0)
+   * - Tick k starts, with one TICK_FACTOR F in force since reset
+     - t0 + 256 × F × k
 
 An in-order packet on a context with reordering on takes the same path as a packet with reordering
 off and gains no latency over it. The latency is counted from the ``tlast`` beat on ``s_axis`` to
@@ -1240,10 +1244,11 @@ read-only and are cleared only by the sweep after reset.
      - DROP_LO, DROP_HI
      - Packets of slice s dropped with reason code r
 
-A TUSER drop is counted only in TUSER_DROPS. The drop words for r = 0, 6 and 11 to 15 are
-unmapped. Reading a low word returns the low 32 bits and captures the high 32 bits of the same
-counter in one capture register, which resets to zero. Reading any high word returns the
-capture register. To read a counter consistently, read its low word and then its high word with
+A TUSER drop is counted only in TUSER_DROPS. The drop words for r = 0, 6 and 11 to 15 are unmapped.
+Reading a low word returns the low 32 bits of the count at its slot (see below) and captures the
+high 32 bits of that same count in one capture register, which resets to zero. A carry into the high
+word after the slot is not seen by the high-word read that follows. Reading any high word returns
+the capture register. To read a counter consistently, read its low word and then its high word with
 no other counter read in between.
 
 A low-word read takes a slot in the counter pipeline. A drop counter read takes the first cycle
@@ -1259,8 +1264,9 @@ the FIFO in cycle p = x + 1 + k + r, where k is the number of events ahead of it
 of drop counter read slots from x + 1 to p, and it is counted by every read whose slot is later
 than p. With an empty FIFO the event is counted from slot x + 2. A full FIFO holds 63 events
 ahead, so every drop is counted by a read whose slot is 65 + r cycles or more after its event.
-STATUS.DROP_AFULL is high while the FIFO holds 24 or more events, and ``s_axis_tready_o`` falls
-with it. Transmit updates never wait.
+The FIFO holds an event sent in cycle x in cycles x + 1 to p. STATUS.DROP_AFULL is high in every
+cycle in which it holds 24 or more events, and ``s_axis_tready_o`` is low in the cycle after each
+such cycle (see Stream ready). Transmit updates never wait.
 
 Interrupts
 ~~~~~~~~~~
@@ -1399,10 +1405,13 @@ Per-flow caps
 
 To read a cap, write the flow to CAP_INDEX and 1 to CAP_CMD, poll CAP_CMD until BUSY is clear,
 and read CAP_VALUE. To write one, write CAP_INDEX and CAP_VALUE and then 2 to CAP_CMD. With the
-command written in access cycle a, the cap access is made in cycle a + 1, or a + 2 when an
-admission request is made in a + 1, and BUSY clears three cycles after the access. Every cap is
-NUM_CELLS after reset. A cap lowered below a flow's occupancy refuses the flow's packets until
-enough cells are released.
+command written in access cycle a, the cap access is made in cycle x = a + 1, or x = a + 2 when
+an admission request is made in a + 1. A transfer whose setup cycle lies from a + 1 to x + 2 sees
+CAP_BUSY set (STATUS bit 2 and CAP_CMD bit 0). One whose setup cycle is x + 3 or later sees it
+clear and, after a read command, reads the cap in CAP_VALUE. Without an admission request in
+a + 1, a cap register write with setup cycle a + 3 is therefore refused and one with setup cycle
+a + 4 is taken. Every cap is NUM_CELLS after reset. A cap lowered below a flow's occupancy
+refuses the flow's packets until enough cells are released.
 
 Requests that meet
 ------------------

@@ -186,6 +186,7 @@ the customer's requirements.
 | Longest wait from a COMMIT access to the switch to its set, same run | 2 × NUM_SLICES + 9 = 137 cycles | 134 cycles | `make tb-uc5_commit_spacing` |
 | Worst lag from fluid GPS across weight, rate and threshold commits | 18,432 bytes | 5,605 bytes | `make tb-uc5_reconfig` |
 | Drop counter reads matching the drop event FIFO rule, and the decision slots behind commit pauses | all | 32 of 32, 30 of 30 | `make tb-drops` |
+| Wait of a drop event behind a full drop event FIFO, with counter reads beside it | 65 + r cycles at most, where r is the read slots in the wait | 64 cycles and 6 read slots, with 63 events ahead | `make unit-csr` |
 | Admission decisions matching the model, alpha 1/8 to 8 on seven slices at once with a reservation and flow caps on a full buffer | all | all (7,197 BUFFER and 287 FLOW_CAP drops in 15,294 packets, 0 scoreboard errors) | `make tb-admit_alpha` |
 | FREE_CELLS on a stalled full buffer | NUM_CELLS − 16 − cells held | exact in both rounds (346 with 7,830 cells held, 413 with 7,763) | `make tb-admit_alpha` |
 | Most bytes started by a peak-limited slice in a 65,536-cycle window against a flood | depth, refills over the window and 2,000 cycles of lead, and two maximum packets | 49,579 of 69,863 at 2 Gb/s, 109,871 of 133,185 at 5 Gb/s, 156,275 of 223,957 at 5 Gb/s with a 100,000-byte depth | `make tb-peak_bound` |
@@ -229,11 +230,11 @@ conservative. gk_sched with gk_shaper is not in this table (see Known issues).
 | Unit | Make target | Cells | Flops | Buffers added | Mocked memory bits | Worst setup slack | Register to register |
 |---|---|---|---|---|---|---|---|
 | gk_admit | `make synth UNIT=gk_admit BUILD=default` | 69,076 | 4,586 | 8,158 | 0 | +713.6 ps | +954.4 ps |
-| gk_bufmgr | `make synth UNIT=gk_bufmgr BUILD=default` | 150,718 | 681 | 10,690 | 0 | +624.1 ps | +1,425.3 ps |
+| gk_bufmgr | `make synth UNIT=gk_bufmgr BUILD=default` | 52,436 | 1,763 | 10,343 | 0 | +624.1 ps | +1,405.7 ps |
 | gk_qmgr | `make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1` | 122,322 | 15,941 | 19,572 | 0 | +624.1 ps | +1,157.2 ps |
-| gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,100 | 4,193 | 2,731 | 0 | +382.4 ps | +1,592.4 ps |
+| gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,059 | 4,196 | 2,930 | 0 | +358.4 ps | +1,633.1 ps |
 | gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,851 | 46,459 | 10,873 | 0 | +477.2 ps | +1,424.3 ps |
-| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1` | 794,564 | 126,196 | 33,565 | 0 | +534.1 ps | +534.1 ps |
+| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1` | 200,145 | 18,950 | 20,894 | 0 | +465.2 ps | +465.2 ps |
 | gk_ingress | `make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1` | 42,711 | 7,928 | 4,632 | 0 | +896.2 ps | +941.8 ps |
 
 Cells include the RAM macros (320 in gk_bufmgr, where the packet buffer alone takes 256). The
@@ -243,19 +244,20 @@ path of gk_admit runs from `commit_i` to `cap_req_ready_o`, and of gk_csr from `
 `pslverr_o`. Most of gk_csr is the shadow and the active configuration sets (21,700 bits each at
 the default build), which the one-cycle commit and the parallel reads of the units need. By their
 field widths they are 43,484 of its 46,459 flip-flops, and every field in them is read by at least
-one unit. gk_egress is mostly its 512-bit data path. Most flops of gk_reorder have no reset: the
-64 release queue banks of 128 × 13 bits with their read registers (107,328 in an earlier flat
-run), which the RAM wrapper keeps as flip-flops because each bank is below 4,096 bits. Its worst
-path runs from a context row read register through the scan stage's held-cell sums (53 levels).
+one unit. gk_egress is mostly its 512-bit data path. The release queue of gk_reorder is 16
+fakeregfile_128x64 macros of the unit's 208, with +1,201.5 ps on the paths into them and
++1,861.4 ps on the paths out. Its worst path runs from a context row read register through the
+scan stage's held-cell sums (55 levels).
 
-The gk_csr figure was measured on commit 58c0161, the gk_reorder figure on commit c72e8cd and
-the gk_egress figure on commit ba163f2, where the credit overflow leaves gk_egress in the cycle of
-the return and its worst path runs from `credit_valid_i` to `credit_overflow_o` (14 levels). An
-earlier source of gk_reorder (commit be27384), before the tree search of the first free slot and
-the Kogge-Stone sums, gave +144.7 ps over 73 levels in the same run. The gk_admit, gk_bufmgr, gk_qmgr and
+The gk_reorder figure was measured on commit c63f677, and the gk_bufmgr and gk_egress figures on
+commit ee1c97a, which reads the packet buffer in two cycles. The gk_egress worst path runs from
+`credit_valid_i` to `credit_overflow_o` (15 levels), and the gk_bufmgr one from an input port to a
+macro's write data. The gk_csr figure was measured on commit 58c0161. The gk_admit, gk_qmgr and
 gk_ingress figures were measured on earlier commits, but the RTL of those units (their own folder
-and rtl/common) is the same in commit 58c0161, so the figures hold for it. For gk_bufmgr this rests
-on the commit history of the two folders, because its run kept no copy of its sources.
+and rtl/common) is the same in commit 58c0161, so the figures hold for it. Since then rtl/common
+gained the READ_LATENCY parameter of gk_ram_1rw and the ARRAY_BITS parameter of gk_ram_1r1w,
+whose defaults give these three units the same logic. No unit has been rerun on one commit with
+the present constraints.
 
 ### Layout
 
@@ -276,50 +278,38 @@ in the memory of this machine, so that run was stopped at the floorplan and the 
 unit by unit with `make pnr UNIT=<unit>`. Most flip-flops of the flat netlist sit in gk_reorder
 (22,908) and in gk_sched with gk_shaper (21,008).
 
-Unit ports are timed against a virtual clock (port_clock), because at the top level the
-neighbouring unit is clocked through the same tree. Its 200 ps of latency is a source latency,
-because the flow's clock tree step marks every clock propagated, virtual ones included, and a
-propagated clock drops its ideal latency. Until the tree is built, core_clock carries the same
-200 ps as ideal latency, so the timing before placement is as it was with no latency on either
-clock. The 200 ps must not exceed the least insertion delay of the tree, or an input would be
-credited with hold margin that the tree does not give, and `make pnr` fails when it does. A
-repeat of the clock tree step on the placed gk_qmgr gave 203.9 to 390.1 ps over both corners.
+Unit ports are timed from core_clock at one of the unit's own flip-flops (`-reference_pin` in
+syn/constraints.sdc), because at the top level the neighbouring unit is clocked through the same
+tree, so the port launch follows the tree at each corner. Each port keeps separate minimum
+(50 ps) and maximum (750 ps) delays, and the file has no timing exception. With the earlier
+virtual clock of fixed 200 ps latency, gk_ingress failed hold repair at the flow's limit of 8,224
+buffers with −50.2 ps left (commit 2f9074c), because its tree inserts 316 to 426 ps at WC. On the
+same placement, timed from a reference flip-flop, the worst input path of that run had +58 ps at
+WC and +15 ps at BC. What remains for hold repair is real: at BC, flip-flops that feed a macro's
+write data directly miss hold by up to 90 ps, because the fake macro libraries give 50 ps of hold
+at every corner.
 
 The platform's list of unused cells bars every xp cell, among them ASAP7's hold buffers (HB1xp67
 to HB4xp67). syn/config.mk allows those four, because with BUFx2 as the slowest buffer the hold
 repair after clock tree synthesis stalls on short port paths and runs into the flow's buffer limit.
 
-Both causes were found by repeating the flow's clock tree step on the placed gk_qmgr of the run on
-commit 0b34801. With the port delays on the ideal edge of core_clock, 4,647 endpoints missed hold
-after the tree was built (−255.5 ns in total), and the repair stopped at its limit of 4,258
-buffers with −272.1 ps left at `lookup_quantum_q[10]`, which `global_cfg_i[24]` reaches through
-one input buffer. A run with a virtual clock and ideal latency (commit cdb68ba) ended the same
-way, because that latency was gone once the tree was built. With the source latency, 2,810
-endpoints missed hold (−20.3 ns in total), and the repair still stalled at −72.1 ps on the same
-path until the hold buffers were allowed.
-
-The synthesis timing (`make synth`) searches the path groups of both clocks, because paths that
-end at an output are captured by port_clock. On the gk_qmgr small netlist the earlier and the
-present constraints give the same summary (+1,152.3 ps at `deq_rsp_o[10]`, no failing endpoint).
-The hold buffers are open to synthesis too, where ABC's buffering step may use them. The figures
-under Synthesis were taken with the earlier cell list, and no unit has been synthesized with the
-present one.
-
-No unit layout has finished. The gk_qmgr run below is the first to pass clock tree synthesis and
-global routing, and it was stopped in detailed routing.
+No unit layout has finished. The runs of this release reached detailed routing on gk_ingress and
+gk_admit with no negative slack after global routing, and both were stopped in detailed routing
+when the session that ran them ended.
 
 | Unit | Cells after synthesis | Macros | Result | Make target |
 |---|---|---|---|---|
-| gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Clock tree step passed with 2,177 hold buffers (2,111 of them HB4xp67), worst hold slack +20.0 ps and worst setup slack +574.7 ps over both corners. Global routing passed with 8 more hold buffers, worst setup slack +485.4 ps and worst hold slack +20.2 ps on global-route parasitics. Stopped in detailed routing after 27 minutes of its first pass, at 80% with 2,657 router violations open and 10.0 GB of memory, above the 8 GB a layout may take on this machine, because it could not have finished in the session. There are no routed figures | `make pnr UNIT=gk_qmgr` on commit e0ae02a, from the clock tree step on, over the synthesis and placement of the run on commit 0b34801 (rtl/qmgr and rtl/common are unchanged since) |
-| gk_bufmgr | 16,452 | 32 fakeram7_256x256, 8 fakeregfile_128x64 | Stopped in clock tree synthesis after 9,900 hold buffers, worst hold slack −1,030.7 ps at the buffer macros' write data, worst setup slack −746.2 ps on the read data outputs | `make pnr UNIT=gk_bufmgr` on commit 0b34801 |
-| gk_bufmgr | Same | Same | The flow's clock tree step alone with the present constraints and hold buffers, on the placement above: 1,035 read data outputs miss setup, the worst by 529.0 ps after 1,090 repair passes, when the run was stopped to free memory. No hold figure | Clock tree step of `make pnr UNIT=gk_bufmgr` (cts.tcl) with commit 1f5acd1's settings |
-| gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Stopped in clock tree synthesis after 4,258 hold buffers, worst hold slack −272.1 ps, no setup violation | `make pnr UNIT=gk_qmgr` on commit 0b34801 |
+| gk_ingress | 37,903 | 24 fakeregfile_32x46 | Clock tree step passed with 7,992 hold buffers, worst hold slack +20.0 ps. Global routing passed at 18.9% usage with no overflow, worst setup slack +169.6 ps and no hold violation after 64 more buffers. Stopped in the pin access of detailed routing, so there are no routed figures | `make pnr UNIT=gk_ingress` on commit ba167ca (the present constraints) |
+| gk_admit | 17,069 | 8 fakeregfile_128x64 | Clock tree step passed with 994 hold buffers, worst hold slack +20.0 ps. Global routing passed with no overflow, worst setup slack +382.8 ps and worst hold slack +20.0 ps. Detailed routing ended its first pass after 59 minutes with 4,030 violations and was stopped at 60% of the second with 2,227. The run used the earlier virtual-clock constraints | `make pnr UNIT=gk_admit` on commit a515f9f |
+| gk_bufmgr | 10,443 | 32 fakeram7_256x256, 8 fakeregfile_128x64 | Two-cycle packet buffer read. After detailed placement the worst setup slack is +141.35 ps (row select register through the read mux to the output register), and the read data outputs have +789.7 ps, where they had −179 ps before. In clock tree synthesis 13 endpoints missed setup by up to 246.6 ps before repair and 8 by up to 97.7 ps after it, the worst at `link_rd_next_o`, and hold repair stopped at the buffer limit (9,399 buffers) with −820.4 ps left at the buffer macros' write data. The run used the earlier virtual-clock constraints | `make pnr UNIT=gk_bufmgr` on commit ee1c97a |
+| gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Clock tree step passed with 2,177 hold buffers, worst hold slack +20.0 ps. Global routing passed with worst setup slack +485.4 ps. Stopped in detailed routing at 80% of its first pass with 2,657 violations and 10.0 GB of memory. gk_admit showed 2,351 violations at the same point of its first pass, almost all on M2 and M3 near cell pins at 12% global usage, so that count reads as normal for a first pass | `make pnr UNIT=gk_qmgr` on commit e0ae02a, over the placement of commit 0b34801 |
 
-The read data outputs of gk_bufmgr miss setup because the row select register of the tiled read
-mux in gk_ram_1rw drives 1,024 bits in each of 8 macro rows. Before the tree is built, its worst
-output path spends about 1.2 ns in the buffer tree of that select across a 483 µm die, and
-arrives at 2,079 ps against 1,900 ps. Select registers repeated per column of macros would
-shorten it, and that change has not been made.
+The packet buffer read of gk_bufmgr is now two cycles: the read row is decoded into one select
+register per tile row, each row's data is gated by its own select, and the ORed rows are
+registered again (READ_LATENCY of gk_ram_1rw). The row select register still drives 1,024 bits
+through a buffer tree of about 1.2 ns, which leaves +141 ps before routing. One select register
+per tile, which would drive only its own 256 bits, has not been made, because Yosys merges
+identical registers unless a hierarchy boundary keeps them apart.
 
 The gate-level checks (`make gate`) ran on the synthesized gk_tm netlist, because no routed
 netlist exists.
@@ -376,7 +366,7 @@ machine, above the 15-minute aim for CI.
 |---|---|---|---|---|
 | Free, held and queued cells add up to NUM_CELLS | gk_bufmgr, gk_reorder and gk_qmgr at 8 cells, 4 flows, 2 contexts, a 4-number window | smtbmc bitwuzla, bmc of 23 steps, passes; covers reach a full buffer (step 19), a sequence wrap (17) and a window advance (19) | 837 s | `make formal` |
 | Each context releases every number at most once, in serial order | gk_reorder with its pipeline, forwarding and release queue at 2 contexts, 8 cells, a 4-number window | smtbmc bitwuzla, bmc of 18 steps, passes; covers reach every cell inside the unit (12), a wrap (17) and a window advance (17) | 84 s | `make formal` |
-| The release queue lets every job entry out once, in the order of the jobs | gk_reorder_relq with a reference queue at 8 cells, a 4-number window | smtbmc bitwuzla, k-induction of depth 4, passes (unbounded); covers reach a full queue (4) | 113 s | `make formal` |
+| The release queue lets every job entry out once, in the order of the jobs | gk_reorder_relq with a reference queue at 8 cells, a 4-number window, its banks in two words of two handles and a tail copy | smtbmc bitwuzla, k-induction of depth 4, passes (unbounded); covers reach a full queue (4), a read from the tail copy (6) and a job leaving a full queue (8) | 272 s | `make formal` |
 | The decision stage writes each context's release jobs in serial order | gk_reorder with its input FIFO, pipeline and forwarding at 2 contexts, 8 cells, a 4-number window | smtbmc bitwuzla, k-induction of depth 2, undecided (no pass) | stopped after 50 min | `make formal-long` |
 | Classification keeps slot E free and releases only held numbers | gk_reorder's scan and decision logic on one row, small build, 64-number window | smtbmc bitwuzla, bmc of 8 steps, passes | 1,084 s | `make formal` |
 | Buffer manager forwarding, handshakes, cell count and single allocation | gk_bufmgr at 8 cells | abc pdr proves forwarding and handshakes (unbounded), abc bmc3 the cell count and allocation to 17 steps, passes | 178 s | `make formal` |
@@ -438,17 +428,16 @@ doc/design_review.rst.
 
 | Item | Reason |
 |---|---|
-| `tb-uc3_share` fails | With weights 1 to 4,095 the weight-21 slice 23 falls 20,129 bytes behind fluid GPS against a bound of 18,432 (5 of 27,749 checks over, `make tb-uc3_share`, seed 1). The reference model's Selection rules alone, run on the same released packets, fall 21,541 to 25,912 bytes behind, so the bound does not follow from the specification's own rules: V advances by LINK_INV, which counts the weights of every slice, while fluid GPS shares the work among the slices that hold packets only. Advancing V by the weights of the slices that hold a packet keeps the model within 14,626 to 17,541 bytes. Neither the specification nor the design has that rule yet. At seed 2 the test passes (15,385 bytes). At seed 3 the first phase is 21,039 bytes behind, where the rules alone stay within 15,328, and the second phase (weight 63 with 78-byte packets against weight 1 with 9,216-byte packets) is 22,701 bytes behind (1,780 of 117,137 checks over). A likely reading of the second phase, not proved, is that the slice keeps an S from the first phase, where it had weight 1, while the fluid reference catches it up while the link drains |
+| `tb-uc3_share` fails | With weights 1 to 4,095 the weight-21 slice 23 falls 20,129 bytes behind fluid GPS against a bound of 18,432 (5 of 27,749 checks over, `make tb-uc3_share`, seed 1). The reference model's Selection rules alone, run on the same released packets, fall 21,541 to 25,912 bytes behind, so the bound does not follow from the specification's own rules: V advances by LINK_INV, which counts the weights of every slice, while fluid GPS shares the work among the slices that hold packets only. Advancing V by the weights of the slices that hold a packet keeps the model within 14,626 to 17,541 bytes. Neither the specification nor the design has that rule yet. At seed 2 the test passes (15,385 bytes). At seed 3 the first phase is 21,039 bytes behind, where the rules alone stay within 15,328, and the second phase (weight 63 with 78-byte packets against weight 1 with 9,216-byte packets) is 22,701 bytes behind (1,780 of 117,137 checks over). A likely reading of the second phase, not proved, is that the slice keeps an S from the first phase, where it had weight 1, while the fluid reference catches it up while the link drains. A revision of the Selection rules was specified, reviewed and built, in which V advances over the effective weights of the slices in the excess set, inverse weights have 22 bits and the committed cost 13 fraction bits. On it uc3_share passed at seeds 1 and 2 at the default build (17,541 and 17,563 bytes). It is not in this release, because on it guarantee_fit_2 missed by 109 bytes at seed 2, uc3_share still missed at seed 3 (22,701 bytes) and at the small build (21,404 bytes), and the scheduler unit testbench, rewritten to the revised rules, and three of four new top-level cases did not yet pass against it |
 | `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,730 bytes against 1,014,784 and 243,847 against 246,784 in a 65,536-cycle window. Their rates add up to 100 Gb/s of packet bytes, more than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The specification now requires committed rates that fit the link in packet bytes (see Shaper in doc/interface.rst), so these two runs lie outside it and stay in the suite as listed failures. At that limit `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass. The scheduler unit testbench's case commit_floor_8 (eight slices whose committed rates fill the link) reports the same shortfall as a known issue of the bench (1 error, `make unit-sched`) |
-| `tb-guarantee_fit_2` and `tb-guarantee_fit_8` fail at other seeds | At seed 1, which CI runs, two 49.35 Gb/s slices get at least 1,001,637 bytes in a 65,536-cycle window against 1,001,468, a margin of 169 bytes, and eight 12.34 Gb/s slices 243,847 against 243,456. guarantee_fit_2 fails at seeds 2 to 7 (least 1,000,245, 1,000,914, 999,079, 999,789, 999,010 and 998,468 bytes) and guarantee_fit_8 at seed 2 (242,594), with `make tb-guarantee_fit_2 TB_SEED=2` and so on. The shortfall comes from the Selection rules, not from the design. A probe of the scheduler leaves at seeds 2 and 3 of guarantee_fit_2 and seed 2 of guarantee_fit_8 found every decision with a committed candidate (about 1,630 per run), every D and every committed bucket level as the Selection and Shaper rules give them from the design's own state, and no decision lost for want of a fetched head. In the short windows the committed slices hold thousands of bytes of tokens throughout, so they share the link by key alone, and the key does not follow their tokens. At a win D is clamped to now whenever it leads now, and it leads now often because COMMIT_INV_RATE rounds 16.6 up to 17 at 49.35 Gb/s. In slice 2's least window at seed 2 the clamp dropped 2,854 cycles of lead from slice 1 and 1,628 from slice 2, which is worth about 19 kB to slice 1. The reference model's rules alone, on the same released packets, fall short too at seeds 4, 5 and 7 (least 1,000,982, 995,257 and 1,001,210). The same model with an exact committed inverse (2^23 / COMMIT_RATE without rounding) meets the bound at seeds 1 to 5 but not at seed 7 (1,000,221), and with committed slices ordered by (head length − tokens) × COMMIT_INV_RATE it also misses at seed 7 (1,001,210). Both were run on private copies of the model and are not in the repository. So the bound does not follow from the rules at the packet-byte limit, and neither candidate closes it. The scheduler unit testbench's case commit_fit_2 (two slices at 15.42 bytes per cycle on a link of twice that, COMMIT_INV_RATE 17) shows the same at seed 1, with every decision checked against the rules. The two slices get at least 998,736 and 998,719 bytes in a window against 1,001,350 at the small build, and 999,171 at the mid build (`make unit-sched BUILD=small` and `BUILD=mid`, reported as a known issue of the bench). At the default build the case passes (1,002,272). The failing seeds of the top-level tests are listed in dv/tests/known_issues.txt |
+| `tb-guarantee_fit_2` and `tb-guarantee_fit_8` fail at other seeds | At seed 1, which CI runs, two 49.35 Gb/s slices get at least 1,001,637 bytes in a 65,536-cycle window against 1,001,468, a margin of 169 bytes, and eight 12.34 Gb/s slices 243,847 against 243,456. guarantee_fit_2 fails at seeds 2 to 7 (least 1,000,245, 1,000,914, 999,079, 999,789, 999,010 and 998,468 bytes) and guarantee_fit_8 at seed 2 (242,594), with `make tb-guarantee_fit_2 TB_SEED=2` and so on. The shortfall comes from the Selection rules, not from the design. A probe of the scheduler leaves at seeds 2 and 3 of guarantee_fit_2 and seed 2 of guarantee_fit_8 found every decision with a committed candidate (about 1,630 per run), every D and every committed bucket level as the Selection and Shaper rules give them from the design's own state, and no decision lost for want of a fetched head. In the short windows the committed slices hold thousands of bytes of tokens throughout, so they share the link by key alone, and the key does not follow their tokens. At a win D is clamped to now whenever it leads now, and it leads now often because COMMIT_INV_RATE rounds 16.6 up to 17 at 49.35 Gb/s. In slice 2's least window at seed 2 the clamp dropped 2,854 cycles of lead from slice 1 and 1,628 from slice 2, which is worth about 19 kB to slice 1. The reference model's rules alone, on the same released packets, fall short too at seeds 4, 5 and 7 (least 1,000,982, 995,257 and 1,001,210). The same model with an exact committed inverse (2^23 / COMMIT_RATE without rounding) meets the bound at seeds 1 to 5 but not at seed 7 (1,000,221), and with committed slices ordered by (head length − tokens) × COMMIT_INV_RATE it also misses at seed 7 (1,001,210). Both were run on private copies of the model and are not in the repository. So the bound does not follow from the rules at the packet-byte limit, and neither candidate closes it. The scheduler unit testbench's case commit_fit_2 (two slices at 15.42 bytes per cycle on a link of twice that, COMMIT_INV_RATE 17), which fell short at the small and mid builds, now passes at the small build (least windows 1,002,672 and 1,002,879 against 1,001,350) and the mid build (1,003,595 and 1,006,302), `make unit-sched`, seed 1. The shaper change of this release, which fills a bucket from its first refill cycle and forms each refill from the settings of that cycle, shifted the run. It does not change the Selection rules, so the shortfall that the case showed is not known to be gone. The failing seeds of the top-level tests are listed in dv/tests/known_issues.txt |
 | Specification gaps (R19, R22 to R24) | The S and F bound around the V − C raise, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. The best figure on record is at the mid build (16 slices), where the unit now meets 400 MHz: `make synth UNIT=gk_sched BUILD=mid` on commit 7bb2f10 gives 545,200 cells, 60,087 flops, 41,290 buffers added and a worst setup slack of +134.0 ps, between registers, from the sweep's cost switch to a head FIFO slot (63 levels), with 0 failing endpoints. The same run on commit 4f206ba gave −40.1 ps (+78.8 ps between registers), where all six failing endpoints were cap bucket tokens reached from the rate field of the configuration port through the 35-bit refill adder (42 levels). The refill now adds a registered copy of the rate. Before this release's scheduler changes the mid figure was −55.2 ps. The default build has eight argmin groups where the mid build has two, and the cost switch drives four times the load, so the mid figure does not carry over. At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, and two flat runs with the area script (`SYN_ABC_AREA=1`) were stopped there too. A hierarchical run (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) keeps about 470 modules, because the slang front end elaborates every instance as its own module (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees), and ABC maps them one by one. The first such run was stopped after 69 minutes in Yosys's clean-up after technology mapping (peak 6.0 GB). The second spent 29 of its 31 minutes in state machine extraction, because the last-grant register looked like a state machine of 64 request inputs. That register is now one-hot. The third, on commit c21f370, was stopped after ABC had mapped 64 modules in about 20 minutes. The fourth, on commit f0e474a, reached ABC after about 35 minutes, mapped the argmin trees and class pickers at about 20 s each, and then took about one minute per head FIFO, so ABC alone needs more than two hours. It was stopped after 106 minutes, with 136 of the about 470 modules mapped, because it could not end within this release, so it is a failed run and no figure |
-| No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. The hold repair after clock tree synthesis now passes on gk_qmgr, which also passed global routing, but its detailed routing was stopped at 80% of the first pass with 2,657 router violations open and 10.0 GB of memory (see Layout). gk_bufmgr misses setup by 529.0 ps on its read data outputs after clock tree synthesis, because of the read select fan-out in gk_ram_1rw. gk_ingress, gk_admit, gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out |
+| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. The best figure on record is at the mid build (16 slices), where the unit now meets 400 MHz: `make synth UNIT=gk_sched BUILD=mid` on commit 7bb2f10 gives 545,200 cells, 60,087 flops, 41,290 buffers added and a worst setup slack of +134.0 ps, between registers, from the sweep's cost switch to a head FIFO slot (63 levels), with 0 failing endpoints. The same run on commit 4f206ba gave −40.1 ps (+78.8 ps between registers), where all six failing endpoints were cap bucket tokens reached from the rate field of the configuration port through the 35-bit refill adder (42 levels). The refill now adds a registered copy of the rate. Before this release's scheduler changes the mid figure was −55.2 ps. The default build has eight argmin groups where the mid build has two, and the cost switch drives four times the load, so the mid figure does not carry over. At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, and two flat runs with the area script (`SYN_ABC_AREA=1`) were stopped there too. A hierarchical run (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) keeps about 470 modules, because the slang front end elaborates every instance as its own module (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees), and ABC maps them one by one. The first such run was stopped after 69 minutes in Yosys's clean-up after technology mapping (peak 6.0 GB). The second spent 29 of its 31 minutes in state machine extraction, because the last-grant register looked like a state machine of 64 request inputs. That register is now one-hot. The third, on commit c21f370, was stopped after ABC had mapped 64 modules in about 20 minutes. The fourth, on commit f0e474a, reached ABC after about 35 minutes, mapped the argmin trees and class pickers at about 20 s each, and then took about one minute per head FIFO, so ABC alone needs more than two hours. It was stopped after 106 minutes, with 136 of the about 470 modules mapped, because it could not end within this release, so it is a failed run and no figure. With the head FIFOs in RAM, two flat default runs of this release (`make synth UNIT=gk_sched BUILD=default`) gave no figure either: the first was killed for memory at 7.4 GB after 33 minutes in Yosys's optimization after flip-flop mapping, before ABC, beside two layouts and several benches, and the second was stopped after 12 minutes at 7.1 GB, because it could not have ended within the release |
+| No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_ingress (on the present constraints) and gk_admit passed clock tree synthesis and global routing with no negative slack and were stopped in detailed routing. gk_bufmgr stopped in clock tree hold repair at the buffer limit with −820.4 ps at the buffer macros' write data under the earlier constraints, and `link_rd_next_o` missed setup by 97.7 ps after the tree. Hold repair on gk_ingress took 7,992 buffers, near the flow's limit of about 8,224, because the fake macro libraries give 50 ps of hold at every corner and the 50 ps clock uncertainty also applies to hold. gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out (see Layout) |
 | Gate-level checks on an older netlist | The gate-level checks ran on the synthesized gk_tm small netlist of commit 3960dfa, not on the current RTL, and no routed netlist exists. A fresh synthesis of gk_tm was not run, because the synthesis slots were taken and the checks on its netlist would not have finished in the time left. `make gate-test` takes about an hour on 2 cores of a busy machine (see Layout), most of it in the test at about 130 cycles a second and in Verilator's conversion, and the flat copy that it runs on is not proved equivalent to the netlist as one design (see Layout) |
-| Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The scheduler's S range assertion fails, and with the assertions off the bench finds a live S outside [V − C, V + C] in 1,609 cycles (the unit-sched run of `make coverage`, small build, seed 1). The case runs with the design's assertions off, which also stops the cover points, and is reported as a known issue of the bench |
-| Second cost field of the scheduler | Decisions continue through a commit's recompute because every head slot holds a second cost field, which adds 57,600 flops at the default build. The head FIFO slots are the largest part of the unit. In the mid-build netlist of commit 4f206ba they hold 38,880 of its 59,991 flops (243 bits in each of 160 slots), of which the second field takes 14,400. At the default build the 640 slots of 249 bits hold 159,360 flops. A RAM or a narrower field has not been considered |
-| Release queue of gk_reorder kept in flip-flops | The 64 release queue banks of 128 × 13 bits are below the RAM wrapper's 4,096-bit limit, so they are flip-flops: 107,328 flops without reset and about 85,000 of the unit's 162,000 µm² in the hierarchical run. One register file macro per bank with one 13-bit entry per row (about 18,000 µm²) would need no write mask and adds about 220 ps of read delay, which the unit's slack covers. That change has not been made |
+| Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The case runs with the design's assertions on. The scheduler's S range assertion fails 1,980 times and the bench finds a live S outside [V − C, V + C] in 1,927 cycles (`make unit-sched BUILD=small`, seed 1). The bench counts the assertion failures as errors of the case, which is reported as a known issue of the bench |
+| Scheduler flip-flops above the target | Only four head entries per slice are now kept in flip-flops, each with both cost sets, and the other six are held in a RAM without costs. gk_sched with gk_shaper still counts 108,507 flip-flops at the default build against a target of about 85,000 (Yosys `stat` after `proc` and `memory_map`, before optimization, a count that gives 62,596 for the earlier mid build against its synthesized 59,991). The four costed entries per slice take about 50,400 of them, the leaves about 21,000 and the class pickers about 14,300. The class picker deficits and counts stay in flip-flops, because enqueue notes and picks need more than one read-modify-write per cycle |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Of release order, only the release queue's part is proved for every depth (k-induction). The k-induction of the decision stage's part found seven counterexamples to induction, each closed by an invariant, and then did not return (undecided, `make formal-long`). No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation. `make -j2 formal` took 1,215 s at a load average of 12 to 23, above the 15-minute aim, of which the classification proof took 1,084 s |
-| Drop event FIFO bound not reached | The specification bounds the wait of a drop event in a full FIFO at 65 cycles plus counter reads, but `tb-drops` reaches waits of 14 cycles only, because ingress backpressure keeps the FIFO from filling from the ports |
-| Checks the top-level tests do not reach | The high words of the 64-bit counters are never non-zero in a test, because 2^32 bytes take over 10^8 cycles, so the capture of a non-zero high word and the CREDIT_OVERFLOWS wrap at 2^32 are unchecked. Whether a cap register write with its setup cycle four cycles after the CAP_CMD access still sees CAP_BUSY is not stated in Per-flow caps, and `tb-reg_access` checks the setups one and three cycles after (refused) and five cycles after (taken) only. The invariants of the release queue's induction proof (formal/reorder/gk_relq_formal.sv) run in the proof only and are not bound into a simulation |
+| Checks no test reaches | The CREDIT_OVERFLOWS wrap at 2^32 is unchecked, because 2^32 overflowing credit returns take about 2.4 hours in the gk_csr unit testbench. Drop counter high words are reached only from a preloaded count. The carry into a transmit counter's high word and the capture of a non-zero high word are checked in `make unit-csr` at the three builds, and CAP_BUSY at setups a + 1 to a + 5 in `make tb-reg_access` |
+| First hole-timer period unchecked (R20) | The specification now states, in the Timing table of Reordering, that the first tick period starts in the cycle before `s_axis_tready_o` first goes high, and doc/design.rst agrees. A reorder unit testbench case that checked the first three tick starts was written, but its change of the bench's timer phase moved the sweep of the case "64 ahead at the timeout" off the timeout cycle, so the cover point for a packet exactly 64 ahead in the cycle of its context's timeout was no longer hit in `make coverage`. The bench was returned to its earlier form, so the rule has no check yet |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |

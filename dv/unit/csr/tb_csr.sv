@@ -1320,6 +1320,95 @@ module tb_csr;
     finish_test("drop FIFO full", errors_before);
   endtask
 
+  // CREDIT_OVERFLOWS across its wrap at 2^32
+  logic [31:0] model_overflows;
+
+  // One overflowing return in cycle x, beside a read whose setup cycle is x or x + 1
+  task automatic credit_return_read(logic [15:0] addr, bit after, output logic [31:0] value);
+    fork
+      begin
+        @(negedge clk);
+        credit_overflow <= 1'b1;
+        @(negedge clk);
+        credit_overflow <= 1'b0;
+        if (irq) error("irq_o high in the cycle after an overflowing return");
+        @(negedge clk);
+        if (!irq) error("irq_o low two cycles after an overflowing return");
+      end
+      begin
+        if (after) @(negedge clk);
+        apb_read(addr);
+        value = last_rdata;
+      end
+    join
+  endtask
+
+  // Load the counter flop directly, since counting up to it takes 2^32 returns
+  task automatic preload_overflows(logic [31:0] value);
+    @(negedge clk);
+    dut.credit_overflows_q <= value;
+    model_overflows = value;
+    expect_read(16'h0028, model_overflows, "preloaded CREDIT_OVERFLOWS");
+  endtask
+
+  task automatic test_credit_wrap();
+    int unsigned errors_before;
+    logic [31:0] value;
+    logic [31:0] expected;
+    errors_before = errors;
+    $display("[%0d] RUN CREDIT_OVERFLOWS across its wrap at 2^32", cycle);
+    apply_reset();
+    while (!init_done) @(posedge clk);
+    apb_write(16'h0020, 32'h7FFE);
+    apb_write(16'h0024, 32'h1000);
+    repeat (2) @(negedge clk);
+    if (irq) error("irq_o high before any overflowing return");
+
+    // Single returns from 2^32 - 6, each read in its own cycle or in the next
+    preload_overflows(32'hFFFF_FFFA);
+    for (int i = 0; i < 12; i++) begin
+      bit after;
+      bit status;
+      after  = i[0];
+      status = i[1];
+      credit_return_read(status ? 16'h0020 : 16'h0028, after, value);
+      if (status) expected = after ? 32'h1000 : 32'h0;
+      else expected = after ? model_overflows + 32'd1 : model_overflows;
+      if (value !== expected)
+        error($sformatf("%s read with setup %0s the return got %h, expected %h",
+                        status ? "INT_STATUS" : "CREDIT_OVERFLOWS",
+                        after ? "after" : "beside", value, expected));
+      model_overflows = model_overflows + 32'd1;
+      expect_read(16'h0028, model_overflows, "CREDIT_OVERFLOWS after a return");
+      expect_read(16'h0020, 32'h1000, "INT_STATUS after a return");
+      apb_write(16'h0020, 32'h1000);
+      repeat (2) @(negedge clk);
+      if (irq) error("irq_o high after clearing CREDIT_OVERFLOW");
+      expect_read(16'h0020, 32'h0, "INT_STATUS after clearing CREDIT_OVERFLOW");
+    end
+    $display("[%0d]   12 single returns from %h counted to %h", cycle, 32'hFFFF_FFFA,
+             model_overflows);
+    if (model_overflows != 32'd6) error("testbench did not cross the wrap");
+
+    // Returns in five cycles in a row from 2^32 - 2
+    preload_overflows(32'hFFFF_FFFE);
+    @(negedge clk);
+    credit_overflow <= 1'b1;
+    repeat (5) @(negedge clk);
+    credit_overflow <= 1'b0;
+    model_overflows = model_overflows + 32'd5;
+    expect_read(16'h0028, model_overflows, "CREDIT_OVERFLOWS after back-to-back returns");
+    expect_read(16'h0020, 32'h1000, "INT_STATUS after back-to-back returns");
+    if (!irq) error("irq_o low after back-to-back returns");
+    apb_write(16'h0020, 32'h1000);
+    repeat (2) @(negedge clk);
+    if (irq) error("irq_o high after clearing CREDIT_OVERFLOW");
+    $display("[%0d]   5 returns in a row from %h counted to %h", cycle, 32'hFFFF_FFFE,
+             model_overflows);
+    apb_write(16'h0024, 32'h0);
+    finish_test("credit overflow wrap", errors_before);
+  endtask
+
   initial begin
     rst_n   = 1'b0;
     cycle   = 0;
@@ -1358,6 +1447,7 @@ module tb_csr;
     test_counters(NUM_SLICES * 400);
     test_drop_fifo_full();
     test_counter_carry();
+    test_credit_wrap();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -76,6 +76,48 @@ module tb_reorder;
       .due_pop_i      (timer_due_pop)
   );
 
+  // Second wheel on a run mark four cycles after init_done_o, the phase of the stream open at the
+  // small and mid builds, with TICK_FACTOR 1 from reset. It takes no contexts, so the bench's own
+  // wheel and every case keep their timing.
+  localparam int unsigned OPEN_DELAY = 4;
+  localparam int unsigned TICK_STARTS = 3;
+
+  logic stream_open;
+  int unsigned open_wait;
+  gk_global_cfg_t open_cfg;
+  logic [gk_reorder_pkg::TICK_W-1:0] open_tick;
+  logic open_due_valid;
+  logic [CTX_W-1:0] open_due_ctx;
+
+  always_comb begin
+    open_cfg = '0;
+    open_cfg.tick_factor = TICK_FACTOR_W'(1);
+  end
+
+  gk_rtimer u_rtimer_open (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .global_cfg_i   (open_cfg),
+      .run_i          (stream_open),
+      .now_tick_o     (open_tick),
+      .insert_valid_i (1'b0),
+      .insert_ctx_i   ('0),
+      .insert_bucket_i('0),
+      .due_valid_o    (open_due_valid),
+      .due_ctx_o      (open_due_ctx),
+      .due_pop_i      (1'b0)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stream_open <= 1'b0;
+      open_wait = 0;
+    end else if (init_done && !stream_open) begin
+      open_wait++;
+      if (open_wait == OPEN_DELAY) stream_open <= 1'b1;
+    end
+  end
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -269,6 +311,71 @@ module tb_reorder;
       $display("[%0d] ERROR: %s", cycle, what);
     end
   endtask
+
+  // Tick models, from the Hole timeout and Timing rules of the specification
+  longint bench_origin;
+  int unsigned bench_phase;
+  int unsigned bench_periods;
+  int unsigned bench_ticks;
+  longint open_origin;
+  longint open_starts[$];
+  int unsigned tick_errors;
+  longint tick_checks;
+
+  function automatic void tick_error(string what);
+    tick_errors++;
+    if (tick_errors <= 5) $display("[%0d] ERROR: %s", cycle, what);
+  endfunction
+
+  // Bench wheel: 256-cycle periods from its first run cycle, and a tick ends with the period
+  // that brings it to TICK_FACTOR periods, taken in that period's last cycle
+  function automatic void bench_tick_step();
+    int unsigned factor;
+    if (bench_origin < 0 && init_done) bench_origin = cycle;
+    if (now_tick != gk_reorder_pkg::TICK_W'(bench_ticks))
+      tick_error($sformatf("bench wheel at tick %0d, expected %0d", now_tick,
+                           gk_reorder_pkg::TICK_W'(bench_ticks)));
+    if (bench_origin < 0) return;
+    if (bench_phase == 255) begin
+      factor = (global_cfg.tick_factor == 0) ? 1 : int'(global_cfg.tick_factor);
+      bench_phase = 0;
+      bench_periods++;
+      if (bench_periods >= factor) begin
+        bench_periods = 0;
+        bench_ticks++;
+      end
+    end else begin
+      bench_phase++;
+    end
+  endfunction
+
+  // Open wheel: tick k starts in cycle t0 + 256 k, t0 being the first cycle of its run mark
+  function automatic void open_tick_step();
+    longint expected;
+    if (open_origin < 0 && stream_open) open_origin = cycle;
+    expected = (open_origin < 0) ? 0 : (cycle - open_origin) / 256;
+    if (open_tick != gk_reorder_pkg::TICK_W'(expected))
+      tick_error($sformatf("open wheel at tick %0d, expected %0d", open_tick,
+                           gk_reorder_pkg::TICK_W'(expected)));
+    if (open_origin >= 0 && open_starts.size() < TICK_STARTS &&
+        open_tick == gk_reorder_pkg::TICK_W'(open_starts.size() + 1))
+      open_starts.push_back(cycle);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bench_origin = -1;
+      bench_phase = 0;
+      bench_periods = 0;
+      bench_ticks = 0;
+      open_origin = -1;
+      open_starts.delete();
+    end else begin
+      bench_tick_step();
+      open_tick_step();
+      tick_checks++;
+    end
+  end
 
   // Cycle count and output monitors
   always @(posedge clk) begin
@@ -877,9 +984,35 @@ module tb_reorder;
     end_case($sformatf("random traffic %0d", seed_offset), eb);
   endtask
 
+  // Both wheels against their tick models, and the first three tick starts of the open wheel
+  task automatic case_first_ticks();
+    int eb;
+    begin_case("first tick periods from the run start", eb);
+    check(bench_origin >= 0 && open_origin >= 0, "a wheel never started");
+    check(open_origin - bench_origin == OPEN_DELAY, $sformatf(
+          "run mark %0d cycles after init_done_o, expected %0d", open_origin - bench_origin,
+          OPEN_DELAY));
+    $display("[%0d] bench wheel from cycle %0d reached tick %0d, open wheel from cycle %0d", cycle,
+             bench_origin, bench_ticks, open_origin);
+    check(open_starts.size() == TICK_STARTS, $sformatf("open wheel reached %0d of %0d ticks",
+                                                      open_starts.size(), TICK_STARTS));
+    foreach (open_starts[k]) begin
+      $display("[%0d] open wheel tick %0d starts %0d cycles after its run mark rose", cycle, k + 1,
+               open_starts[k] - open_origin);
+      check(open_starts[k] == open_origin + 256 * (k + 1), $sformatf(
+            "tick %0d starts %0d cycles after the run mark, expected %0d", k + 1,
+            open_starts[k] - open_origin, 256 * (k + 1)));
+    end
+    check(bench_ticks > TICK_STARTS, $sformatf("bench wheel reached only %0d ticks", bench_ticks));
+    check(tick_errors == 0, $sformatf("%0d tick mismatches in %0d cycles", tick_errors, tick_checks));
+    end_case("first tick periods from the run start", eb);
+  endtask
+
   initial begin
     int handle_count;
     errors = 0;
+    tick_errors = 0;
+    tick_checks = 0;
     passed_cases = 0;
     failed_cases = 0;
     skips_seen = 0;
@@ -930,6 +1063,7 @@ module tb_reorder;
     case_model_traces();
     case_random(3000, 1);
     case_random(3000, 2);
+    case_first_ticks();
 
     $display("%0d passed, %0d failed", passed_cases, failed_cases);
     $finish;

@@ -255,10 +255,15 @@ the ``open_o`` output of gk_ingress, which is high from the cycle before ``s_axi
 first rises, so the first period starts in the cycle that the interface specification gives
 (Reordering, Timing) and tick edges can be placed from the port. At the small and mid builds
 that cycle comes four cycles after INIT_DONE, because the ingress waits for room in the admission
-and descriptor queues. The reorder unit bench raises ``run_i`` four cycles after INIT_DONE as
-well. Its case "first tick periods from the stream open" checks that ticks 1 to 3 start exactly
-256, 512 and 768 cycles after that cycle, and in every cycle it compares ``now_tick_o`` with a
-tick model written from the rules of the specification. A context is on
+and descriptor queues. The reorder unit bench runs the wheel that serves gk_reorder from the
+unit's ``init_done_o``, and beside it a second gk_rtimer that takes no contexts, with TICK_FACTOR 1
+and a ``run_i`` that rises four cycles later, as the stream opens after INIT_DONE in gk_tm. In every
+cycle the bench compares ``now_tick_o`` of the first wheel with a model of the Hole timeout rules,
+through the TICK_FACTOR changes of its cases, and that of the second wheel with t0 + 256 × k from
+the Timing table. Its last case, "first tick periods from the run start", fails on any mismatch and
+checks that ticks 1 to 3 of the second wheel start exactly 256, 512 and 768 cycles after its
+``run_i`` rose. The second wheel leaves the timing of every other case unchanged, so the sweep of
+the case "64 ahead at the timeout" still meets its context's timeout. A context is on
 the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1 and appends the context
 to bucket deadline mod 64 if it is not on the wheel. At every tick edge the bucket of the new
 tick joins the due list, and due contexts are issued as timer events in list order.

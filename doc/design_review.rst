@@ -274,8 +274,12 @@ issues.
      - Minor
      - Fixed. The specification's cycle is kept. gk_ingress marks the cycle before
        ``s_axis_tready_o`` first rises (``open_o``), and gk_rtimer counts from it at every build.
-     - ``make tb-reorder_burst_release BUILD=small`` and ``BUILD=mid`` (a gap fill swept across
-       the first tick edges), ``make unit-ingress`` (the mark against tready)
+     - ``make unit-ingress`` (``open_o`` rises exactly in the cycle before ``s_axis_tready_o``
+       first rises), ``make unit-reorder`` (case "first tick periods from the run start", in which
+       tick k of gk_rtimer starts 256 × k cycles after ``run_i`` first rises), and
+       ``make tb-reorder_burst_release BUILD=small`` and ``BUILD=mid`` (a gap fill swept around a
+       tick edge that the reference model places from the cycle before ``s_axis_tready_o`` first
+       rises)
    * - R21
      - The fluid reference changes weights at the same decision as the scheduler, but no port
        shows which packet that decision sent, so up to 73 packets around a commit are ambiguous.

@@ -279,7 +279,9 @@ issues.
        tick k of gk_rtimer starts 256 × k cycles after ``run_i`` first rises), and
        ``make tb-reorder_burst_release BUILD=small`` and ``BUILD=mid`` (a gap fill swept around a
        tick edge that the reference model places from the cycle before ``s_axis_tready_o`` first
-       rises)
+       rises). The top-level test fails when gk_tm starts the wheel with INIT_DONE, four cycles
+       early at the small build, but passes when the wheel starts one cycle late, so a late
+       connection of ``open_o`` to ``run_i`` in gk_tm is not caught.
    * - R21
      - The fluid reference changes weights at the same decision as the scheduler, but no port
        shows which packet that decision sent, so up to 73 packets around a commit are ambiguous.

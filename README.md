@@ -438,6 +438,6 @@ doc/design_review.rst.
 | Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The case runs with the design's assertions on. The scheduler's S range assertion fails 1,980 times and the bench finds a live S outside [V − C, V + C] in 1,927 cycles (`make unit-sched BUILD=small`, seed 1). The bench counts the assertion failures as errors of the case, which is reported as a known issue of the bench |
 | Scheduler flip-flops above the target | Only four head entries per slice are now kept in flip-flops, each with both cost sets, and the other six are held in a RAM without costs. gk_sched with gk_shaper still counts 108,507 flip-flops at the default build against a target of about 85,000 (Yosys `stat` after `proc` and `memory_map`, before optimization, a count that gives 62,596 for the earlier mid build against its synthesized 59,991). The four costed entries per slice take about 50,400 of them, the leaves about 21,000 and the class pickers about 14,300. The class picker deficits and counts stay in flip-flops, because enqueue notes and picks need more than one read-modify-write per cycle |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Of release order, only the release queue's part is proved for every depth (k-induction). The k-induction of the decision stage's part found seven counterexamples to induction, each closed by an invariant, and then did not return (undecided, `make formal-long`). No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation. `make -j2 formal` took 1,215 s at a load average of 12 to 23, above the 15-minute aim, of which the classification proof took 1,084 s |
-| Checks no test reaches | Drop counter high words and the CREDIT_OVERFLOWS wrap at 2^32 are reached only from a preloaded count, because 2^32 overflowing credit returns take about 2.4 hours in the gk_csr unit testbench. `make unit-csr` loads CREDIT_OVERFLOWS with 2^32 − 6 and with 2^32 − 2, and checks every count, the CREDIT_OVERFLOW bit and `irq_o` across the wrap at the three builds. The carry into a transmit counter's high word and the capture of a non-zero high word are checked in `make unit-csr` at the three builds, and CAP_BUSY at setups a + 1 to a + 5 in `make tb-reg_access` |
+| Counter wraps reached from a preloaded count | Drop counter high words and the CREDIT_OVERFLOWS wrap at 2^32 are reached only from a preloaded count, because 2^32 overflowing credit returns take about 2.4 hours in the gk_csr unit testbench. `make unit-csr` loads CREDIT_OVERFLOWS with 2^32 − 6 and with 2^32 − 2, and checks every count, the CREDIT_OVERFLOW bit and `irq_o` across the wrap at the three builds. The carry into a transmit counter's high word and the capture of a non-zero high word are checked in `make unit-csr` at the three builds, and CAP_BUSY at setups a + 1 to a + 5 in `make tb-reg_access` |
 | First hole-timer period checked in parts (R20) | `make unit-ingress` asserts that `open_o` of gk_ingress rises exactly in the cycle before `s_axis_tready_o` first rises. `make unit-reorder` checks that gk_rtimer starts tick k exactly 256 × k cycles after the first cycle of `run_i`, on a second wheel beside the bench's own, so that the case "64 ahead at the timeout" keeps its timing and still hits its cover point. The connection of `open_o` to `run_i` in gk_tm is checked only by the gap-fill sweep of `make tb-reorder_burst_release`. That test fails when the wheel starts four cycles early but passes when it starts one cycle late, so a start one cycle late at the top level would go unnoticed |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released |

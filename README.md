@@ -227,37 +227,37 @@ give beside the other work. With the hierarchy kept, ABC maps each module on its
 peaks at 1.5 GB. No logic is optimized across a module boundary in that run, so its figure is
 conservative. gk_sched with gk_shaper is not in this table (see Known issues).
 
-| Unit | Make target | Cells | Flops | Buffers added | Mocked memory bits | Worst setup slack | Register to register |
-|---|---|---|---|---|---|---|---|
-| gk_admit | `make synth UNIT=gk_admit BUILD=default` | 69,076 | 4,586 | 8,158 | 0 | +713.6 ps | +954.4 ps |
-| gk_bufmgr | `make synth UNIT=gk_bufmgr BUILD=default` | 52,436 | 1,763 | 10,343 | 0 | +624.1 ps | +1,405.7 ps |
-| gk_qmgr | `make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1` | 122,322 | 15,941 | 19,572 | 0 | +624.1 ps | +1,157.2 ps |
-| gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,059 | 4,196 | 2,930 | 0 | +358.4 ps | +1,633.1 ps |
-| gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,851 | 46,459 | 10,873 | 0 | +477.2 ps | +1,424.3 ps |
-| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1` | 200,145 | 18,950 | 20,894 | 0 | +465.2 ps | +465.2 ps |
-| gk_ingress | `make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1` | 42,711 | 7,928 | 4,632 | 0 | +896.2 ps | +941.8 ps |
+Every figure below was measured on commit 257d8f1, one unit at a time or two side by side, with
+`SYN_CORES=2` and the present constraints and cell list. No path has negative slack in any of
+these runs.
 
-Cells include the RAM macros (320 in gk_bufmgr, where the packet buffer alone takes 256). The
-worst paths of gk_bufmgr and gk_qmgr run from an input port through the buffer tree to a macro's
-write pins, and the register-to-register paths of gk_qmgr end at a flow RAM read enable. The worst
-path of gk_admit runs from `commit_i` to `cap_req_ready_o`, and of gk_csr from `pstrb_i` to
-`pslverr_o`. Most of gk_csr is the shadow and the active configuration sets (21,700 bits each at
-the default build), which the one-cycle commit and the parallel reads of the units need. By their
-field widths they are 43,484 of its 46,459 flip-flops, and every field in them is read by at least
-one unit. gk_egress is mostly its 512-bit data path. The release queue of gk_reorder is 16
-fakeregfile_128x64 macros of the unit's 208, with +1,201.5 ps on the paths into them and
-+1,861.4 ps on the paths out. Its worst path runs from a context row read register through the
-scan stage's held-cell sums (55 levels).
+| Unit | Make target | Cells | Flops | Buffers added | Macros | Mocked memory bits | Worst setup slack | Register to register |
+|---|---|---|---|---|---|---|---|---|
+| gk_admit | `make synth UNIT=gk_admit BUILD=default` | 69,069 | 4,586 | 10,086 | 128 fakeregfile_128x64 | 0 | +687.7 ps | +918.0 ps |
+| gk_bufmgr | `make synth UNIT=gk_bufmgr BUILD=default` | 52,436 | 1,763 | 10,343 | 256 fakeram7_256x256, 64 fakeregfile_128x64 | 0 | +624.1 ps | +1,405.7 ps |
+| gk_qmgr | `make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1` | 122,323 | 15,941 | 20,875 | 512 fakeregfile_128x64 | 0 | +624.1 ps | +1,014.3 ps |
+| gk_egress | `make synth UNIT=gk_egress BUILD=default` | 27,059 | 4,196 | 2,930 | 4 fakeregfile_32x46, 16 fakeregfile_64x64 | 0 | +358.4 ps | +1,633.1 ps |
+| gk_csr | `make synth UNIT=gk_csr BUILD=default` | 183,799 | 46,459 | 13,497 | 8 fakeram7_256x32, 8 fakeregfile_128x64, 2 fakeregfile_64x64 | 0 | +442.6 ps | +1,404.6 ps |
+| gk_reorder with gk_rtimer | `make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1` | 200,145 | 18,950 | 20,894 | 208 fakeregfile_128x64 | 0 | +465.2 ps | +465.2 ps |
+| gk_ingress | `make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1` | 42,439 | 7,929 | 5,555 | 24 fakeregfile_32x46 | 0 | +603.1 ps | +859.2 ps |
 
-The gk_reorder figure was measured on commit c63f677, and the gk_bufmgr and gk_egress figures on
-commit ee1c97a, which reads the packet buffer in two cycles. The gk_egress worst path runs from
-`credit_valid_i` to `credit_overflow_o` (15 levels), and the gk_bufmgr one from an input port to a
-macro's write data. The gk_csr figure was measured on commit 58c0161. The gk_admit, gk_qmgr and
-gk_ingress figures were measured on earlier commits, but the RTL of those units (their own folder
-and rtl/common) is the same in commit 58c0161, so the figures hold for it. Since then rtl/common
-gained the READ_LATENCY parameter of gk_ram_1rw and the ARRAY_BITS parameter of gk_ram_1r1w,
-whose defaults give these three units the same logic. No unit has been rerun on one commit with
-the present constraints.
+Cells include the RAM macros. The worst path of gk_admit runs from `commit_i` to
+`cap_req_ready_o` (7 levels), of gk_egress from `credit_valid_i` to `credit_overflow_o`
+(15 levels), of gk_ingress from `init_done_i` to `open_o` (8 levels) and of gk_csr from `pstrb_i`
+to `pslverr_o` (13 levels). Most of gk_csr is the shadow and the active configuration sets
+(21,700 bits each at the default build), which the one-cycle commit and the parallel reads of the
+units need. By their field widths they are 43,484 of its 46,459 flip-flops, and every field in
+them is read by at least one unit. gk_egress is mostly its 512-bit data path. The release queue of
+gk_reorder is 16 of the unit's 208 macros (184 hold the context rows and 8 the timer wheel
+links). Its worst path runs from a context row read register through the scan stage's held-cell
+sums (55 levels).
+
+The worst paths of gk_bufmgr and gk_qmgr start at an input port that drives 64 macro pins with
+no buffer (`buf_wr_data_i` and `pinfo_wr_i`), with 2,272 ps of slew against the library's
+320 ps limit, because `repair_design -pre_placement` leaves port nets alone. Their +624.1 ps is
+therefore computed outside the library's range and is not a reliable figure (see Known issues).
+No other net driven by a cell breaks a slew or capacitance limit in those two units apart from the
+reset net, which the timing step treats as a false path.
 
 ### Layout
 

@@ -24,7 +24,7 @@ module gk_sched_class
 
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] count_q;
   logic [NUM_CLASSES-1:0] busy;
-  deficit_t [NUM_DRR_CLASSES-1:0] deficit_q;
+  deficit_t [NUM_DRR_CLASSES-1:0] deficit_q, deficit_d;
   logic [DRR_PTR_W-1:0] ptr_q, ptr_next;
   logic drr_ready, move, found;
 
@@ -85,6 +85,20 @@ module gk_sched_class
   end
 
   // Credit a quantum on arrival and clear the class it leaves empty
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_DRR_CLASSES; c++) begin
+      deficit_t base, add, sub;
+      base = deficit_q[c];
+      if (move && (ptr_q == DRR_PTR_W'(c)) && (ptr_next != ptr_q) && !busy[FIRST_DRR_CLASS+c]) begin
+        base = '0;
+      end
+      add = (move && (ptr_next == DRR_PTR_W'(c))) ? deficit_t'(quantum_i[c]) : '0;
+      sub = (debit_valid_i && (debit_cls_i == CLASS_W'(FIRST_DRR_CLASS + c)))
+          ? deficit_t'(debit_len_i) : '0;
+      deficit_d[c] = base + add - sub;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ptr_q     <= '0;
@@ -93,19 +107,7 @@ module gk_sched_class
       if (move) begin
         ptr_q <= ptr_next;
       end
-      for (int unsigned c = 0; c < NUM_DRR_CLASSES; c++) begin
-        deficit_t base;
-        deficit_t add;
-        deficit_t sub;
-        base = deficit_q[c];
-        if (move && (ptr_q == DRR_PTR_W'(c)) && (ptr_next != ptr_q) && !busy[FIRST_DRR_CLASS+c]) begin
-          base = '0;
-        end
-        add = (move && (ptr_next == DRR_PTR_W'(c))) ? deficit_t'(quantum_i[c]) : '0;
-        sub = (debit_valid_i && (debit_cls_i == CLASS_W'(FIRST_DRR_CLASS + c)))
-            ? deficit_t'(debit_len_i) : '0;
-        deficit_q[c] <= base + add - sub;
-      end
+      deficit_q <= deficit_d;
     end
   end
 

@@ -3,41 +3,66 @@ module gk_sched_front
   import gk_pkg::*;
   import gk_sched_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   reserve_i,
-    input  logic                                   push_i,
-    input  gk_front_t                              push_data_i,
-    input  logic                                   land_i,
-    input  logic      [FRONT_PTR_W-1:0]            land_slot_i,
-    input  gk_front_t                              land_data_i,
-    input  logic                                   pop_i,
-    output logic                                   head_valid_o,
-    output logic                                   next_valid_o,
-    output logic      [      LEN_W-1:0]            head_len_o,
-    output gk_cost_t                               head_cost_o,
-    output gk_cost_t                               next_cost_o,
-    output logic      [FRONT_CNT_W-1:0]            fill_o,
-    output logic      [FRONT_PTR_W-1:0]            wr_slot_o,
-    output logic      [FRONT_DEPTH-1:0][LEN_W-1:0] slot_len_o,
-    input  logic                                   fix_i,
-    input  logic      [FRONT_DEPTH-1:0][LEN_W-1:0] fix_len_i,
-    input  gk_cost_t  [FRONT_DEPTH-1:0]            fix_cost_i,
-    input  logic                                   soon_i,
-    input  logic                                   switch_i,
-    input  logic                                   idle_i
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       reserve_i,
+    input  logic                                       push_i,
+    input  gk_front_t                                  push_data_i,
+    input  logic                                       land_i,
+    input  logic          [FRONT_PTR_W-1:0]            land_slot_i,
+    input  gk_front_t                                  land_data_i,
+    input  logic                                       pop_i,
+    output logic                                       head_valid_o,
+    output logic                                       next_valid_o,
+    output logic          [      LEN_W-1:0]            head_len_o,
+    output gk_cost_t                                   head_cost_o,
+    output gk_cost_t                                   next_cost_o,
+    output logic                                       next_held_o,
+    output logic          [      LEN_W-1:0]            next_len_o,
+    output logic                                       third_held_o,
+    output logic          [      LEN_W-1:0]            third_len_o,
+    input  logic                                       raise_i,
+    input  logic                                       raise_link_i,
+    input  logic                                       raise_order_i,
+    input  gk_cost_pair_t                              raise_cost_i,
+    output logic          [FRONT_CNT_W-1:0]            fill_o,
+    output logic          [FRONT_PTR_W-1:0]            wr_slot_o,
+    output logic          [FRONT_DEPTH-1:0][LEN_W-1:0] slot_len_o,
+    input  logic                                       fix_i,
+    input  logic          [FRONT_DEPTH-1:0][LEN_W-1:0] fix_len_i,
+    input  gk_cost_t      [FRONT_DEPTH-1:0]            fix_cost_i,
+    input  logic                                       soon_i,
+    input  logic                                       switch_i,
+    input  logic                                       idle_i
 );
 
   `include "gk_assert.svh"
 
-gk_front_t [FRONT_DEPTH-1:0] mem_q;
+  // Places by distance from the head
+  localparam logic [FRONT_PTR_W-1:0] AT_HEAD = FRONT_PTR_W'(0);
+  localparam logic [FRONT_PTR_W-1:0] AT_NEXT = FRONT_PTR_W'(1);
+  localparam logic [FRONT_PTR_W-1:0] AT_THIRD = FRONT_PTR_W'(2);
+
+  logic [FRONT_DEPTH-1:0][LEN_W-1:0] len_q;
   logic [FRONT_DEPTH-1:0] valid_q, write;
-  logic [FRONT_PTR_W-1:0] rd_ptr_q, wr_ptr_q, next_ptr;
+  logic [FRONT_PTR_W-1:0] rd_ptr_q, wr_ptr_q, next_ptr, third_ptr;
   logic [FRONT_CNT_W-1:0] fill_q;
   logic [FRONT_DEPTH-1:0] fix_hit;
+  logic [FRONT_DEPTH-1:0][FRONT_PTR_W-1:0] place;
   gk_front_t [FRONT_DEPTH-1:0] write_data;
 
-  assign next_ptr = rd_ptr_q + 1'b1;
+  gk_cost_pair_t head_q, head_d, next_q, next_d;
+  gk_order_pair_t third_q, third_d;
+
+  assign next_ptr  = rd_ptr_q + FRONT_PTR_W'(1);
+  assign third_ptr = rd_ptr_q + FRONT_PTR_W'(2);
+
+  // The link cost is left behind here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic gk_order_cost_t order_cost(gk_cost_t cost);
+    return '{wcost: cost.wcost, ccost: cost.ccost};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A slot is taken by a push, or reserved by a refill read and written when the refill lands,
   // so that entries stay in order while a refill is in flight
@@ -54,27 +79,94 @@ gk_front_t [FRONT_DEPTH-1:0] mem_q;
   // same length has the same costs.
   always_comb begin
     for (int p = 0; p < FRONT_DEPTH; p++) begin
-      fix_hit[p] = fix_i && (mem_q[p].len == fix_len_i[p]) && !write[p];
+      fix_hit[p] = fix_i && (len_q[p] == fix_len_i[p]) && !write[p];
     end
   end
 
-  // Store entries, rewrite new costs and switch every slot to them, payload is not reset
-  always_ff @(posedge clk_i) begin
+  // Place of every slot once this cycle's pop is taken. The popped slot and the slot behind the
+  // third place come out as the fourth place, which holds no costs.
+  always_comb begin
+    for (int p = 0; p < FRONT_DEPTH; p++) begin
+      place[p] = FRONT_PTR_W'(p) - rd_ptr_q - FRONT_PTR_W'(pop_i);
+    end
+  end
+
+  // Move the costs up on a pop, then store arrivals, rewrites and raised costs by place, then
+  // switch every place to the new costs
+  always_comb begin
+    head_d  = pop_i ? next_q : head_q;
+    next_d  = next_q;
+    third_d = third_q;
+    if (pop_i) begin
+      next_d.cost.wcost      = third_q.cost.wcost;
+      next_d.cost.ccost      = third_q.cost.ccost;
+      next_d.cost_next.wcost = third_q.cost_next.wcost;
+      next_d.cost_next.ccost = third_q.cost_next.ccost;
+    end
+
     for (int p = 0; p < FRONT_DEPTH; p++) begin
       if (write[p]) begin
-        mem_q[p] <= write_data[p];
-        if (switch_i) begin
-          mem_q[p].cost <= write_data[p].cost_next;
+        if (place[p] == AT_HEAD) begin
+          head_d = '{cost: write_data[p].cost, cost_next: write_data[p].cost_next};
+        end else if (place[p] == AT_NEXT) begin
+          next_d = '{cost: write_data[p].cost, cost_next: write_data[p].cost_next};
+        end else if (place[p] == AT_THIRD) begin
+          third_d = '{
+              cost: order_cost(write_data[p].cost),
+              cost_next: order_cost(write_data[p].cost_next)
+          };
         end
-      end else begin
-        if (fix_hit[p]) begin
-          mem_q[p].cost_next <= fix_cost_i[p];
-        end
-        if (switch_i) begin
-          mem_q[p].cost <= mem_q[p].cost_next;
+      end else if (fix_hit[p]) begin
+        if (place[p] == AT_HEAD) begin
+          head_d.cost_next = fix_cost_i[p];
+        end else if (place[p] == AT_NEXT) begin
+          next_d.cost_next = fix_cost_i[p];
+        end else if (place[p] == AT_THIRD) begin
+          third_d.cost_next = order_cost(fix_cost_i[p]);
         end
       end
     end
+
+    // The raised costs are those of the packets that moved up at the pop two cycles before. A
+    // pop in this cycle moves them up once more.
+    if (raise_i && raise_link_i) begin
+      if (pop_i) begin
+        head_d.cost.lcost      = raise_cost_i.cost.lcost;
+        head_d.cost_next.lcost = raise_cost_i.cost_next.lcost;
+      end else begin
+        next_d.cost.lcost      = raise_cost_i.cost.lcost;
+        next_d.cost_next.lcost = raise_cost_i.cost_next.lcost;
+      end
+    end
+    if (raise_i && raise_order_i) begin
+      if (pop_i) begin
+        next_d.cost.wcost      = raise_cost_i.cost.wcost;
+        next_d.cost.ccost      = raise_cost_i.cost.ccost;
+        next_d.cost_next.wcost = raise_cost_i.cost_next.wcost;
+        next_d.cost_next.ccost = raise_cost_i.cost_next.ccost;
+      end else begin
+        third_d.cost      = order_cost(raise_cost_i.cost);
+        third_d.cost_next = order_cost(raise_cost_i.cost_next);
+      end
+    end
+
+    if (switch_i) begin
+      head_d.cost  = head_d.cost_next;
+      next_d.cost  = next_d.cost_next;
+      third_d.cost = third_d.cost_next;
+    end
+  end
+
+  // Store lengths and costs, payload is not reset
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < FRONT_DEPTH; p++) begin
+      if (write[p]) begin
+        len_q[p] <= write_data[p].len;
+      end
+    end
+    head_q  <= head_d;
+    next_q  <= next_d;
+    third_q <= third_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,17 +197,18 @@ gk_front_t [FRONT_DEPTH-1:0] mem_q;
   // precompute, and those of the head in the switch cycle, for the reload
   assign head_valid_o = valid_q[rd_ptr_q];
   assign next_valid_o = valid_q[next_ptr] && (fill_q > FRONT_CNT_W'(1));
-  assign head_len_o = mem_q[rd_ptr_q].len;
-  assign head_cost_o = switch_i ? mem_q[rd_ptr_q].cost_next : mem_q[rd_ptr_q].cost;
-  assign next_cost_o = soon_i ? mem_q[next_ptr].cost_next : mem_q[next_ptr].cost;
+  assign head_len_o = len_q[rd_ptr_q];
+  assign head_cost_o = switch_i ? head_q.cost_next : head_q.cost;
+  assign next_cost_o = soon_i ? next_q.cost_next : next_q.cost;
   assign fill_o = fill_q;
   assign wr_slot_o = wr_ptr_q;
+  assign slot_len_o = len_q;
 
-  always_comb begin
-    for (int p = 0; p < FRONT_DEPTH; p++) begin
-      slot_len_o[p] = mem_q[p].len;
-    end
-  end
+  // Packets that a pop has just moved up, for the shared cost pipeline
+  assign next_held_o = valid_q[next_ptr] && (fill_q > FRONT_CNT_W'(1));
+  assign next_len_o = len_q[next_ptr];
+  assign third_held_o = valid_q[third_ptr] && (fill_q > FRONT_CNT_W'(2));
+  assign third_len_o = len_q[third_ptr];
 
   // Never overfill or pop an empty front, and land only in a reserved slot
   `GK_ASSERT_NEVER(front_overflow_a,
@@ -127,11 +220,30 @@ gk_front_t [FRONT_DEPTH-1:0] mem_q;
   // Every rewrite lands before the switch
   `GK_ASSERT_NEVER(fix_at_switch_a, fix_i && (soon_i || switch_i))
 
-  // Both cost sets agree on every held packet while no recompute is pending
-  for (genvar p = 0; p < FRONT_DEPTH; p++) begin : g_held
-    `GK_ASSERT(costs_agree_a, idle_i && valid_q[p] |-> mem_q[p].cost == mem_q[p].cost_next)
+  // Raised costs arrive in the second cycle after a pop, and before the next pop but one
+  `GK_ASSERT(raise_after_pop_a, raise_i |-> $past(pop_i, 2))
+
+`ifndef SYNTHESIS
+  // Both cost sets agree on every held packet while no recompute is pending. The link cost of the
+  // next packet is checked once no raise is due.
+  logic [1:0] popped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_q <= '0;
+    end else begin
+      popped_q <= {popped_q[0], pop_i};
+    end
   end
 
+  `GK_ASSERT(head_agree_a, idle_i && valid_q[rd_ptr_q] |-> head_q.cost == head_q.cost_next)
+  `GK_ASSERT(next_agree_a,
+             idle_i && next_held_o && (popped_q == '0) |-> next_q.cost == next_q.cost_next)
+  `GK_ASSERT(third_agree_a,
+             idle_i && third_held_o && (popped_q == '0) |-> third_q.cost == third_q.cost_next)
+`endif
+
   `GK_ASSERT_STATIC(front_depth_pow2_a, (1 << FRONT_PTR_W) == FRONT_DEPTH)
+  `GK_ASSERT_STATIC(front_depth_four_a, FRONT_DEPTH == 4)
 
 endmodule

@@ -73,6 +73,19 @@ module gk_sched_head
   gk_inv_t take_force_inv, take_pend_inv;
   logic [INV_W-1:0] take_pend_link_inv;
 
+  // Costs of packets that a pop moves up to the next and third places
+  logic [NUM_SLICES-1:0] next_held, third_held;
+  logic [NUM_SLICES-1:0][LEN_W-1:0] next_len, third_len;
+  logic lift_link, lift_order;
+  logic [LEN_W-1:0] lift_next_len, lift_third_len;
+  gk_inv_t lift_force_inv, lift_pend_inv;
+  logic [INV_W-1:0] lift_pend_link_inv;
+  gk_cost_part_t lift_force_part, lift_pend_part;
+  logic raise_q, raise_link_q, raise_order_q;
+  logic [SLICE_W-1:0] raise_slice_q;
+  gk_cost_part_t raise_force_part_q, raise_pend_part_q;
+  gk_cost_pair_t raise_cost;
+
   function automatic logic [HEAD_PTR_W-1:0] slot_add(logic [HEAD_PTR_W-1:0] slot,
                                                      logic [HEAD_CNT_W-1:0] offset);
     logic [HEAD_PTR_W:0] sum;
@@ -261,6 +274,47 @@ module gk_sched_head
           cost_next: cost_total(next_part_q)
       };
 
+  // Cost the packets that the last pop moved up, in the cycle after it. The next packet needs its
+  // link cost by the time it is the head, and the third its other costs by the time it is the
+  // next, which is two cycles after a pop at the earliest. Only one slice pops per decision.
+  assign lift_link = pop_q && next_held[pop_slice_q];
+  assign lift_order = pop_q && third_held[pop_slice_q];
+  assign lift_next_len = next_len[pop_slice_q];
+  assign lift_third_len = third_len[pop_slice_q];
+  assign lift_force_inv = force_inv_i[pop_slice_q];
+  assign lift_pend_inv = pend_load_i ? active_inv_i[pop_slice_q] : pend_inv_i[pop_slice_q];
+  assign lift_pend_link_inv = pend_load_i ? active_link_inv_i : pend_link_inv_i;
+
+  always_comb begin
+    lift_force_part = cost_part(lift_third_len, lift_force_inv, force_link_inv_i);
+    lift_force_part.l = cost_part(lift_next_len, lift_force_inv, force_link_inv_i).l;
+    lift_pend_part = cost_part(lift_third_len, lift_pend_inv, lift_pend_link_inv);
+    lift_pend_part.l = cost_part(lift_next_len, lift_pend_inv, lift_pend_link_inv).l;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raise_q            <= 1'b0;
+      raise_link_q       <= 1'b0;
+      raise_order_q      <= 1'b0;
+      raise_slice_q      <= '0;
+      raise_force_part_q <= '0;
+      raise_pend_part_q  <= '0;
+    end else begin
+      raise_q            <= lift_link || lift_order;
+      raise_link_q       <= lift_link;
+      raise_order_q      <= lift_order;
+      raise_slice_q      <= pop_slice_q;
+      raise_force_part_q <= lift_force_part;
+      raise_pend_part_q  <= lift_pend_part;
+    end
+  end
+
+  assign raise_cost = '{
+          cost: cost_total(raise_force_part_q),
+          cost_next: cost_total(raise_pend_part_q)
+      };
+
   // Hold the head and the three entries after it in flops
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_front
     gk_cost_t head_cost;
@@ -269,22 +323,30 @@ module gk_sched_head
     gk_sched_front u_front (
         .clk_i,
         .rst_ni,
-        .reserve_i   (pick[s] && refill),
-        .push_i      (push_hit[s] && push_front),
-        .push_data_i (push_entry),
-        .land_i      (cost_valid_q && (cost_slice_q == SLICE_W'(s))),
-        .land_slot_i (cost_front_q),
-        .land_data_i (refill_entry),
-        .pop_i       (pop_i[s]),
-        .head_valid_o(head_valid_o[s]),
-        .next_valid_o(next_valid_o[s]),
-        .head_len_o  (head_len),
-        .head_cost_o (head_cost),
-        .next_cost_o (next_cost_o[s]),
-        .fill_o      (front_fill[s]),
-        .wr_slot_o   (front_slot[s]),
-        .slot_len_o  (slot_len_o[s]),
-        .fix_i       (fix_i && (fix_slice_i == SLICE_W'(s))),
+        .reserve_i    (pick[s] && refill),
+        .push_i       (push_hit[s] && push_front),
+        .push_data_i  (push_entry),
+        .land_i       (cost_valid_q && (cost_slice_q == SLICE_W'(s))),
+        .land_slot_i  (cost_front_q),
+        .land_data_i  (refill_entry),
+        .pop_i        (pop_i[s]),
+        .head_valid_o (head_valid_o[s]),
+        .next_valid_o (next_valid_o[s]),
+        .head_len_o   (head_len),
+        .head_cost_o  (head_cost),
+        .next_cost_o  (next_cost_o[s]),
+        .next_held_o  (next_held[s]),
+        .next_len_o   (next_len[s]),
+        .third_held_o (third_held[s]),
+        .third_len_o  (third_len[s]),
+        .raise_i      (raise_q && (raise_slice_q == SLICE_W'(s))),
+        .raise_link_i (raise_link_q),
+        .raise_order_i(raise_order_q),
+        .raise_cost_i (raise_cost),
+        .fill_o       (front_fill[s]),
+        .wr_slot_o    (front_slot[s]),
+        .slot_len_o   (slot_len_o[s]),
+        .fix_i        (fix_i && (fix_slice_i == SLICE_W'(s))),
         .fix_len_i,
         .fix_cost_i,
         .soon_i,

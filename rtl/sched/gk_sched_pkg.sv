@@ -16,6 +16,8 @@ package gk_sched_pkg;
   localparam int unsigned HEAD_CNT_W = $clog2(HEAD_DEPTH + 1);
   // The head and three more entries of each FIFO are kept in flops, the rest in RAM. A slice that
   // wins every decision reaches the fourth entry just as the refill read at its first win lands.
+  // Only the head and the next entry carry all their costs, the third one its weight and committed
+  // costs, and the fourth its length alone.
   localparam int unsigned FRONT_DEPTH = 4;
   localparam int unsigned FRONT_PTR_W = $clog2(FRONT_DEPTH);
   localparam int unsigned FRONT_CNT_W = $clog2(FRONT_DEPTH + 1);
@@ -84,12 +86,32 @@ package gk_sched_pkg;
   } gk_part_t;
 
 
-  // Head FIFO entry kept in flops, a length with its costs under both sets
+  // Head FIFO entry on its way into the front, a length with its costs under both sets
   typedef struct packed {
     logic [LEN_W-1:0] len;
     gk_cost_t         cost;
     gk_cost_t         cost_next;
   } gk_front_t;
+
+  // Costs of a packet held at the head or next in the front, under both sets
+  typedef struct packed {
+    gk_cost_t cost;
+    gk_cost_t cost_next;
+  } gk_cost_pair_t;
+
+  // Weight and committed costs, which is all the leaves read of a packet before it is the head.
+  // The field widths follow gk_cost_t.
+  localparam gk_cost_t COST_ZERO = '0;
+
+  typedef struct packed {
+    logic [$bits(COST_ZERO.wcost)-1:0] wcost;
+    logic [$bits(COST_ZERO.ccost)-1:0] ccost;
+  } gk_order_cost_t;
+
+  typedef struct packed {
+    gk_order_cost_t cost;
+    gk_order_cost_t cost_next;
+  } gk_order_pair_t;
 
   // Request in flight to the queue manager
   typedef struct packed {

@@ -370,8 +370,31 @@ Head FIFO storage
 ~~~~~~~~~~~~~~~~~
 
 The head FIFOs of all slices are one module (``gk_sched_head``). Each slice keeps its head and
-the three entries after it in flops (``gk_sched_front``), as a length with its costs under the
-set in force and under the set being recomputed. These are what the leaves read in parallel.
+the three entries after it in flops (``gk_sched_front``). Their lengths sit in four slots used
+as a ring, and their costs are kept by place, under the set in force and under the set being
+recomputed. Only what the leaves read in parallel, and what a slice that wins every decision
+needs two cycles later, carries costs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Place
+     - Costs kept, each under both sets
+     - Bits per slice
+   * - Head
+     - Weight, link and committed
+     - 14 + 180
+   * - Next
+     - Weight, link and committed
+     - 14 + 180
+   * - Third
+     - Weight and committed
+     - 14 + 120
+   * - Fourth
+     - None
+     - 14
+
 Every descriptor is also written to a descriptor RAM, and every length to a length RAM, both
 1R1W RAMs behind ``gk_ram_1r1w`` with one row per slice and FIFO slot (NUM_SLICES × 10 rows).
 The RAMs hold no costs.
@@ -404,9 +427,41 @@ t + 5, the first cycle of the decision that needs it as the next packet, so the 
 holds with no margin. Assertion ``front_keep_a`` checks that a slice with two or more entries
 always has a next packet in its front.
 
-Each slice also keeps the descriptor of its head in a register. The register keeps the decided
-packet in the cycle after a pop, which is where the output FIFO and the ahead count read it. In
-that cycle the descriptor of the new head is read from the descriptor RAM, and it is loaded one
+An arrival (a push or a refill) writes its costs into the place its slot takes after the pop
+of that cycle, and a packet that lands in the fourth place drops them. A pop moves the costs up
+one place, and the packets that moved up are costed again by one pipeline shared by all slices,
+because only one slice pops per decision:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - t
+     - The slice pops. The next place takes the weight and committed costs of the third.
+   * - t + 1
+     - The new next packet's length is multiplied for its link cost, and the new third packet's
+       length for its weight and committed costs, with the set in force and the set being
+       recomputed
+   * - t + 2
+     - The halves are added and written into the place each packet holds after the pop of t + 2
+
+The next packet's link cost is first read when it is the head, in t + 3 at the earliest, and the
+third packet's costs when it is the next, also in t + 3. The third place keeps its costs, because
+the leaf of a slice that wins in t reads the new next packet's costs in t + 1, one cycle too early
+for the shared pipeline. Costing it there instead would need four multipliers per slice.
+
+A write that lands in the switch cycle stores its costs under the recomputed set in both fields,
+as every other write does. The recompute walk writes the second field of the head, next and third
+places of a slot that still holds the length it read, and drops the fourth.
+
+Each slice also keeps the descriptor of its head in a register, without its length and slice.
+The length is the front's and the slice is the FIFO's own, and both are put back on the outputs.
+The register keeps the decided packet in the cycle after a pop, which is where the output FIFO
+and the ahead count read it, and the length of that packet is then read from the front slot it
+has just left. No arrival writes that slot in the pop cycle, because it is taken until the pop.
+In that cycle the descriptor of the new head is read from the descriptor RAM, and it is loaded one
 cycle later. A push into an empty FIFO loads the register directly. The ``head`` output to the
 leaves therefore carries the new head's length at once and the rest of its descriptor from the
 second cycle after the pop. The leaves read only the length.
@@ -426,12 +481,18 @@ its slice and every read is of a slot in front of it. The FIFO checks are:
      - The same for the four front slots of a slice
    * - ``land_taken_a``
      - A refill never lands in a slot that holds an entry
-   * - ``costs_agree_a``
-     - Both cost fields of every held front entry agree while no recompute is pending
+   * - ``head_agree_a``, ``next_agree_a``, ``third_agree_a``
+     - Both cost fields of the head, next and third places agree while no recompute is pending,
+       outside the two cycles after a pop (simulation only)
+   * - ``raise_after_pop_a``
+     - Costs of packets that moved up arrive in the second cycle after the pop
    * - ``desc_read_back_a``, ``len_read_back_a``
      - Every RAM read returns what was pushed into that row (simulation only)
-   * - ``desc_len_a``
-     - The head descriptor agrees with the front length from the second cycle after a pop
+   * - ``desc_len_a``, ``desc_slice_a``
+     - A whole copy of the head descriptor agrees with the front length and the slice from the
+       second cycle after a pop (simulation only)
+   * - ``popped_whole_a``
+     - The decided packet equals the whole copy in the cycle after its pop (simulation only)
    * - ``desc_collide_a``, ``len_collide_a``
      - No read and write of one RAM row in the same cycle
 
@@ -525,7 +586,7 @@ packets are fetched.
 Commit switch
 ~~~~~~~~~~~~~
 
-The costs of a fetched packet are kept in its front slot, in two fields: the costs under the
+The costs of a fetched packet are kept by its front place, in two fields: the costs under the
 set in force, which the leaves read, and the costs under the set being recomputed. A response is
 multiplied with both sets on its way in (six half multiplies instead of three), so a packet
 fetched during a recompute needs no rewrite. gk_sched keeps both sets of departure settings in
@@ -557,7 +618,9 @@ After the last write the sweep waits for a first cycle (``soon``). In that cycle
 loads the recomputed set, and the fronts show the new costs of the next packet, so that the
 winner of the decision in progress precomputes its new F and key from them. In the second cycle
 that follows (``switch_set``) the fronts show the new costs of the head, every leaf reloads F
-and its key through ``reload_i``, and every front slot copies its second field into the first.
+and its key through ``reload_i``, and every costed front place copies its second field into the
+first. The fourth place holds no costs and needs no switch, because a packet is costed with the
+set in force and the set being recomputed when it moves up to the third place.
 
 The walk covers NUM_SLICES slices from the cycle after its start, and the last write lands 2
 cycles after its read. The switch is therefore in the first odd cycle at or after
@@ -565,9 +628,10 @@ s + NUM_SLICES + 4 for a start in cycle s, as the interface specification states
 ``decisions_q`` counts decisions, and ``commit_decisions_q`` takes the count including the
 decision of the switch cycle, which gk_csr shows as COMMIT_DECISIONS.
 
-The second field costs 90 flops per front slot, 23,040 flops at the default build, which is the
-price of never stopping the decisions. A recompute by head and next packet only would need a
-multiplier per slice to recost the entries that move up after the switch.
+The second field costs 90 flops on the head and next places and 60 on the third, 15,360 flops at
+the default build, which is the price of never stopping the decisions. The third place needs it
+too, because the winner of the switch decision moves its third packet to the next place, whose
+new costs its leaf reads in the following cycle.
 
 Measured decision rate in ``make unit-sched``, with responses after 6 or 8 cycles at every build:
 

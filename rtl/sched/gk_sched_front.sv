@@ -25,6 +25,7 @@ module gk_sched_front
     input  logic                                       raise_link_i,
     input  logic                                       raise_order_i,
     input  gk_cost_pair_t                              raise_cost_i,
+    output logic          [      LEN_W-1:0]            last_len_o,
     output logic          [FRONT_CNT_W-1:0]            fill_o,
     output logic          [FRONT_PTR_W-1:0]            wr_slot_o,
     output logic          [FRONT_DEPTH-1:0][LEN_W-1:0] slot_len_o,
@@ -48,11 +49,17 @@ module gk_sched_front
   logic [FRONT_PTR_W-1:0] rd_ptr_q, wr_ptr_q, next_ptr, third_ptr;
   logic [FRONT_CNT_W-1:0] fill_q;
   logic [FRONT_DEPTH-1:0] fix_hit;
-  logic [FRONT_DEPTH-1:0][FRONT_PTR_W-1:0] place;
   gk_front_t [FRONT_DEPTH-1:0] write_data;
 
-  gk_cost_pair_t head_q, head_d, next_q, next_d;
-  gk_order_pair_t third_q, third_d;
+  // Costs by place
+  typedef struct packed {
+    gk_cost_pair_t  head;
+    gk_cost_pair_t  next;
+    gk_order_pair_t third;
+  } held_t;
+
+  held_t held_q, held_d;
+  held_t [1:0] step;
 
   assign next_ptr  = rd_ptr_q + FRONT_PTR_W'(1);
   assign third_ptr = rd_ptr_q + FRONT_PTR_W'(2);
@@ -83,79 +90,81 @@ module gk_sched_front
     end
   end
 
-  // Place of every slot once this cycle's pop is taken. The popped slot and the slot behind the
-  // third place come out as the fourth place, which holds no costs.
+  // Form the next costs for both outcomes of the pop, and select with the pop last, because it
+  // comes late from the tree. A pop moves the costs up one place, then arrivals, rewrites and
+  // raised costs are stored by the place of their slot after the pop, and the switch copies the
+  // new costs of every place. The popped slot comes out as the fourth place, which holds no costs.
   always_comb begin
-    for (int p = 0; p < FRONT_DEPTH; p++) begin
-      place[p] = FRONT_PTR_W'(p) - rd_ptr_q - FRONT_PTR_W'(pop_i);
+    for (int popped = 0; popped < 2; popped++) begin
+      held_t held;
+      logic [FRONT_PTR_W-1:0] place;
+
+      held = held_q;
+      if (popped == 1) begin
+        held.head = held_q.next;
+        held.next.cost.wcost = held_q.third.cost.wcost;
+        held.next.cost.ccost = held_q.third.cost.ccost;
+        held.next.cost_next.wcost = held_q.third.cost_next.wcost;
+        held.next.cost_next.ccost = held_q.third.cost_next.ccost;
+      end
+
+      for (int p = 0; p < FRONT_DEPTH; p++) begin
+        place = FRONT_PTR_W'(p) - rd_ptr_q - FRONT_PTR_W'(popped);
+        if (write[p]) begin
+          if (place == AT_HEAD) begin
+            held.head = '{cost: write_data[p].cost, cost_next: write_data[p].cost_next};
+          end else if (place == AT_NEXT) begin
+            held.next = '{cost: write_data[p].cost, cost_next: write_data[p].cost_next};
+          end else if (place == AT_THIRD) begin
+            held.third = '{
+                cost: order_cost(write_data[p].cost),
+                cost_next: order_cost(write_data[p].cost_next)
+            };
+          end
+        end else if (fix_hit[p]) begin
+          if (place == AT_HEAD) begin
+            held.head.cost_next = fix_cost_i[p];
+          end else if (place == AT_NEXT) begin
+            held.next.cost_next = fix_cost_i[p];
+          end else if (place == AT_THIRD) begin
+            held.third.cost_next = order_cost(fix_cost_i[p]);
+          end
+        end
+      end
+
+      // The raised costs are those of the packets that moved up at the pop two cycles before,
+      // and a pop in this cycle moves them up once more
+      if (raise_i && raise_link_i) begin
+        if (popped == 1) begin
+          held.head.cost.lcost = raise_cost_i.cost.lcost;
+          held.head.cost_next.lcost = raise_cost_i.cost_next.lcost;
+        end else begin
+          held.next.cost.lcost = raise_cost_i.cost.lcost;
+          held.next.cost_next.lcost = raise_cost_i.cost_next.lcost;
+        end
+      end
+      if (raise_i && raise_order_i) begin
+        if (popped == 1) begin
+          held.next.cost.wcost = raise_cost_i.cost.wcost;
+          held.next.cost.ccost = raise_cost_i.cost.ccost;
+          held.next.cost_next.wcost = raise_cost_i.cost_next.wcost;
+          held.next.cost_next.ccost = raise_cost_i.cost_next.ccost;
+        end else begin
+          held.third.cost = order_cost(raise_cost_i.cost);
+          held.third.cost_next = order_cost(raise_cost_i.cost_next);
+        end
+      end
+
+      if (switch_i) begin
+        held.head.cost  = held.head.cost_next;
+        held.next.cost  = held.next.cost_next;
+        held.third.cost = held.third.cost_next;
+      end
+      step[popped] = held;
     end
   end
 
-  // Move the costs up on a pop, then store arrivals, rewrites and raised costs by place, then
-  // switch every place to the new costs
-  always_comb begin
-    head_d  = pop_i ? next_q : head_q;
-    next_d  = next_q;
-    third_d = third_q;
-    if (pop_i) begin
-      next_d.cost.wcost      = third_q.cost.wcost;
-      next_d.cost.ccost      = third_q.cost.ccost;
-      next_d.cost_next.wcost = third_q.cost_next.wcost;
-      next_d.cost_next.ccost = third_q.cost_next.ccost;
-    end
-
-    for (int p = 0; p < FRONT_DEPTH; p++) begin
-      if (write[p]) begin
-        if (place[p] == AT_HEAD) begin
-          head_d = '{cost: write_data[p].cost, cost_next: write_data[p].cost_next};
-        end else if (place[p] == AT_NEXT) begin
-          next_d = '{cost: write_data[p].cost, cost_next: write_data[p].cost_next};
-        end else if (place[p] == AT_THIRD) begin
-          third_d = '{
-              cost: order_cost(write_data[p].cost),
-              cost_next: order_cost(write_data[p].cost_next)
-          };
-        end
-      end else if (fix_hit[p]) begin
-        if (place[p] == AT_HEAD) begin
-          head_d.cost_next = fix_cost_i[p];
-        end else if (place[p] == AT_NEXT) begin
-          next_d.cost_next = fix_cost_i[p];
-        end else if (place[p] == AT_THIRD) begin
-          third_d.cost_next = order_cost(fix_cost_i[p]);
-        end
-      end
-    end
-
-    // The raised costs are those of the packets that moved up at the pop two cycles before. A
-    // pop in this cycle moves them up once more.
-    if (raise_i && raise_link_i) begin
-      if (pop_i) begin
-        head_d.cost.lcost      = raise_cost_i.cost.lcost;
-        head_d.cost_next.lcost = raise_cost_i.cost_next.lcost;
-      end else begin
-        next_d.cost.lcost      = raise_cost_i.cost.lcost;
-        next_d.cost_next.lcost = raise_cost_i.cost_next.lcost;
-      end
-    end
-    if (raise_i && raise_order_i) begin
-      if (pop_i) begin
-        next_d.cost.wcost      = raise_cost_i.cost.wcost;
-        next_d.cost.ccost      = raise_cost_i.cost.ccost;
-        next_d.cost_next.wcost = raise_cost_i.cost_next.wcost;
-        next_d.cost_next.ccost = raise_cost_i.cost_next.ccost;
-      end else begin
-        third_d.cost      = order_cost(raise_cost_i.cost);
-        third_d.cost_next = order_cost(raise_cost_i.cost_next);
-      end
-    end
-
-    if (switch_i) begin
-      head_d.cost  = head_d.cost_next;
-      next_d.cost  = next_d.cost_next;
-      third_d.cost = third_d.cost_next;
-    end
-  end
+  assign held_d = step[pop_i];
 
   // Store lengths and costs, payload is not reset
   always_ff @(posedge clk_i) begin
@@ -164,9 +173,7 @@ module gk_sched_front
         len_q[p] <= write_data[p].len;
       end
     end
-    head_q  <= head_d;
-    next_q  <= next_d;
-    third_q <= third_d;
+    held_q <= held_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,8 +205,9 @@ module gk_sched_front
   assign head_valid_o = valid_q[rd_ptr_q];
   assign next_valid_o = valid_q[next_ptr] && (fill_q > FRONT_CNT_W'(1));
   assign head_len_o = len_q[rd_ptr_q];
-  assign head_cost_o = switch_i ? head_q.cost_next : head_q.cost;
-  assign next_cost_o = soon_i ? next_q.cost_next : next_q.cost;
+  assign head_cost_o = switch_i ? held_q.head.cost_next : held_q.head.cost;
+  assign next_cost_o = soon_i ? held_q.next.cost_next : held_q.next.cost;
+  assign last_len_o = len_q[rd_ptr_q-FRONT_PTR_W'(1)];
   assign fill_o = fill_q;
   assign wr_slot_o = wr_ptr_q;
   assign slot_len_o = len_q;
@@ -220,7 +228,7 @@ module gk_sched_front
   // Every rewrite lands before the switch
   `GK_ASSERT_NEVER(fix_at_switch_a, fix_i && (soon_i || switch_i))
 
-  // Raised costs arrive in the second cycle after a pop, and before the next pop but one
+  // Raised costs arrive in the second cycle after a pop
   `GK_ASSERT(raise_after_pop_a, raise_i |-> $past(pop_i, 2))
 
 `ifndef SYNTHESIS
@@ -236,11 +244,14 @@ module gk_sched_front
     end
   end
 
-  `GK_ASSERT(head_agree_a, idle_i && valid_q[rd_ptr_q] |-> head_q.cost == head_q.cost_next)
-  `GK_ASSERT(next_agree_a,
-             idle_i && next_held_o && (popped_q == '0) |-> next_q.cost == next_q.cost_next)
-  `GK_ASSERT(third_agree_a,
-             idle_i && third_held_o && (popped_q == '0) |-> third_q.cost == third_q.cost_next)
+  `GK_ASSERT(head_agree_a,
+             idle_i && valid_q[rd_ptr_q] |-> held_q.head.cost == held_q.head.cost_next)
+  `GK_ASSERT(
+      next_agree_a,
+      idle_i && next_held_o && (popped_q == '0) |-> held_q.next.cost == held_q.next.cost_next)
+  `GK_ASSERT(
+      third_agree_a,
+      idle_i && third_held_o && (popped_q == '0) |-> held_q.third.cost == held_q.third.cost_next)
 `endif
 
   `GK_ASSERT_STATIC(front_depth_pow2_a, (1 << FRONT_PTR_W) == FRONT_DEPTH)

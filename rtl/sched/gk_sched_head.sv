@@ -44,7 +44,8 @@ module gk_sched_head
   logic [NUM_SLICES-1:0][HEAD_PTR_W-1:0] rd_slot_q;
   logic [NUM_SLICES-1:0][FRONT_CNT_W-1:0] front_fill;
   logic [NUM_SLICES-1:0][FRONT_PTR_W-1:0] front_slot;
-  gk_pkt_t [NUM_SLICES-1:0] desc_q;
+  gk_head_desc_t [NUM_SLICES-1:0] desc_q;
+  logic [NUM_SLICES-1:0][LEN_W-1:0] last_len;
 
   // Pushes
   logic [HEAD_PTR_W-1:0] push_slot;
@@ -107,6 +108,36 @@ module gk_sched_head
       below |= below << step;
     end
     return bits & ~below;
+  endfunction
+
+  // The length and slice of a held descriptor are dropped here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic gk_head_desc_t desc_keep(gk_pkt_t pkt);
+    return
+    '{
+        head: pkt.head,
+        flow : pkt.info.flow,
+        cls: pkt.info.cls,
+        tail: pkt.info.tail,
+        ncells: pkt.info.ncells
+    }
+    ;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic gk_pkt_t desc_full(gk_head_desc_t desc, logic [SLICE_W-1:0] slice,
+                                        logic [LEN_W-1:0] len);
+    gk_pkt_t pkt;
+    pkt.head = desc.head;
+    pkt.info = '{
+        len: len,
+        flow : desc.flow,
+        slice: slice,
+        cls: desc.cls,
+        tail: desc.tail,
+        ncells: desc.ncells
+    };
+    return pkt;
   endfunction
 
   // Place a push behind the last entry of its slice. It goes straight to the front when no entry
@@ -194,9 +225,9 @@ module gk_sched_head
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (desc_load_q && (desc_slice_q == SLICE_W'(s))) begin
-        desc_q[s] <= desc_rd_data;
+        desc_q[s] <= desc_keep(desc_rd_data);
       end else if (push_hit[s] && push_empty) begin
-        desc_q[s] <= push_data_i.head.pkt;
+        desc_q[s] <= desc_keep(push_data_i.head.pkt);
       end
     end
   end
@@ -343,6 +374,7 @@ module gk_sched_head
         .raise_link_i (raise_link_q),
         .raise_order_i(raise_order_q),
         .raise_cost_i (raise_cost),
+        .last_len_o   (last_len[s]),
         .fill_o       (front_fill[s]),
         .wr_slot_o    (front_slot[s]),
         .slot_len_o   (slot_len_o[s]),
@@ -355,21 +387,21 @@ module gk_sched_head
     );
 
     // The descriptor of a new head follows its length by two cycles. The leaves read only the
-    // length, and a slice wins at most every second cycle.
-    always_comb begin
-      head_o[s] = '{pkt: desc_q[s], cost: head_cost};
-      head_o[s].pkt.info.len = head_len;
-    end
-
-    assign popped_o[s] = desc_q[s];
+    // length, and a slice wins at most every second cycle. A popped descriptor is read in the
+    // cycle after its pop, when the front still holds its length in the slot it left.
+    assign head_o[s]   = '{pkt: desc_full(desc_q[s], SLICE_W'(s), head_len), cost: head_cost};
+    assign popped_o[s] = desc_full(desc_q[s], SLICE_W'(s), last_len[s]);
     assign count_o[s]  = count_q[s];
 
     // Refills keep a next packet in the front for a slice that wins every decision
     `GK_ASSERT(front_keep_a, count_q[s] > HEAD_CNT_W'(1) |-> next_valid_o[s])
 
 `ifndef SYNTHESIS
-    // The descriptor of a head agrees with its length from the second cycle after a pop
+    // Keep every head descriptor whole, to check the length and slice that are not stored. The
+    // descriptor of a head agrees with its length from the second cycle after a pop, and a popped
+    // descriptor is whole in the cycle after its pop.
     logic [1:0] popped_q;
+    gk_pkt_t whole_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -379,7 +411,18 @@ module gk_sched_head
       end
     end
 
-    `GK_ASSERT(desc_len_a, head_valid_o[s] && (popped_q == '0) |-> desc_q[s].info.len == head_len)
+    always_ff @(posedge clk_i) begin
+      if (desc_load_q && (desc_slice_q == SLICE_W'(s))) begin
+        whole_q <= desc_rd_data;
+      end else if (push_hit[s] && push_empty) begin
+        whole_q <= push_data_i.head.pkt;
+      end
+    end
+
+    `GK_ASSERT(desc_len_a, head_valid_o[s] && (popped_q == '0) |-> whole_q.info.len == head_len)
+    `GK_ASSERT(desc_slice_a,
+               head_valid_o[s] && (popped_q == '0) |-> whole_q.info.slice == SLICE_W'(s))
+    `GK_ASSERT(popped_whole_a, popped_q[0] |-> popped_o[s] == whole_q)
 `endif
   end
 

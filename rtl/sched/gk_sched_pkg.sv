@@ -113,6 +113,15 @@ package gk_sched_pkg;
     gk_order_cost_t cost_next;
   } gk_order_pair_t;
 
+  // Head descriptor kept per slice. Its length is the one in the front and its slice the FIFO's.
+  typedef struct packed {
+    logic [CELL_W-1:0]       head;
+    logic [FLOW_W-1:0] flow;
+    logic [CLASS_W-1:0]      cls;
+    logic [CELL_W-1:0]       tail;
+    logic [PKT_CELLS_W-1:0]  ncells;
+  } gk_head_desc_t;
+
   // Request in flight to the queue manager
   typedef struct packed {
     logic [SLICE_W-1:0] slice;

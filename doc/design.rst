@@ -461,8 +461,8 @@ The length is the front's and the slice is the FIFO's own, and both are put back
 The register keeps the decided packet in the cycle after a pop, which is where the output FIFO
 and the ahead count read it, and the length of that packet is then read from the front slot it
 has just left. No arrival writes that slot in the pop cycle, because it is taken until the pop.
-In that cycle the descriptor of the new head is read from the descriptor RAM, and it is loaded one
-cycle later. A push into an empty FIFO loads the register directly. The ``head`` output to the
+In the cycle after the pop the descriptor of the new head is read from the descriptor RAM, and it
+is loaded one cycle later. A push into an empty FIFO loads the register directly. The ``head`` output to the
 leaves therefore carries the new head's length at once and the rest of its descriptor from the
 second cycle after the pop. The leaves read only the length.
 
@@ -483,7 +483,7 @@ its slice and every read is of a slot in front of it. The FIFO checks are:
      - A refill never lands in a slot that holds an entry
    * - ``head_agree_a``, ``next_agree_a``, ``third_agree_a``
      - Both cost fields of the head, next and third places agree while no recompute is pending,
-       outside the two cycles after a pop (simulation only)
+       for the next and third places outside the two cycles after a pop (simulation only)
    * - ``raise_after_pop_a``
      - Costs of packets that moved up arrive in the second cycle after the pop
    * - ``desc_read_back_a``, ``len_read_back_a``

@@ -692,7 +692,9 @@ short.
 Formats
 ~~~~~~~
 
-A cost is a 14-bit length in bytes times a 16-bit inverse, so it is below C = 9,216 × 2^16.
+A weight or link cost is a 14-bit length in bytes times a 16-bit inverse, so it is below
+C = 9,216 × 2^16. A committed cost is the length times COMMIT_INV_RATE, which is at most 2^21, so
+it is at most Cc = 9,216 × 2^21, below 2^35.
 
 .. list-table::
    :header-rows: 1
@@ -708,25 +710,43 @@ A cost is a 14-bit length in bytes times a 16-bit inverse, so it is below C = 9,
      - 16-bit integer
      - round(2^16 / sum of all slice weights)
    * - COMMIT_INV_RATE
-     - 16-bit integer
-     - Cycles per byte at the committed rate in units of 1/256 cycle, that is
-       2^23 / COMMIT_RATE
+     - 22-bit integer
+     - Cycles per byte at the committed rate in units of 2^-13 cycle, that is
+       round(2^28 / COMMIT_RATE), from 1 to 2^21
    * - Rates
      - Q12.12
-     - Bytes per period of 8 cycles
+     - Bytes per period of 8 cycles, so COMMIT_RATE counts 2^-15 bytes per cycle
    * - Depths
      - 20-bit integer
      - Bytes
    * - S, F, V
      - 32-bit modular
      - Virtual time, compared by the sign of the 32-bit difference
-   * - D, now
-     - 32-bit modular
-     - Real time in units of 1/256 cycle. now advances by 256 every cycle from 0 at reset
+   * - D, now, committed key
+     - 37-bit modular
+     - Real time in units of 2^-13 cycle, compared by the sign of the 37-bit difference. now
+       advances by 2^13 every cycle from 0 at reset
 
 The weight cost of a packet is length × INV_WEIGHT, its link cost length × LINK_INV and its
 committed cost length × COMMIT_INV_RATE. A decision uses the set in force when it starts, for
 head packets fetched before a commit as well (see Changes at a commit).
+
+The lowest committed rate is COMMIT_RATE = 128, which is 2^-8 bytes per cycle or 12.5 Mb/s at
+400 MHz. A nonzero COMMIT_RATE below it is refused (see APB transfers). At that rate
+COMMIT_INV_RATE is 2^21 (256 cycles per byte), and a maximum packet costs Cc, which is
+2,359,296 cycles. At 100 Mb/s a 9,216-byte packet already costs 294,912 cycles, or about 2^31.2
+units, so a 32-bit D would wrap within one packet.
+
+Rounding COMMIT_INV_RATE to an integer moves the deadlines of a slice by at most
+0.5 / COMMIT_INV_RATE of its spacing. That is below 0.05% while COMMIT_INV_RATE is 1,000 or more
+(COMMIT_RATE up to 268,435, about 26 Gb/s), 0.04% at 49.35 Gb/s and up to 0.19% at the full
+100 Gb/s, where COMMIT_INV_RATE is about 262.
+
+The widths of D, now and the key follow from the ranges derived under Selection. Every D and
+key lies within [now − W, now + LEAD + 2 × Cc], where LEAD = 2^33 is the lead limit of D and W is how
+far D can fall behind now. The spread LEAD + 2 × Cc + W must stay below the half range 2^36. LEAD and
+2 × Cc take 4.73 × 10^10 of the 6.87 × 10^10 units, which leaves W up to 2.1 × 10^10 units,
+about 2.5 million cycles.
 
 Class picker
 ~~~~~~~~~~~~
@@ -779,10 +799,15 @@ computed when the next decision starts. Rule 3 keeps the scheduler busy when tha
 slice eligible.
 
 On a committed win, S and V are unchanged and F is reloaded as S + weight cost of the new head. D
-becomes the deadline of the packet served, limited to one packet ahead of now, where now is
-sampled in the first cycle of the decision::
+becomes the deadline of the packet served. It is limited to lead now by at most LEAD = 2^33 units
+(2^20 cycles) before the cost is added, where now is sampled in the first cycle of the decision
+and the minimum is taken by the sign of the 37-bit difference::
 
-   D = (D <= now ? D : now) + committed cost of the packet served
+   D = min(D, now + LEAD) + committed cost of the packet served
+
+D is not raised to now at a win, so a slice that has waited behind other committed slices keeps
+its earlier deadlines and catches up. In the second cycle of every decision, a slice outside the
+committed tier whose D is at or behind now takes D = now.
 
 On an excess win, S becomes the old F and F becomes S + weight cost of the new head. In the cycle
 after the decision V is updated as follows, where min S is the S of the slice found by rule 3
@@ -791,24 +816,62 @@ when the decision started::
    t = V + link cost of the packet served
    V = min(max(t, min S), min S + C), and never below the old V
 
+In the cycle in which V is updated, every slice whose S is below the new V − C takes S = V − C,
+whether or not it holds a head packet. That cycle is the first cycle of the next decision, which
+compares the S and F from before the raise, and a raised slice that wins it on an excess decision
+takes its old F as S. A raised slice reloads F = S + weight cost of its head in the second cycle
+of that decision and does not count as in the excess set in that cycle. If it wins that decision
+in the committed tier, it reloads F in the second cycle of the decision after instead and takes
+no part in rules 2 and 3 of that decision.
+
 A slice leaves the excess set when it has no head packet or its tier changes. While it has no
 head packet, and in the second cycle of the decision in which a newly fetched head first
 appears, its S is set to V whenever V has reached it, so a slice that becomes backlogged joins
 at S = max(S, V). A slice that holds a head packet outside the excess set (in the committed tier
-or without peak tokens) keeps its S, so a committed visit neither earns nor loses excess share,
-except that S is raised to V − C whenever it falls further behind V. D is set to now whenever now
-has reached it while the slice is outside the committed tier. The D of a slice that stays in the
-committed tier is not limited from below, so the committed rates you set must add up to no more
-than the link rate in packet bytes. Because the MAC spends 20 bytes of preamble and gap on every
-packet, that is the line rate times L / (L + 20), where L is the length of the shortest packet that
-a committed slice sends. The committed guarantee is given for rates within that sum, except at the
-sum itself, where it can be missed because committed slices that all hold tokens are ordered by
-key, and the key does not follow their tokens. At a win D is clamped to now whenever it leads now, which it does
-when COMMIT_INV_RATE is rounded up or the slice is served above its rate. A slice can then fall
-more than one maximum packet short of its rate in a 65,536-cycle window. A newly fetched head at an
-empty slice competes from the decision after the next one.
+or without peak tokens) keeps its S apart from the raise to V − C, so a committed visit neither
+earns nor loses excess share beyond C. A newly fetched head at an empty slice competes from the
+decision after the next one.
 
-Every live S stays within [V − C, V + C] and every live F within [V − C, V + 2C].
+The D of a slice that stays in the committed tier is not limited from below, so the committed
+rates you set must add up to no more than the link rate in packet bytes. Because the MAC spends
+20 bytes of preamble and gap on every packet, that is the line rate times L / (L + 20), where L
+is the length of the shortest packet that a committed slice sends. The committed guarantee is
+given for rates up to and including that sum. Committed slices that all hold tokens share the
+link by key, and because D is neither raised to now nor cut back to now at a win, each slice's
+deadlines are spaced by its own committed cost and follow the bytes it has been given.
+
+A slice that is served above its committed rate while the link has room, for example one that
+sends a full committed bucket while no other committed slice holds tokens, leads now by the link
+time it took ahead of its rate, up to LEAD. Until now catches up, its keys stay behind those of a
+committed slice that starts with D = now. When such slices then fill the link, the slice that
+ran ahead can receive less than its rate in a 65,536-cycle window, by about its rate times its
+lead, and the guarantee does not cover a window that starts while that lead is larger than one
+maximum committed cost.
+
+Ranges
+~~~~~~
+
+These ranges keep every modular compare valid, and the design asserts them in every bench.
+
+In the second cycle of every decision, every slice has S ≥ V − C, every slice in the excess set
+has S ≤ V + C, and every slice in the excess set has F within [V − C, V + 2C]. V changes only in
+its update cycle. There it grows by at most C, because t ≤ V + C and min S ≤ V + C give
+V ≤ max(old V, min S + C) ≤ old V + C, and every S below the new V − C is raised in the same cycle.
+Outside the update S only grows, except that a raised slice that wins the decision in flight
+takes its old F. That decision is an excess decision, so the update in the next cycle raises the
+slice again. For the upper bound, a rule 2 winner had S ≤ V and takes S = F ≤ S + C ≤ V + C, and a
+rule 3 winner had the least S, which the update keeps at or below the new V, so its new S is at
+most V + C as well. F is S plus one weight cost, at most S + C. The widest compare is between two
+F values, at most 3C = 1.81 × 10^9 apart, below the 32-bit half range of 2.15 × 10^9.
+
+D only moves at a committed win, at the set to now outside the committed tier, and at a switch,
+which keeps it. A win leaves D at most now + LEAD + Cc, so D never leads now by more than LEAD + Cc
+and a committed key never by more than LEAD + 2 × Cc. D falls behind now only while the slice stays in
+the committed tier, because outside it D is set to now within two cycles. In the committed tier
+it falls behind by the time the slice waits past its deadlines. While the committed rates add up
+to no more than the link rate, that wait is bounded by the link time queued ahead (see Shaper)
+and one packet of each other committed slice, which is a few thousand cycles, within the
+2.5 million cycles left under Formats.
 
 Shaper
 ~~~~~~
@@ -1147,12 +1210,13 @@ are Q12.12 in bytes per period of 8 cycles and depths are in bytes.
      - COMMIT_INV_RATE
      - RW
      - 0
-     - [15:0] committed cycles per byte in units of 1/256 cycle (2^23 / COMMIT_RATE)
+     - [21:0] committed cycles per byte in units of 2^-13 cycle, round(2^28 / COMMIT_RATE)
    * - 0x08
      - COMMIT_RATE
      - RW
      - 0
-     - [23:0] committed rate, 0 disables the committed tier
+     - [23:0] committed rate in 2^-15 bytes per cycle, 0 disables the committed tier, lowest
+       nonzero value 128
    * - 0x0C
      - COMMIT_DEPTH
      - RW
@@ -1344,6 +1408,10 @@ value.
      - Refused value
    * - INV_WEIGHT
      - 0
+   * - COMMIT_RATE
+     - 1 to 127, below the lowest committed rate
+   * - COMMIT_INV_RATE
+     - Above 2^21 (2,097,152), the inverse of the lowest committed rate
    * - FLOW_QUANTUM, CLASS_QUANTUM
      - Below 9,216
    * - ALPHA_SHIFT

@@ -818,11 +818,11 @@ when the decision started::
 
 In the cycle in which V is updated, every slice whose S is below the new V − C takes S = V − C,
 whether or not it holds a head packet. That cycle is the first cycle of the next decision, which
-compares the S and F from before the raise, and a raised slice that wins it on an excess decision
-takes its old F as S. A raised slice reloads F = S + weight cost of its head in the second cycle
-of that decision and does not count as in the excess set in that cycle. If it wins that decision
-in the committed tier, it reloads F in the second cycle of the decision after instead and takes
-no part in rules 2 and 3 of that decision.
+compares the S and F from before the raise. A raised slice reloads F = S + weight cost of its head
+in the second cycle of that decision and does not count as in the excess set in that cycle. If
+a raised slice wins that decision, it keeps the raised S when that is larger than the S the win
+gives it (its old F on an excess decision). It then reloads F in the second cycle of the decision
+after instead, and takes no part in rules 2 and 3 of that decision.
 
 A slice leaves the excess set when it has no head packet or its tier changes. While it has no
 head packet, and in the second cycle of the decision in which a newly fetched head first
@@ -853,16 +853,17 @@ Ranges
 
 These ranges keep every modular compare valid, and the design asserts them in every bench.
 
-In the second cycle of every decision, every slice has S ≥ V − C, every slice in the excess set
-has S ≤ V + C, and every slice in the excess set has F within [V − C, V + 2C]. V changes only in
-its update cycle. There it grows by at most C, because t ≤ V + C and min S ≤ V + C give
-V ≤ max(old V, min S + C) ≤ old V + C, and every S below the new V − C is raised in the same cycle.
-Outside the update S only grows, except that a raised slice that wins the decision in flight
-takes its old F. That decision is an excess decision, so the update in the next cycle raises the
-slice again. For the upper bound, a rule 2 winner had S ≤ V and takes S = F ≤ S + C ≤ V + C, and a
-rule 3 winner had the least S, which the update keeps at or below the new V, so its new S is at
-most V + C as well. F is S plus one weight cost, at most S + C. The widest compare is between two
-F values, at most 3C = 1.81 × 10^9 apart, below the 32-bit half range of 2.15 × 10^9.
+In every cycle every slice has S ≥ V − C. In the second cycle of every decision, every slice in
+the excess set also has S ≤ V + C and F ≤ V + 2C. V changes only in its update cycle. There it
+grows by at most C, because t ≤ V + C and min S ≤ V + C give V ≤ max(old V, min S + C) ≤ old V + C,
+and every S below the new V − C is raised in the same cycle. Outside the update S never falls,
+because a win moves it to the old F or keeps it, a raised winner keeps the raised S, and a slice
+without a head is set to V. For the upper bound, a rule 2 winner had S ≤ V and takes
+S = F ≤ S + C ≤ V + C. A rule 3 winner had the least S, which the update brings V up to, so its new
+S is at most V + C once V is updated. That is why the upper bound holds from the second cycle and
+not in the first, where the winner's S has moved and V has not. F is S plus one weight cost, at
+most S + C. The widest compare is between two F values, at most 3C = 1.81 × 10^9 apart, below the
+32-bit half range of 2.15 × 10^9.
 
 D only moves at a committed win, at the set to now outside the committed tier, and at a switch,
 which keeps it. A win leaves D at most now + LEAD + Cc, so D never leads now by more than LEAD + Cc

@@ -46,7 +46,7 @@ module gk_sched
 
   // Decision phase and time
   logic phase_b_q;
-  logic [VT_W-1:0] now_q, vtime_q;
+  logic [VT_W-1:0] now_q, vtime_q, vlow_q;
 
   // Class pickers and requests
   logic [NUM_SLICES-1:0] want, pick;
@@ -90,14 +90,18 @@ module gk_sched
   /* verilator lint_on UNUSEDSIGNAL */
   logic use_key, use_fb, decide, win_commit, go, go_q, work, work_q;
   logic [SLICE_W-1:0] win_slice;
-  logic [VT_W-1:0] win_t1, win_min_sc;
-  logic [NUM_GROUPS-1:0][VT_W-1:0] key_t1, fb_t1;
+  logic [VT_W-1:0] win_t1, win_t1_low, win_min_sc, win_min_low;
+  logic [NUM_GROUPS-1:0][VT_W-1:0] key_t1, fb_t1, key_t1_low, fb_t1_low;
 
   // Results of a decision, applied in the following cycle
   logic made_q, made_commit_q;
   logic [SLICE_W-1:0] made_slice_q;
   logic [  LEN_W-1:0] made_len_q;
-  logic [VT_W-1:0] made_t1_q, made_min_s_q, made_min_sc_q;
+  logic [VT_W-1:0] made_t1_q, made_min_s_q, made_min_sc_q, made_t1_low_q, made_min_low_q;
+
+  // V update and the raise of S that goes with it
+  logic v_update, v_keep_low, v_keep_high, v_case_low, v_case_mid;
+  gk_raise_t raise;
 
   // Cells decided and not yet sent
   logic [AHEAD_W-1:0] ahead_q, ahead_made;
@@ -292,6 +296,7 @@ module gk_sched
         .win_i       (leaf_win[s]),
         .win_commit_i(win_commit),
         .reload_i    (switch_set),
+        .raise_i     (raise),
         .cand_o      (cand[s]),
         .live_o      (live[s]),
         .s_o         (leaf_s[s]),
@@ -395,20 +400,27 @@ module gk_sched
       .best_o   (final_fb)
   );
 
-  // Add every group's link cost to V alongside the compare, then select the winner's sum
+  // Add every group's link cost to V and to V - C alongside the compare, then select the
+  // winner's sums
   always_comb begin
     win_t1 = '0;
+    win_t1_low = '0;
     win_min_sc = '0;
+    win_min_low = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       key_t1[g] = vtime_q + cost_ext(group_key_q[g].lcost);
-      fb_t1[g]  = vtime_q + cost_ext(group_fb_q[g].lcost);
+      fb_t1[g] = vtime_q + cost_ext(group_fb_q[g].lcost);
+      key_t1_low[g] = vlow_q + cost_ext(group_key_q[g].lcost);
+      fb_t1_low[g] = vlow_q + cost_ext(group_fb_q[g].lcost);
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (use_key ? final_key_onehot[g] : final_fb_onehot[g]) begin
         win_t1 |= use_key ? key_t1[g] : fb_t1[g];
+        win_t1_low |= use_key ? key_t1_low[g] : fb_t1_low[g];
       end
       if (final_fb_onehot[g]) begin
         win_min_sc |= group_fb_q[g].s + MAX_COST;
+        win_min_low |= group_fb_q[g].s - MAX_COST;
       end
     end
   end
@@ -469,6 +481,8 @@ module gk_sched
       made_t1_q     <= '0;
       made_min_s_q  <= '0;
       made_min_sc_q <= '0;
+      made_t1_low_q <= '0;
+      made_min_low_q <= '0;
     end else begin
       made_q <= decide;
       if (decide) begin
@@ -478,21 +492,55 @@ module gk_sched
         made_t1_q     <= win_t1;
         made_min_s_q  <= final_fb.s;
         made_min_sc_q <= win_min_sc;
+        made_t1_low_q <= win_t1_low;
+        made_min_low_q <= win_min_low;
       end
     end
   end
 
-  // Advance V after an excess decision, clamped to [min S, min S + C]
+  // Pick the case of the V update, every compare between registers
+  assign v_update = made_q && !made_commit_q;
+  assign v_case_low = vt_le(made_t1_q, made_min_s_q);
+  assign v_case_mid = vt_le(made_t1_q, made_min_sc_q);
+  assign v_keep_low = vt_le(made_min_s_q, vtime_q);
+  assign v_keep_high = vt_le(made_min_sc_q, vtime_q);
+
+  // Offer the leaves every bound that the new V - C can be, and the one that it is. A leaf
+  // compares its S with each bound in parallel, so that no compare waits for the new V.
+  always_comb begin
+    raise.sel = '0;
+    raise.bound[RAISE_KEEP] = vlow_q;
+    raise.bound[RAISE_MIN_LOW] = made_min_low_q;
+    raise.bound[RAISE_T1_LOW] = made_t1_low_q;
+    raise.bound[RAISE_MIN_S] = made_min_s_q;
+    if (v_update) begin
+      if (v_case_low) begin
+        raise.sel[v_keep_low ? RAISE_KEEP : RAISE_MIN_LOW] = 1'b1;
+      end else if (v_case_mid) begin
+        raise.sel[RAISE_T1_LOW] = 1'b1;
+      end else begin
+        raise.sel[v_keep_high ? RAISE_KEEP : RAISE_MIN_S] = 1'b1;
+      end
+    end
+    raise.floor = '0;
+    for (int r = 0; r < NUM_RAISE; r++) begin
+      raise.floor |= raise.sel[r] ? raise.bound[r] : '0;
+    end
+  end
+
+  // Advance V after an excess decision, clamped to [min S, min S + C], and keep V - C with it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vtime_q <= '0;
-    end else if (made_q && !made_commit_q) begin
-      if (vt_le(made_t1_q, made_min_s_q)) begin
-        vtime_q <= vt_le(made_min_s_q, vtime_q) ? vtime_q : made_min_s_q;
-      end else if (vt_le(made_t1_q, made_min_sc_q)) begin
+      vlow_q  <= '0 - MAX_COST;
+    end else if (v_update) begin
+      vlow_q <= raise.floor;
+      if (v_case_low) begin
+        vtime_q <= v_keep_low ? vtime_q : made_min_s_q;
+      end else if (v_case_mid) begin
         vtime_q <= made_t1_q;
       end else begin
-        vtime_q <= vt_le(made_min_sc_q, vtime_q) ? vtime_q : made_min_sc_q;
+        vtime_q <= v_keep_high ? vtime_q : made_min_sc_q;
       end
     end
   end
@@ -541,15 +589,18 @@ module gk_sched
   assign dec_valid_o = out_count_q != '0;
   assign dec_o = out_q[out_rd_q];
 
-  // Virtual times of live slices stay within the modular range. The check waits for the second
-  // cycle, because the winner's S moves one cycle before V does.
+  // Virtual times stay within the modular range. Every S is at or above V - C in every cycle.
+  // The upper bounds wait for the second cycle, because a winner's S moves one cycle before V.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_range
     logic [VT_W-1:0] s_off, f_off;
     assign s_off = leaf_s[s] - vtime_q + MAX_COST;
     assign f_off = leaf_f[s] - vtime_q + MAX_COST;
+    `GK_ASSERT(s_floor_a, !s_off[VT_W-1])
     `GK_ASSERT(s_range_a, phase_b_q && live[s] |-> s_off <= 2 * MAX_COST)
     `GK_ASSERT(f_range_a, phase_b_q && live[s] |-> f_off <= 3 * MAX_COST)
   end
+
+  `GK_ASSERT(v_low_a, vlow_q == vtime_q - MAX_COST)
 
   // D never leads now by more than one committed cost
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_lead

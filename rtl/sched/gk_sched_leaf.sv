@@ -19,6 +19,7 @@ module gk_sched_leaf
     input  logic                win_i,
     input  logic                win_commit_i,
     input  logic                reload_i,
+    input  gk_raise_t           raise_i,
     output gk_cand_t            cand_o,
     output logic                live_o,
     output logic     [VT_W-1:0] s_o,
@@ -28,17 +29,18 @@ module gk_sched_leaf
 
   `include "gk_assert.svh"
 
-  logic [VT_W-1:0] s_q, f_q, d_q, key_q, s_reach_q;
+  logic [VT_W-1:0] s_q, f_q, d_q, key_q;
   logic [VT_W-1:0] s_d, f_d, d_d, key_d;
-  logic ready_f_q, ready_k_q, elig_q, commit_ok_q, peak_ok_q, trailed_q;
-  logic ready_f_d, ready_k_d, elig_d, commit_ok_d, peak_ok_d, trailed_d;
-  logic f_ok;
+  logic ready_f_q, ready_k_q, elig_q, commit_ok_q, peak_ok_q, raised_q;
+  logic ready_f_d, ready_k_d, elig_d, commit_ok_d, peak_ok_d, raised_d;
+  logic [NUM_RAISE-1:0] below;
+  logic raise, keep_raised;
 
   // Precomputed next state, sampled in the first cycle of a decision
   logic [VT_W-1:0] win_f_excess_q, win_f_commit_q, win_key_excess_q, win_key_commit_q;
   logic [VT_W-1:0] win_d_commit_q;
   logic next_valid_q;
-  logic retire_s, retire_d, trail_s;
+  logic retire_s, retire_d;
 
   logic [VT_W-1:0] head_w, head_c, next_w, next_c;
   logic in_commit, in_excess, live, commit_live, d_behind;
@@ -65,23 +67,20 @@ module gk_sched_leaf
   assign in_commit = commit_ok_q && peak_ok_q;
   assign in_excess = peak_ok_q && !commit_ok_q;
 
-  // F follows S one second cycle after S is pulled up behind V
-  assign f_ok = ready_f_q && !trailed_q;
-
-  // A slice whose head is still loading counts as outside the excess set, so it retires
-  // against V in the same cycle that it loads
-  assign live = head_valid_i && in_excess && f_ok;
+  // A slice whose head is still loading, or whose S was just raised, counts as outside the
+  // excess set until its F is loaded
+  assign live = head_valid_i && in_excess && ready_f_q;
   assign commit_live = head_valid_i && in_commit;
   assign d_behind = vt_le(d_q, now_i);
 
   // Offer the leaf to the tree
   always_comb begin
     cand_o = '0;
-    cand_o.key_valid = head_valid_i && ((in_commit && ready_k_q) || (in_excess && f_ok && elig_q));
+    cand_o.key_valid = head_valid_i && ((in_commit && ready_k_q) || (in_excess && ready_f_q && elig_q));
     cand_o.key_tier = !in_commit;
     cand_o.key = in_commit ? key_q : f_q;
     cand_o.fb_valid = head_valid_i && in_excess;
-    cand_o.fb_ready = f_ok;
+    cand_o.fb_ready = ready_f_q;
     cand_o.s = s_q;
     cand_o.f = f_q;
     cand_o.lcost = head_i.cost.lcost;
@@ -97,9 +96,7 @@ module gk_sched_leaf
       win_key_commit_q <= '0;
       win_d_commit_q   <= '0;
       next_valid_q     <= 1'b0;
-      s_reach_q        <= '0;
     end else if (!phase_b_i) begin
-      s_reach_q        <= s_q + MAX_COST;
       win_f_excess_q   <= f_q + next_w;
       win_f_commit_q   <= s_q + next_w;
       win_key_excess_q <= d_q + next_c;
@@ -113,12 +110,21 @@ module gk_sched_leaf
   // joins at S = max(S, V) and keeps its S through a committed visit. Retiring takes V as it is in
   // the second cycle, after the update of the previous decision. D retires once now passes it
   // outside the committed tier.
-  assign retire_s = (!head_valid_i || !ready_f_q) && vt_le(s_q, vtime_i);
+  assign retire_s = (!head_valid_i || (!ready_f_q && !raised_q)) && vt_le(s_q, vtime_i);
   assign retire_d = !commit_live && d_behind;
 
-  // Keep the S of a slice held outside the excess set within C of V. S + C is kept in a register,
-  // so the test is one compare with V.
-  assign trail_s  = !live && !retire_s && vt_lt(s_reach_q, vtime_i);
+  // Raise S to the new V - C in the V update cycle. S is compared with every bound that the new
+  // V - C can take, so the compares run beside the choice of V.
+  always_comb begin
+    for (int r = 0; r < NUM_RAISE; r++) begin
+      below[r] = vt_lt(s_q, raise_i.bound[r]);
+    end
+  end
+
+  assign raise = |(below & raise_i.sel);
+
+  // A raised winner keeps the raised S when the win would give less
+  assign keep_raised = raised_q && vt_lt(f_q, s_q);
 
   // Update on a win, retire or load in the second cycle
   always_comb begin
@@ -129,28 +135,35 @@ module gk_sched_leaf
     ready_f_d = ready_f_q;
     ready_k_d = ready_k_q;
     elig_d    = elig_q;
-    trailed_d = trailed_q;
-    if (phase_b_i) begin
-      trailed_d = !win_i && trail_s;
+    raised_d  = raised_q;
+    if (!phase_b_i) begin
+      if (raise) begin
+        s_d = raise_i.floor;
+        if (head_valid_i && ready_f_q) begin
+          ready_f_d = 1'b0;
+          raised_d  = 1'b1;
+        end
+      end
+    end else begin
+      // A raised winner loads F one decision later, from the S it keeps
+      raised_d = win_i && raised_q && next_valid_q;
       if (win_i && win_commit_i) begin
         f_d       = win_f_commit_q;
         d_d       = win_d_commit_q;
         key_d     = win_key_commit_q;
-        ready_f_d = next_valid_q;
+        ready_f_d = next_valid_q && !raised_q;
         ready_k_d = next_valid_q;
       end else if (win_i) begin
-        s_d       = f_q;
+        s_d       = keep_raised ? s_q : f_q;
         f_d       = win_f_excess_q;
         key_d     = win_key_excess_q;
-        ready_f_d = next_valid_q;
+        ready_f_d = next_valid_q && !raised_q;
         ready_k_d = next_valid_q;
       end else begin
         if (retire_s) begin
           s_d = vtime_i;
           f_d = vtime_i + head_w;
-        end else if (trail_s) begin
-          s_d = vtime_i - MAX_COST;
-        end else if (!f_ok || reload_i) begin
+        end else if (!ready_f_q || reload_i) begin
           f_d = s_q + head_w;
         end
         if (retire_d) begin
@@ -166,7 +179,7 @@ module gk_sched_leaf
       // Eligibility for the next decision uses V as it is now
       if (win_i && !win_commit_i) begin
         elig_d = vt_le(f_q, vtime_i);
-      end else if (!win_i && (retire_s || trail_s)) begin
+      end else if (!win_i && retire_s) begin
         elig_d = 1'b1;
       end else begin
         elig_d = vt_le(s_q, vtime_i);
@@ -183,7 +196,7 @@ module gk_sched_leaf
       ready_f_q   <= 1'b0;
       ready_k_q   <= 1'b0;
       elig_q      <= 1'b0;
-      trailed_q   <= 1'b0;
+      raised_q    <= 1'b0;
       commit_ok_q <= 1'b0;
       peak_ok_q   <= 1'b0;
     end else begin
@@ -194,7 +207,7 @@ module gk_sched_leaf
       ready_f_q   <= ready_f_d;
       ready_k_q   <= ready_k_d;
       elig_q      <= elig_d;
-      trailed_q   <= trailed_d;
+      raised_q    <= raised_d;
       commit_ok_q <= commit_ok_d;
       peak_ok_q   <= peak_ok_d;
     end

@@ -110,6 +110,22 @@ package gk_sched_pkg;
     logic [LEN_W-1:0]  len;
   } gk_cand_t;
 
+  // Bounds of S after a V update, one of which is the new V - C
+  typedef enum int unsigned {
+    RAISE_KEEP,
+    RAISE_MIN_LOW,
+    RAISE_T1_LOW,
+    RAISE_MIN_S,
+    NUM_RAISE
+  } gk_raise_e;
+
+  // Raise of every S to the new V - C, offered to the leaves in the V update cycle
+  typedef struct packed {
+    logic [NUM_RAISE-1:0]           sel;
+    logic [NUM_RAISE-1:0][VT_W-1:0] bound;
+    logic [VT_W-1:0]                floor;
+  } gk_raise_t;
+
   // Winner of one group or of the whole tree
   typedef struct packed {
     logic              valid;

@@ -201,7 +201,7 @@ package gk_csr_pkg;
     result = cfg;
     case (reg_index)
       5'(SLICE_REG_INV_WEIGHT): result.inv_weight = value[INV_W-1:0];
-      5'(SLICE_REG_COMMIT_INV_RATE): result.commit_inv_rate = value[INV_W-1:0];
+      5'(SLICE_REG_COMMIT_INV_RATE): result.commit_inv_rate = value[COMMIT_INV_W-1:0];
       5'(SLICE_REG_COMMIT_RATE): result.commit.rate = value[RATE_W-1:0];
       5'(SLICE_REG_COMMIT_DEPTH): result.commit.depth = value[DEPTH_W-1:0];
       5'(SLICE_REG_PEAK_RATE): begin
@@ -242,6 +242,10 @@ package gk_csr_pkg;
     refused = 1'b0;
     case (reg_index)
       5'(SLICE_REG_INV_WEIGHT): refused = (value[INV_W-1:0] == '0);
+      5'(SLICE_REG_COMMIT_RATE):
+      refused = (value[RATE_W-1:0] != '0) && (value[RATE_W-1:0] < RATE_W'(MIN_COMMIT_RATE));
+      5'(SLICE_REG_COMMIT_INV_RATE):
+      refused = (value[COMMIT_INV_W-1:0] > COMMIT_INV_W'(MAX_COMMIT_INV));
       5'(SLICE_REG_ALPHA): refused = (value[ALPHA_W-1:0] == 3'b100);
       5'(SLICE_REG_RESERVED), 5'(SLICE_REG_HELD_CAP): refused = (value[15:0] > 16'(NUM_CELLS));
       default: begin

@@ -46,7 +46,8 @@ module gk_sched
 
   // Decision phase and time
   logic phase_b_q;
-  logic [VT_W-1:0] now_q, vtime_q, vlow_q;
+  logic [VT_W-1:0] vtime_q, vlow_q;
+  logic [TIME_W-1:0] now_q, now_lead_q;
 
   // Class pickers and requests
   logic [NUM_SLICES-1:0] want, pick;
@@ -65,7 +66,8 @@ module gk_sched
   gk_pkt_t [NUM_SLICES-1:0] popped;
   logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] head_count;
   gk_cand_t [NUM_SLICES-1:0] cand;
-  logic [NUM_SLICES-1:0][VT_W-1:0] leaf_s, leaf_f, leaf_d;
+  logic [NUM_SLICES-1:0][VT_W-1:0] leaf_s, leaf_f;
+  logic [NUM_SLICES-1:0][TIME_W-1:0] leaf_d;
 
   // Cost recompute after a commit, and the inverses in force
   logic [NUM_SLICES-1:0][FRONT_DEPTH-1:0][LEN_W-1:0] slot_len;
@@ -111,14 +113,17 @@ module gk_sched
   logic [OUT_PTR_W-1:0] out_rd_q, out_wr_q;
   logic [OUT_CNT_W-1:0] out_count_q;
 
-  // Alternate compare and update cycles, and count time
+  // Alternate compare and update cycles, and count time. now + LEAD is counted beside now, so
+  // that the lead limit of D costs the leaves one compare.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_b_q <= 1'b0;
-      now_q     <= '0;
+      phase_b_q  <= 1'b0;
+      now_q      <= '0;
+      now_lead_q <= LEAD;
     end else begin
-      phase_b_q <= !phase_b_q;
-      now_q     <= now_q + NOW_STEP;
+      phase_b_q  <= !phase_b_q;
+      now_q      <= now_q + NOW_STEP;
+      now_lead_q <= now_lead_q + NOW_STEP;
     end
   end
 
@@ -293,6 +298,7 @@ module gk_sched
         .tier_i      (tier_i[s]),
         .vtime_i     (vtime_q),
         .now_i       (now_q),
+        .now_lead_i  (now_lead_q),
         .win_i       (leaf_win[s]),
         .win_commit_i(win_commit),
         .reload_i    (switch_set),
@@ -328,7 +334,7 @@ module gk_sched
               valid: c.fb_valid && c.fb_ready,
               ready: 1'b1,
               tier: 1'b1,
-              key: c.f,
+              key: finish_key(c.f),
               s: c.s,
               f: c.f,
               lcost: c.lcost,
@@ -602,11 +608,14 @@ module gk_sched
 
   `GK_ASSERT(v_low_a, vlow_q == vtime_q - MAX_COST)
 
-  // D never leads now by more than one committed cost
+  // D leads now by at most LEAD and one committed cost, and falls behind it by less than the
+  // margin left in the modular range. Every inverse in force fits the committed cost width.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_lead
-    logic [VT_W-1:0] lead;
+    logic [TIME_W-1:0] lead;
     assign lead = leaf_d[s] - now_q;
-    `GK_ASSERT(d_lead_a, lead[VT_W-1] || (lead <= MAX_COMMIT_COST + NOW_STEP))
+    `GK_ASSERT(d_lead_a, lead[TIME_W-1] || (lead <= LEAD + MAX_COMMIT_COST))
+    `GK_ASSERT(d_lag_a, !lead[TIME_W-1] || (-lead <= LAG_LIMIT))
+    `GK_ASSERT(inv_range_a, force_inv_q[s].commit_inv_rate <= COMMIT_INV_W'(MAX_COMMIT_INV))
   end
 
   // Serve every decision slot while a slice is ready in a tier

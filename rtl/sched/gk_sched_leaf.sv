@@ -15,7 +15,8 @@ module gk_sched_leaf
     /* verilator lint_on UNUSEDSIGNAL */
     input  gk_tier_t            tier_i,
     input  logic     [VT_W-1:0] vtime_i,
-    input  logic     [VT_W-1:0] now_i,
+    input  logic     [TIME_W-1:0] now_i,
+    input  logic     [TIME_W-1:0] now_lead_i,
     input  logic                win_i,
     input  logic                win_commit_i,
     input  logic                reload_i,
@@ -24,31 +25,32 @@ module gk_sched_leaf
     output logic                live_o,
     output logic     [VT_W-1:0] s_o,
     output logic     [VT_W-1:0] f_o,
-    output logic     [VT_W-1:0] d_o
+    output logic     [TIME_W-1:0] d_o
 );
 
   `include "gk_assert.svh"
 
-  logic [VT_W-1:0] s_q, f_q, d_q, key_q;
-  logic [VT_W-1:0] s_d, f_d, d_d, key_d;
+  logic [VT_W-1:0] s_q, f_q, s_d, f_d;
+  logic [TIME_W-1:0] d_q, key_q, d_d, key_d;
   logic ready_f_q, ready_k_q, elig_q, commit_ok_q, peak_ok_q, raised_q;
   logic ready_f_d, ready_k_d, elig_d, commit_ok_d, peak_ok_d, raised_d;
   logic [NUM_RAISE-1:0] below;
   logic raise, keep_raised;
 
   // Precomputed next state, sampled in the first cycle of a decision
-  logic [VT_W-1:0] win_f_excess_q, win_f_commit_q, win_key_excess_q, win_key_commit_q;
-  logic [VT_W-1:0] win_d_commit_q;
+  logic [VT_W-1:0] win_f_excess_q, win_f_commit_q;
+  logic [TIME_W-1:0] win_key_excess_q, win_key_commit_q, win_d_commit_q;
   logic next_valid_q;
   logic retire_s, retire_d;
 
-  logic [VT_W-1:0] head_w, head_c, next_w, next_c;
-  logic in_commit, in_excess, live, commit_live, d_behind;
+  logic [VT_W-1:0] head_w, next_w;
+  logic [TIME_W-1:0] head_c, next_c;
+  logic in_commit, in_excess, live, commit_live, d_behind, d_over;
 
   assign head_w = cost_ext(head_i.cost.wcost);
-  assign head_c = cost_ext(head_i.cost.ccost);
+  assign head_c = commit_cost_ext(head_i.cost.ccost);
   assign next_w = cost_ext(next_cost_i.wcost);
-  assign next_c = cost_ext(next_cost_i.ccost);
+  assign next_c = commit_cost_ext(next_cost_i.ccost);
 
   // Take the tier of the next decision from the buckets as they will be after this one. The
   // debit of a decision reaches the buckets only after the next decision has started, so the
@@ -71,14 +73,15 @@ module gk_sched_leaf
   // excess set until its F is loaded
   assign live = head_valid_i && in_excess && ready_f_q;
   assign commit_live = head_valid_i && in_commit;
-  assign d_behind = vt_le(d_q, now_i);
+  assign d_behind = time_le(d_q, now_i);
+  assign d_over = time_lt(now_lead_i, d_q);
 
   // Offer the leaf to the tree
   always_comb begin
     cand_o = '0;
     cand_o.key_valid = head_valid_i && ((in_commit && ready_k_q) || (in_excess && ready_f_q && elig_q));
     cand_o.key_tier = !in_commit;
-    cand_o.key = in_commit ? key_q : f_q;
+    cand_o.key = in_commit ? key_q : finish_key(f_q);
     cand_o.fb_valid = head_valid_i && in_excess;
     cand_o.fb_ready = ready_f_q;
     cand_o.s = s_q;
@@ -87,7 +90,8 @@ module gk_sched_leaf
     cand_o.len = head_i.pkt.info.len;
   end
 
-  // Precompute every outcome while the tree compares
+  // Precompute every outcome while the tree compares. A committed win adds the cost to D, or to
+  // now + LEAD when D leads by more.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_f_excess_q   <= '0;
@@ -100,8 +104,8 @@ module gk_sched_leaf
       win_f_excess_q   <= f_q + next_w;
       win_f_commit_q   <= s_q + next_w;
       win_key_excess_q <= d_q + next_c;
-      win_key_commit_q <= d_behind ? key_q + next_c : now_i + head_c + next_c;
-      win_d_commit_q   <= d_behind ? key_q : now_i + head_c;
+      win_key_commit_q <= d_over ? now_lead_i + head_c + next_c : key_q + next_c;
+      win_d_commit_q   <= d_over ? now_lead_i + head_c : key_q;
       next_valid_q     <= next_valid_i;
     end
   end

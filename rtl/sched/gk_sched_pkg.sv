@@ -8,7 +8,18 @@ package gk_sched_pkg;
   localparam int unsigned VT_W = VTIME_W;
   localparam int unsigned WEIGHT_SHIFT = 16;
   localparam logic [VT_W-1:0] MAX_COST = VT_W'(MAX_PKT_BYTES) << WEIGHT_SHIFT;
-  localparam logic [VT_W-1:0] NOW_STEP = VT_W'(256);
+
+  // Committed deadlines and now, in 2^-13 cycle. A committed cost is below 2^35 because
+  // COMMIT_INV_RATE is at most 2^21, and D leads now by at most LEAD plus one cost.
+  localparam int unsigned TIME_W = 37;
+  localparam int unsigned TIME_FRAC_W = 13;
+  localparam int unsigned CCOST_W = 35;
+  localparam int unsigned KEY_PAD_W = TIME_W - VT_W;
+  localparam logic [TIME_W-1:0] NOW_STEP = TIME_W'(1) << TIME_FRAC_W;
+  localparam logic [TIME_W-1:0] LEAD = TIME_W'(1) << 33;
+  // Keys span LEAD + 2 x MAX_COMMIT_COST ahead of now, which leaves about 2^34 of the 2^36 half
+  // range for D to fall behind now
+  localparam logic [TIME_W-1:0] LAG_LIMIT = TIME_W'(1) << 34;
 
   // Head FIFO and request tracking
   localparam int unsigned HEAD_DEPTH = 10;
@@ -42,13 +53,13 @@ package gk_sched_pkg;
   localparam int unsigned COMMIT_FLOOR_PACKETS = 4;
 
   // Largest committed cost and the capped classes
-  localparam logic [VT_W-1:0] MAX_COMMIT_COST = VT_W'(MAX_PKT_BYTES) * VT_W'((1 << INV_W) - 1);
+  localparam logic [TIME_W-1:0] MAX_COMMIT_COST = TIME_W'(MAX_PKT_BYTES) * TIME_W'(MAX_COMMIT_INV);
   localparam int unsigned NUM_CAPS = 2;
 
   typedef struct packed {
     logic [COST_W-1:0] wcost;
     logic [COST_W-1:0] lcost;
-    logic [COST_W-1:0] ccost;
+    logic [CCOST_W-1:0] ccost;
   } gk_cost_t;
 
   typedef struct packed {
@@ -65,7 +76,7 @@ package gk_sched_pkg;
   // Inverses of one slice, in force or being recomputed
   typedef struct packed {
     logic [INV_W-1:0] inv_weight;
-    logic [INV_W-1:0] commit_inv_rate;
+    logic [COMMIT_INV_W-1:0] commit_inv_rate;
   } gk_inv_t;
 
   // Settings of one slice that decide its tier
@@ -82,6 +93,15 @@ package gk_sched_pkg;
     logic [PART_W-1:0] lo;
     logic [PART_W-1:0] hi;
   } gk_part_t;
+
+  // The committed inverse is split the same way
+  localparam int unsigned COMMIT_HALF_W = COMMIT_INV_W / 2;
+  localparam int unsigned COMMIT_PART_W = LEN_W + COMMIT_HALF_W;
+
+  typedef struct packed {
+    logic [COMMIT_PART_W-1:0] lo;
+    logic [COMMIT_PART_W-1:0] hi;
+  } gk_commit_part_t;
 
 
   // Head FIFO entry kept in flops, a length with its costs under both sets
@@ -101,7 +121,7 @@ package gk_sched_pkg;
   typedef struct packed {
     logic              key_valid;
     logic              key_tier;
-    logic [VT_W-1:0]   key;
+    logic [TIME_W-1:0] key;
     logic              fb_valid;
     logic              fb_ready;
     logic [VT_W-1:0]   s;
@@ -131,7 +151,7 @@ package gk_sched_pkg;
     logic              valid;
     logic              ready;
     logic              tier;
-    logic [VT_W-1:0]   key;
+    logic [TIME_W-1:0] key;
     logic [VT_W-1:0]   s;
     logic [VT_W-1:0]   f;
     logic [COST_W-1:0] lcost;
@@ -164,12 +184,25 @@ package gk_sched_pkg;
     return COST_W'(part.lo) + (COST_W'(part.hi) << HALF_W);
   endfunction
 
+  function automatic gk_commit_part_t commit_part_mul(logic [LEN_W-1:0] len,
+                                                      logic [COMMIT_INV_W-1:0] inv);
+    gk_commit_part_t part;
+    part.lo = COMMIT_PART_W'(len) * COMMIT_PART_W'(inv[COMMIT_HALF_W-1:0]);
+    part.hi = COMMIT_PART_W'(len) * COMMIT_PART_W'(inv[COMMIT_INV_W-1:COMMIT_HALF_W]);
+    return part;
+  endfunction
+
+  // The sum fits in CCOST_W bits while the inverse is at most MAX_COMMIT_INV
+  function automatic logic [CCOST_W-1:0] commit_part_sum(gk_commit_part_t part);
+    return CCOST_W'(part.lo) + (CCOST_W'(part.hi) << COMMIT_HALF_W);
+  endfunction
+
   // Costs of one packet, as partial products and summed. Every costing of a head packet goes
   // through these two steps, a register apart.
   typedef struct packed {
-    gk_part_t w;
-    gk_part_t l;
-    gk_part_t c;
+    gk_part_t        w;
+    gk_part_t        l;
+    gk_commit_part_t c;
   } gk_cost_part_t;
 
   function automatic gk_cost_part_t cost_part(logic [LEN_W-1:0] len, gk_inv_t inv,
@@ -177,7 +210,7 @@ package gk_sched_pkg;
     gk_cost_part_t part;
     part.w = part_mul(len, inv.inv_weight);
     part.l = part_mul(len, link_inv);
-    part.c = part_mul(len, inv.commit_inv_rate);
+    part.c = commit_part_mul(len, inv.commit_inv_rate);
     return part;
   endfunction
 
@@ -185,12 +218,22 @@ package gk_sched_pkg;
     gk_cost_t cost;
     cost.wcost = part_sum(part.w);
     cost.lcost = part_sum(part.l);
-    cost.ccost = part_sum(part.c);
+    cost.ccost = commit_part_sum(part.c);
     return cost;
   endfunction
 
   function automatic logic [VT_W-1:0] cost_ext(logic [COST_W-1:0] cost);
     return VT_W'(cost);
+  endfunction
+
+  function automatic logic [TIME_W-1:0] commit_cost_ext(logic [CCOST_W-1:0] cost);
+    return TIME_W'(cost);
+  endfunction
+
+  // Excess finish times go in the top bits of a key, so that the 37-bit modular order on keys
+  // is the 32-bit one on F
+  function automatic logic [TIME_W-1:0] finish_key(logic [VT_W-1:0] f);
+    return {f, KEY_PAD_W'(0)};
   endfunction
 
   // Modular order on 32-bit virtual times
@@ -204,6 +247,19 @@ package gk_sched_pkg;
     logic [VT_W-1:0] diff;
     diff = a - b;
     return diff[VT_W-1];
+  endfunction
+
+  // Modular order on 37-bit real times
+  function automatic logic time_le(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    logic [TIME_W-1:0] diff;
+    diff = a - b;
+    return diff[TIME_W-1] || (diff == '0);
+  endfunction
+
+  function automatic logic time_lt(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    logic [TIME_W-1:0] diff;
+    diff = a - b;
+    return diff[TIME_W-1];
   endfunction
 
 endpackage

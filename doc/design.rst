@@ -440,8 +440,9 @@ Selection loop
 
 A decision takes two cycles, and the two cycles alternate between compare and update. Each leaf
 (``gk_sched_leaf``) keeps S, F, D and its key, with the next values precomputed so that an update
-is a select. The key is the tier bit, 0 for committed, followed by D + committed cost of the head,
-or by F.
+is a select. The key is the tier bit, 0 for committed, followed by the 37-bit D + committed cost
+of the head, or by F placed in the top 32 bits. A 37-bit modular compare of two such keys is the
+32-bit compare of the two F values, so one comparator serves both tiers.
 
 1. In the first cycle each group of 8 slices finds its minimum key and its minimum (S, F) among
    the excess slices by all-pairs comparison (``gk_sched_argmin``). Each group also adds C to
@@ -449,22 +450,42 @@ or by F.
 2. In the second cycle the 8 group winners are compared all-pairs, the minimum-S fallback is
    selected when no excess slice is eligible, and the winner's leaf is updated.
 3. In the cycle after, V advances by the link cost of an excess decision and is clamped to
-   [min S, min S + C], never below its old value.
+   [min S, min S + C], never below its old value. Every leaf raises S to the new V − C in the
+   same cycle.
 
 Because V moves in the cycle after the decision, the next decision compares S with V from one
 decision earlier, and the minimum-S fallback keeps the loop busy in that case. A leaf retires S to
 V only while it has no head or its head is loading. A slice that holds a head in the committed
-tier keeps its S, and the leaf raises S to V − C when V passes S + C, which it keeps in a register
-updated in the first cycle so that the test is one compare. F then reloads in the next second
-cycle, and the slice does not compete in the excess set until it has. Each stage holds
-one 32-bit comparison level. A decision is started only when the 2-entry output FIFO will have
-room for it and fewer than 72 cells are decided ahead of the link. ``ahead_q`` adds the cells of
-each decision and subtracts those of each release that the egress reports at a packet's last
-beat (``sent_valid_i``, the same pulse that releases the admission charge). Without this limit
-the egress could hold up to 8 maximum packets of decisions made while a committed slice was
-briefly out of tokens, and the slice would fall that far behind its rate. Assertions check that every live S stays within [V − C, V + C] and every live F within
-[V − C, V + 2C], one cycle after the update because S moves a cycle before V, and that D never
-leads now by more than one committed cost.
+tier keeps its S apart from the raise.
+
+The raise needs the new V − C in the cycle that V is chosen, and a compare of S with the chosen
+value would put two 32-bit compares in series. The second cycle therefore registers every value
+that the new V − C can take: V − C itself (``vlow_q``, kept beside V), min S − C, t − C (V − C plus
+the link cost, added per group beside t) and min S (which is min S + C − C). Each leaf compares
+its S with all four at once, and the V update picks the one that applies, so that the raise is
+one compare level and a select. A raised leaf clears its F-ready flag, reloads F in the next
+second cycle and stays out of the excess set until then. A raised leaf that wins the decision in
+flight keeps the raised S when its old F is lower, and reloads F one decision later, because the
+F it precomputed came from the S before the raise.
+
+A committed win adds the cost to D, or to now + LEAD when D leads by more. ``gk_sched`` counts
+now + LEAD in a register beside now, so the leaf makes one compare in the first cycle and selects
+between two sums precomputed there. The committed cost is 14 × 22 bits, split into two 14 × 11
+products a register apart from their sum like the other costs, and kept to 35 bits because the
+registers refuse a COMMIT_INV_RATE above 2^21.
+
+A decision is started only when the 2-entry output FIFO will have room for it and fewer than 72
+cells are decided ahead of the link. ``ahead_q`` adds the cells of each decision and subtracts
+those of each release that the egress reports at a packet's last beat (``sent_valid_i``, the
+same pulse that releases the admission charge). Without this limit the egress could hold up to 8
+maximum packets of decisions made while a committed slice was briefly out of tokens, and the
+slice would fall that far behind its rate.
+
+Assertions check that every S stays at or above V − C in every cycle, that every live S stays
+within [V − C, V + C] and every live F within [V − C, V + 2C] in the second cycle (S moves a cycle
+before V), that D leads now by at most LEAD + Cc and falls behind it by at most 2^34, and that
+every COMMIT_INV_RATE in force is at most 2^21. The same assertions run in the top-level bench,
+because they sit in ``gk_sched`` itself.
 
 Shaper
 ~~~~~~

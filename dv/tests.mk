@@ -9,7 +9,7 @@ TB_JOBS ?= 2
 TB_SOURCES := dv/tb/gk_txn_pkg.sv dv/tb/gk_tm_if.sv dv/tb/gk_tb_pkg.sv dv/model/gk_model_pkg.sv \
               dv/tests/gk_tests_pkg.sv dv/tb/tb_top.sv \
               formal/reorder/gk_reorder_order_props.sv formal/reorder/gk_relq_props.sv \
-              formal/cells/gk_cells_props.sv formal/gk_tm_bind.sv \
+              formal/cells/gk_cells_props.sv formal/sched/gk_vtime_props.sv formal/gk_tm_bind.sv \
               $(wildcard dv/cover/*.sv)
 TB_DEPS := $(wildcard dv/tb/*.sv dv/cover/*.sv dv/model/*.sv dv/model/*.svh dv/tests/*.sv dv/tests/*.svh rtl/*/*.sv \
            rtl/*/*.f) include/gk_tm_regs.h

@@ -78,8 +78,9 @@
 /* Limits */
 #define GK_MIN_QUANTUM            9216u
 #define GK_MIN_COMMIT_RATE        128u      /* lowest nonzero COMMIT_RATE, 2^-15 bytes per cycle */
-#define GK_MAX_COMMIT_INV_RATE    0x200000u /* round(2^28 / GK_MIN_COMMIT_RATE) */
-#define GK_COMMIT_INV_RATE_MASK   0x3FFFFFu /* [21:0], 2^-13 cycles per byte */
+#define GK_MAX_COMMIT_RATE        1024000u  /* 31.25 bytes per cycle, the line rate */
+#define GK_MAX_COMMIT_INV_RATE    0x800000u /* round(2^30 / GK_MIN_COMMIT_RATE) */
+#define GK_COMMIT_INV_RATE_MASK   0xFFFFFFu /* [23:0], 2^-15 cycles per byte */
 
 /* Counters, 64 bits as low and high word; read the low word first */
 #define GK_TX_BYTES_LO(s)         (0x3000u + (unsigned)(s) * 0x10u)

@@ -77,7 +77,7 @@ package gk_pkg;
 
   // Configuration field widths
   localparam int unsigned INV_W = 16;
-  localparam int unsigned COMMIT_INV_W = 22;
+  localparam int unsigned COMMIT_INV_W = 24;
   localparam int unsigned RATE_W = 24;
   localparam int unsigned RATE_FRAC_W = 12;
   localparam int unsigned DEPTH_W = 20;
@@ -91,10 +91,11 @@ package gk_pkg;
   // Limits of configuration values
   localparam int unsigned MIN_QUANTUM = MAX_PKT_BYTES;
   localparam int unsigned SHAPER_PERIOD = 8;
-  // Lowest nonzero committed rate in 2^-15 bytes per cycle (12.5 Mb/s), and its inverse in
-  // 2^-13 cycles per byte, the largest COMMIT_INV_RATE
+  // Committed rates in 2^-15 bytes per cycle from 12.5 Mb/s to the 100 Gb/s line rate, and the
+  // inverse of the lowest in 2^-15 cycles per byte, the largest COMMIT_INV_RATE
   localparam int unsigned MIN_COMMIT_RATE = 128;
-  localparam int unsigned MAX_COMMIT_INV = 1 << 21;
+  localparam int unsigned MAX_COMMIT_RATE = 1_024_000;
+  localparam int unsigned MAX_COMMIT_INV = 1 << 23;
 
   // Ingress tuser, first beat only
   typedef struct packed {

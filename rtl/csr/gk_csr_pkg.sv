@@ -243,7 +243,8 @@ package gk_csr_pkg;
     case (reg_index)
       5'(SLICE_REG_INV_WEIGHT): refused = (value[INV_W-1:0] == '0);
       5'(SLICE_REG_COMMIT_RATE):
-      refused = (value[RATE_W-1:0] != '0) && (value[RATE_W-1:0] < RATE_W'(MIN_COMMIT_RATE));
+      refused = ((value[RATE_W-1:0] != '0) && (value[RATE_W-1:0] < RATE_W'(MIN_COMMIT_RATE)))
+          || (value[RATE_W-1:0] > RATE_W'(MAX_COMMIT_RATE));
       5'(SLICE_REG_COMMIT_INV_RATE):
       refused = (value[COMMIT_INV_W-1:0] > COMMIT_INV_W'(MAX_COMMIT_INV));
       5'(SLICE_REG_ALPHA): refused = (value[ALPHA_W-1:0] == 3'b100);

@@ -47,7 +47,8 @@ module gk_sched
   // Decision phase and time
   logic phase_b_q;
   logic [VT_W-1:0] vtime_q, vlow_q;
-  logic [TIME_W-1:0] now_q, now_lead_q;
+  logic [TIME_W-1:0] now_q;
+  logic [NUM_SLICES-1:0][TIME_W-1:0] now_lead_q;
 
   // Class pickers and requests
   logic [NUM_SLICES-1:0] want, pick;
@@ -113,17 +114,27 @@ module gk_sched
   logic [OUT_PTR_W-1:0] out_rd_q, out_wr_q;
   logic [OUT_CNT_W-1:0] out_count_q;
 
-  // Alternate compare and update cycles, and count time. now + LEAD is counted beside now, so
-  // that the lead limit of D costs the leaves one compare.
+  // Alternate compare and update cycles, and count time
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_b_q  <= 1'b0;
-      now_q      <= '0;
-      now_lead_q <= LEAD;
+      phase_b_q <= 1'b0;
+      now_q     <= '0;
     end else begin
-      phase_b_q  <= !phase_b_q;
-      now_q      <= now_q + NOW_STEP;
-      now_lead_q <= now_lead_q + NOW_STEP;
+      phase_b_q <= !phase_b_q;
+      now_q     <= now_q + NOW_STEP;
+    end
+  end
+
+  // Keep now plus the lead limit of each slice under the inverse in force, so that the leaf
+  // tests the lead of D with one compare. The limit is a multiple of 9,216, so the product is
+  // two shifted copies of the inverse.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_lead_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        now_lead_q[s] <= now_q + NOW_STEP + lead_limit(force_inv_q[s].commit_inv_rate);
+      end
     end
   end
 
@@ -298,7 +309,7 @@ module gk_sched
         .tier_i      (tier_i[s]),
         .vtime_i     (vtime_q),
         .now_i       (now_q),
-        .now_lead_i  (now_lead_q),
+        .now_lead_i  (now_lead_q[s]),
         .win_i       (leaf_win[s]),
         .win_commit_i(win_commit),
         .reload_i    (switch_set),
@@ -608,12 +619,12 @@ module gk_sched
 
   `GK_ASSERT(v_low_a, vlow_q == vtime_q - MAX_COST)
 
-  // D leads now by at most LEAD and one committed cost, and falls behind it by less than the
-  // margin left in the modular range. Every inverse in force fits the committed cost width.
+  // D leads now by at most its lead limit and one committed cost, and falls behind it by less
+  // than the margin left in the modular range. Every inverse in force fits the committed cost.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_lead
     logic [TIME_W-1:0] lead;
     assign lead = leaf_d[s] - now_q;
-    `GK_ASSERT(d_lead_a, lead[TIME_W-1] || (lead <= LEAD + MAX_COMMIT_COST))
+    `GK_ASSERT(d_lead_a, lead[TIME_W-1] || (lead <= (LEAD_COSTS + 1) * MAX_COMMIT_COST))
     `GK_ASSERT(d_lag_a, !lead[TIME_W-1] || (-lead <= LAG_LIMIT))
     `GK_ASSERT(inv_range_a, force_inv_q[s].commit_inv_rate <= COMMIT_INV_W'(MAX_COMMIT_INV))
   end

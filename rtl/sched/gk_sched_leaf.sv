@@ -91,7 +91,7 @@ module gk_sched_leaf
   end
 
   // Precompute every outcome while the tree compares. A committed win adds the cost to D, or to
-  // now + LEAD when D leads by more.
+  // now plus the lead limit when D leads by more.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_f_excess_q   <= '0;

@@ -9,17 +9,17 @@ package gk_sched_pkg;
   localparam int unsigned WEIGHT_SHIFT = 16;
   localparam logic [VT_W-1:0] MAX_COST = VT_W'(MAX_PKT_BYTES) << WEIGHT_SHIFT;
 
-  // Committed deadlines and now, in 2^-13 cycle. A committed cost is below 2^35 because
-  // COMMIT_INV_RATE is at most 2^21, and D leads now by at most LEAD plus one cost.
-  localparam int unsigned TIME_W = 37;
-  localparam int unsigned TIME_FRAC_W = 13;
-  localparam int unsigned CCOST_W = 35;
+  // Committed deadlines and now, in 2^-15 cycle. A committed cost is below 2^37 because
+  // COMMIT_INV_RATE is at most 2^23. D leads now by at most LEAD_COSTS maximum committed costs
+  // of its slice plus one cost, so keys span three maximum costs ahead of now, 2.32e11 of the
+  // 2^38 half range, and D may fall up to 2^35 behind now.
+  localparam int unsigned TIME_W = 39;
+  localparam int unsigned TIME_FRAC_W = 15;
+  localparam int unsigned CCOST_W = 37;
+  localparam int unsigned LEAD_COSTS = 1;
   localparam int unsigned KEY_PAD_W = TIME_W - VT_W;
   localparam logic [TIME_W-1:0] NOW_STEP = TIME_W'(1) << TIME_FRAC_W;
-  localparam logic [TIME_W-1:0] LEAD = TIME_W'(1) << 33;
-  // Keys span LEAD + 2 x MAX_COMMIT_COST ahead of now, which leaves about 2^34 of the 2^36 half
-  // range for D to fall behind now
-  localparam logic [TIME_W-1:0] LAG_LIMIT = TIME_W'(1) << 34;
+  localparam logic [TIME_W-1:0] LAG_LIMIT = TIME_W'(1) << 35;
 
   // Head FIFO and request tracking
   localparam int unsigned HEAD_DEPTH = 10;
@@ -228,6 +228,11 @@ package gk_sched_pkg;
 
   function automatic logic [TIME_W-1:0] commit_cost_ext(logic [CCOST_W-1:0] cost);
     return TIME_W'(cost);
+  endfunction
+
+  // Lead limit of D, LEAD_COSTS maximum committed costs of the slice
+  function automatic logic [TIME_W-1:0] lead_limit(logic [COMMIT_INV_W-1:0] inv);
+    return TIME_W'(LEAD_COSTS * MAX_PKT_BYTES) * TIME_W'(inv);
   endfunction
 
   // Excess finish times go in the top bits of a key, so that the 37-bit modular order on keys

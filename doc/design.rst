@@ -440,8 +440,8 @@ Selection loop
 
 A decision takes two cycles, and the two cycles alternate between compare and update. Each leaf
 (``gk_sched_leaf``) keeps S, F, D and its key, with the next values precomputed so that an update
-is a select. The key is the tier bit, 0 for committed, followed by the 37-bit D + committed cost
-of the head, or by F placed in the top 32 bits. A 37-bit modular compare of two such keys is the
+is a select. The key is the tier bit, 0 for committed, followed by the 39-bit D + committed cost
+of the head, or by F placed in the top 32 bits. A 39-bit modular compare of two such keys is the
 32-bit compare of the two F values, so one comparator serves both tiers.
 
 1. In the first cycle each group of 8 slices finds its minimum key and its minimum (S, F) among
@@ -468,11 +468,13 @@ second cycle and stays out of the excess set until then. A raised leaf that wins
 flight keeps the raised S when its old F is lower, and reloads F one decision later, because the
 F it precomputed came from the S before the raise.
 
-A committed win adds the cost to D, or to now + LEAD when D leads by more. ``gk_sched`` counts
-now + LEAD in a register beside now, so the leaf makes one compare in the first cycle and selects
-between two sums precomputed there. The committed cost is 14 × 22 bits, split into two 14 × 11
-products a register apart from their sum like the other costs, and kept to 35 bits because the
-registers refuse a COMMIT_INV_RATE above 2^21.
+A committed win adds the cost to D, or to now + LEAD when D leads by more, where LEAD is
+9,216 × COMMIT_INV_RATE of the slice. ``gk_sched`` registers now + LEAD per slice in every cycle
+from the inverse in force (9,216 is 2^13 + 2^10, so the product is two shifted copies), so the
+leaf makes one compare in the first cycle and selects between two sums precomputed there. The
+committed cost is 14 × 24 bits, split into two 14 × 12 products a register apart from their sum
+like the other costs, and kept to 37 bits because the registers refuse a COMMIT_INV_RATE above
+2^23.
 
 A decision is started only when the 2-entry output FIFO will have room for it and fewer than 72
 cells are decided ahead of the link. ``ahead_q`` adds the cells of each decision and subtracts
@@ -483,9 +485,9 @@ slice would fall that far behind its rate.
 
 Assertions check that every S stays at or above V − C in every cycle, that every live S stays
 within [V − C, V + C] and every live F within [V − C, V + 2C] in the second cycle (S moves a cycle
-before V), that D leads now by at most LEAD + Cc and falls behind it by at most 2^34, and that
-every COMMIT_INV_RATE in force is at most 2^21. The same assertions run in the top-level bench,
-because they sit in ``gk_sched`` itself.
+before V), that D leads now by at most 2 × Cc and falls behind it by at most 2^35, and that every
+COMMIT_INV_RATE in force is at most 2^23. The same range checks are bound into the top-level bench
+from ``formal/sched/gk_vtime_props.sv`` by ``formal/gk_tm_bind.sv``.
 
 Shaper
 ~~~~~~

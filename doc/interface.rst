@@ -693,8 +693,8 @@ Formats
 ~~~~~~~
 
 A weight or link cost is a 14-bit length in bytes times a 16-bit inverse, so it is below
-C = 9,216 × 2^16. A committed cost is the length times COMMIT_INV_RATE, which is at most 2^21, so
-it is at most Cc = 9,216 × 2^21, below 2^35.
+C = 9,216 × 2^16. A committed cost is the length times COMMIT_INV_RATE, which is at most 2^23, so
+it is at most Cc = 9,216 × 2^23, below 2^37.
 
 .. list-table::
    :header-rows: 1
@@ -710,9 +710,9 @@ it is at most Cc = 9,216 × 2^21, below 2^35.
      - 16-bit integer
      - round(2^16 / sum of all slice weights)
    * - COMMIT_INV_RATE
-     - 22-bit integer
-     - Cycles per byte at the committed rate in units of 2^-13 cycle, that is
-       round(2^28 / COMMIT_RATE), from 1 to 2^21
+     - 24-bit integer
+     - Cycles per byte at the committed rate in units of 2^-15 cycle, that is
+       round(2^30 / COMMIT_RATE), from 1,049 to 2^23 for the rates that can be set
    * - Rates
      - Q12.12
      - Bytes per period of 8 cycles, so COMMIT_RATE counts 2^-15 bytes per cycle
@@ -723,30 +723,49 @@ it is at most Cc = 9,216 × 2^21, below 2^35.
      - 32-bit modular
      - Virtual time, compared by the sign of the 32-bit difference
    * - D, now, committed key
-     - 37-bit modular
-     - Real time in units of 2^-13 cycle, compared by the sign of the 37-bit difference. now
-       advances by 2^13 every cycle from 0 at reset
+     - 39-bit modular
+     - Real time in units of 2^-15 cycle, compared by the sign of the 39-bit difference. now
+       advances by 2^15 every cycle from 0 at reset
 
 The weight cost of a packet is length × INV_WEIGHT, its link cost length × LINK_INV and its
 committed cost length × COMMIT_INV_RATE. A decision uses the set in force when it starts, for
 head packets fetched before a commit as well (see Changes at a commit).
 
-The lowest committed rate is COMMIT_RATE = 128, which is 2^-8 bytes per cycle or 12.5 Mb/s at
-400 MHz. A nonzero COMMIT_RATE below it is refused (see APB transfers). At that rate
-COMMIT_INV_RATE is 2^21 (256 cycles per byte), and a maximum packet costs Cc, which is
-2,359,296 cycles. At 100 Mb/s a 9,216-byte packet already costs 294,912 cycles, or about 2^31.2
-units, so a 32-bit D would wrap within one packet.
+A nonzero COMMIT_RATE can be set from 128 to 1,024,000, that is from 2^-8 bytes per cycle
+(12.5 Mb/s at 400 MHz) to 31.25 bytes per cycle, the 100 Gb/s line rate. Other nonzero values are
+refused (see APB transfers). At the lowest rate COMMIT_INV_RATE is 2^23 (256 cycles per byte),
+and a maximum packet costs Cc, which is 2,359,296 cycles. At 100 Mb/s a 9,216-byte packet already
+costs 294,912 cycles, about 2^33.2 units, so a 32-bit D would wrap within one packet.
 
 Rounding COMMIT_INV_RATE to an integer moves the deadlines of a slice by at most
-0.5 / COMMIT_INV_RATE of its spacing. That is below 0.05% while COMMIT_INV_RATE is 1,000 or more
-(COMMIT_RATE up to 268,435, about 26 Gb/s), 0.04% at 49.35 Gb/s and up to 0.19% at the full
-100 Gb/s, where COMMIT_INV_RATE is about 262.
+0.5 / COMMIT_INV_RATE of their spacing, which is COMMIT_RATE / 2^31 of the rate. The error is
+largest at the highest rate and falls in proportion to the rate:
 
-The widths of D, now and the key follow from the ranges derived under Selection. Every D and
-key lies within [now − W, now + LEAD + 2 × Cc], where LEAD = 2^33 is the lead limit of D and W is how
-far D can fall behind now. The spread LEAD + 2 × Cc + W must stay below the half range 2^36. LEAD and
-2 × Cc take 4.73 × 10^10 of the 6.87 × 10^10 units, which leaves W up to 2.1 × 10^10 units,
-about 2.5 million cycles.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Committed rate
+     - COMMIT_INV_RATE
+     - Largest rounding error
+   * - 100 Gb/s (COMMIT_RATE 1,024,000)
+     - 1,049
+     - 0.048%
+   * - 49.35 Gb/s (505,344)
+     - 2,125
+     - 0.024%
+   * - 10 Gb/s (102,400)
+     - 10,486
+     - 0.0048%
+   * - 12.5 Mb/s (128)
+     - 8,388,608
+     - 0.000006%
+
+The widths of D, now and the key follow from the ranges derived under Ranges. Every D lies
+within [now − W, now + 2 × Cc] and every key within [now − W, now + 3 × Cc], where W is how far D
+can fall behind now. The spread 3 × Cc + W must stay below the 39-bit half range of 2^38. 3 × Cc
+takes 2.32 × 10^11 of the 2.75 × 10^11 units, which leaves W up to 4.3 × 10^10 units, about
+1.3 million cycles.
 
 Class picker
 ~~~~~~~~~~~~
@@ -799,9 +818,10 @@ computed when the next decision starts. Rule 3 keeps the scheduler busy when tha
 slice eligible.
 
 On a committed win, S and V are unchanged and F is reloaded as S + weight cost of the new head. D
-becomes the deadline of the packet served. It is limited to lead now by at most LEAD = 2^33 units
-(2^20 cycles) before the cost is added, where now is sampled in the first cycle of the decision
-and the minimum is taken by the sign of the 37-bit difference::
+becomes the deadline of the packet served. D may lead now by at most LEAD, one maximum committed
+cost of the slice (9,216 × COMMIT_INV_RATE under the set in force), before the cost is added.
+now is sampled in the first cycle of the decision, and the minimum is taken by the sign of the
+39-bit difference::
 
    D = min(D, now + LEAD) + committed cost of the packet served
 
@@ -836,17 +856,17 @@ The D of a slice that stays in the committed tier is not limited from below, so 
 rates you set must add up to no more than the link rate in packet bytes. Because the MAC spends
 20 bytes of preamble and gap on every packet, that is the line rate times L / (L + 20), where L
 is the length of the shortest packet that a committed slice sends. The committed guarantee is
-given for rates up to and including that sum. Committed slices that all hold tokens share the
-link by key, and because D is neither raised to now nor cut back to now at a win, each slice's
-deadlines are spaced by its own committed cost and follow the bytes it has been given.
+given for every set of rates within that sum, the sum itself included.
 
-A slice that is served above its committed rate while the link has room, for example one that
-sends a full committed bucket while no other committed slice holds tokens, leads now by the link
-time it took ahead of its rate, up to LEAD. Until now catches up, its keys stay behind those of a
-committed slice that starts with D = now. When such slices then fill the link, the slice that
-ran ahead can receive less than its rate in a 65,536-cycle window, by about its rate times its
-lead, and the guarantee does not cover a window that starts while that lead is larger than one
-maximum committed cost.
+Committed slices that all hold tokens share the link by key. Because D is not cut back to now at
+a win, the deadlines of a slice are spaced by its own committed cost and follow the bytes it has
+been given, also while the decisions run ahead of the link. The decisions run up to 143 cells
+ahead, and slices that share the link take their parts of that queue as lead, about one maximum
+packet between two slices at half the link each. The lead limit bounds what a slice that was
+served above its rate while the link had room carries into a later competition. When it and a
+slice that starts with D = now both hold tokens, it can wait behind the other for about its lead,
+one maximum committed cost, in which its rate earns one maximum packet. This case (review case R2)
+is measured by ``make tb-uc2_guarantee``.
 
 Ranges
 ~~~~~~
@@ -866,13 +886,13 @@ most S + C. The widest compare is between two F values, at most 3C = 1.81 × 10^
 32-bit half range of 2.15 × 10^9.
 
 D only moves at a committed win, at the set to now outside the committed tier, and at a switch,
-which keeps it. A win leaves D at most now + LEAD + Cc, so D never leads now by more than LEAD + Cc
-and a committed key never by more than LEAD + 2 × Cc. D falls behind now only while the slice stays in
-the committed tier, because outside it D is set to now within two cycles. In the committed tier
-it falls behind by the time the slice waits past its deadlines. While the committed rates add up
-to no more than the link rate, that wait is bounded by the link time queued ahead (see Shaper)
-and one packet of each other committed slice, which is a few thousand cycles, within the
-2.5 million cycles left under Formats.
+which keeps it. A win leaves D at most now + LEAD + one cost, that is now + 2 × Cc, so D never
+leads now by more than 2 × Cc and a committed key never by more than 3 × Cc. D falls behind now
+only while the slice stays in the committed tier, because outside it D is set to now within two
+cycles. In the committed tier it falls behind by the time the slice waits past its deadlines.
+While the committed rates add up to no more than the link rate, that wait is bounded by the link
+time queued ahead (see Shaper) and one packet of each other committed slice, which is a few
+thousand cycles, within the 1.3 million cycles left under Formats.
 
 Shaper
 ~~~~~~
@@ -1211,13 +1231,13 @@ are Q12.12 in bytes per period of 8 cycles and depths are in bytes.
      - COMMIT_INV_RATE
      - RW
      - 0
-     - [21:0] committed cycles per byte in units of 2^-13 cycle, round(2^28 / COMMIT_RATE)
+     - [23:0] committed cycles per byte in units of 2^-15 cycle, round(2^30 / COMMIT_RATE)
    * - 0x08
      - COMMIT_RATE
      - RW
      - 0
-     - [23:0] committed rate in 2^-15 bytes per cycle, 0 disables the committed tier, lowest
-       nonzero value 128
+     - [23:0] committed rate in 2^-15 bytes per cycle, 0 disables the committed tier, nonzero
+       values from 128 to 1,024,000
    * - 0x0C
      - COMMIT_DEPTH
      - RW
@@ -1410,9 +1430,9 @@ value.
    * - INV_WEIGHT
      - 0
    * - COMMIT_RATE
-     - 1 to 127, below the lowest committed rate
+     - 1 to 127, below the lowest committed rate, and above 1,024,000, the line rate
    * - COMMIT_INV_RATE
-     - Above 2^21 (2,097,152), the inverse of the lowest committed rate
+     - Above 2^23 (8,388,608), the inverse of the lowest committed rate
    * - FLOW_QUANTUM, CLASS_QUANTUM
      - Below 9,216
    * - ALPHA_SHIFT

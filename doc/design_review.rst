@@ -265,8 +265,12 @@ issues.
        raise of a slice held outside the excess set to V − C, because V can move by about C per
        decision when a weight-1 slice is alone.
      - Minor
-     - Open. State the bound for competing slices only, or raise S in the cycle of the V update.
-     - None yet
+     - Fixed. S is raised in the cycle of the V update, for every slice, to the new V − C, and a
+       raised slice reloads F before it competes again (Selection and Ranges in the interface
+       specification). S ≥ V − C then holds in every cycle.
+     - ``make unit-sched`` (``peak_held_behind``, weight-4,095 slices held by their peak buckets
+       against weight-1 slices); assertions ``s_floor_a``, ``s_range_a`` and ``f_range_a`` in
+       ``gk_sched``, and ``gk_vtime_props`` bound into every top-level test
    * - R20
      - The interface specification starts the first hole-timer tick period in the cycle before
        ``s_axis_tready_o`` first rises, while the design notes start it with INIT_DONE, four cycles
@@ -304,3 +308,35 @@ issues.
      - Open. State that this order is free apart from the order within a flow and the priority of
        classes 0 and 1.
      - None yet
+
+Review of the committed tier at the link rate
+---------------------------------------------
+
+The committed deadline was reworked so that the committed guarantee holds at the link's
+packet-byte rate: COMMIT_INV_RATE carries 15 fraction bits, D is no longer cut back to now at a
+win, and every slice is raised to V − C when V moves. The widths were derived again from the
+lowest committed rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S3
+     - With more fraction bits in the committed cost, a 100 Mb/s slice's 9,216-byte packet costs
+       294,912 cycles, which in units of 2^-13 or 2^-15 cycle wraps a 32-bit key within one
+       packet, and the lowest rate that could be set was not stated.
+     - Serious
+     - Fixed. The lowest committed rate is COMMIT_RATE = 128 (12.5 Mb/s) and the highest the line
+       rate, and other nonzero values are refused. COMMIT_INV_RATE is at most 2^23, a committed
+       cost below 2^37, and D, now and the key are 39 bits, so three maximum costs stay within
+       the half range with 1.3 million cycles of lag to spare (Formats and Ranges in the
+       interface specification).
+     - ``make tb-guarantee_fit_low`` (a slice at the lowest rate beside two slices at the
+       link's packet-byte rate), ``make tb-reg_access`` (refused rates), ``make unit-sched``;
+       assertions ``d_lead_a``, ``d_lag_a`` and ``inv_range_a`` in ``gk_sched``
+

@@ -33,8 +33,8 @@ module gk_vtime_props
     `GK_ASSERT(f_window_a, phase_b_i && live_i[s] |-> f_off <= 3 * MAX_COST)
 
     // D within the range of the committed keys
-    `GK_ASSERT(d_ahead_a, lead[TIME_W-1] || (lead <= (LEAD_COSTS + 1) * MAX_COMMIT_COST))
-    `GK_ASSERT(d_behind_a, !lead[TIME_W-1] || ((TIME_W'(0) - lead) <= LAG_LIMIT))
+    `GK_ASSERT(d_ahead_a, lead[TIME_W-1] || (lead <= MAX_LEAD))
+    `GK_ASSERT(d_behind_a, !lead[TIME_W-1] || ((TIME_W'(0) - lead) <= LAG + 2 * NOW_STEP))
   end
 
 endmodule

@@ -47,7 +47,7 @@ module gk_sched
   // Decision phase and time
   logic phase_b_q;
   logic [VT_W-1:0] vtime_q, vlow_q;
-  logic [TIME_W-1:0] now_q;
+  logic [TIME_W-1:0] now_q, now_lag_q;
   logic [NUM_SLICES-1:0][TIME_W-1:0] now_lead_q;
 
   // Class pickers and requests
@@ -119,9 +119,11 @@ module gk_sched
     if (!rst_ni) begin
       phase_b_q <= 1'b0;
       now_q     <= '0;
+      now_lag_q <= '0 - LAG;
     end else begin
       phase_b_q <= !phase_b_q;
       now_q     <= now_q + NOW_STEP;
+      now_lag_q <= now_lag_q + NOW_STEP;
     end
   end
 
@@ -217,8 +219,10 @@ module gk_sched
           inv_weight: slice_cfg_i[s].inv_weight,
           commit_inv_rate: slice_cfg_i[s].commit_inv_rate
       };
+      // A slice without a committed inverse has no committed tier, so that a deadline always
+      // advances
       active_tier[s] = '{
-          rate_set: slice_cfg_i[s].commit.rate != '0,
+          rate_set: (slice_cfg_i[s].commit.rate != '0) && (slice_cfg_i[s].commit_inv_rate != '0),
           peak_unlimited: slice_cfg_i[s].peak_unlimited
       };
     end
@@ -310,6 +314,7 @@ module gk_sched
         .vtime_i     (vtime_q),
         .now_i       (now_q),
         .now_lead_i  (now_lead_q[s]),
+        .now_lag_i   (now_lag_q),
         .win_i       (leaf_win[s]),
         .win_commit_i(win_commit),
         .reload_i    (switch_set),
@@ -613,6 +618,9 @@ module gk_sched
     assign s_off = leaf_s[s] - vtime_q + MAX_COST;
     assign f_off = leaf_f[s] - vtime_q + MAX_COST;
     `GK_ASSERT(s_floor_a, !s_off[VT_W-1])
+    // F is compared only among eligible slices, which stay within 2C of each other
+    `GK_ASSERT(f_eligible_a,
+               !phase_b_q && cand[s].key_valid && cand[s].key_tier |-> f_off <= 2 * MAX_COST)
     `GK_ASSERT(s_range_a, phase_b_q && live[s] |-> s_off <= 2 * MAX_COST)
     `GK_ASSERT(f_range_a, phase_b_q && live[s] |-> f_off <= 3 * MAX_COST)
   end
@@ -624,8 +632,8 @@ module gk_sched
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_lead
     logic [TIME_W-1:0] lead;
     assign lead = leaf_d[s] - now_q;
-    `GK_ASSERT(d_lead_a, lead[TIME_W-1] || (lead <= (LEAD_COSTS + 1) * MAX_COMMIT_COST))
-    `GK_ASSERT(d_lag_a, !lead[TIME_W-1] || (-lead <= LAG_LIMIT))
+    `GK_ASSERT(d_lead_a, lead[TIME_W-1] || (lead <= MAX_LEAD))
+    `GK_ASSERT(d_lag_a, !lead[TIME_W-1] || (-lead <= LAG + 2 * NOW_STEP))
     `GK_ASSERT(inv_range_a, force_inv_q[s].commit_inv_rate <= COMMIT_INV_W'(MAX_COMMIT_INV))
   end
 

@@ -17,6 +17,7 @@ module gk_sched_leaf
     input  logic     [VT_W-1:0] vtime_i,
     input  logic     [TIME_W-1:0] now_i,
     input  logic     [TIME_W-1:0] now_lead_i,
+    input  logic     [TIME_W-1:0] now_lag_i,
     input  logic                win_i,
     input  logic                win_commit_i,
     input  logic                reload_i,
@@ -45,7 +46,7 @@ module gk_sched_leaf
 
   logic [VT_W-1:0] head_w, next_w;
   logic [TIME_W-1:0] head_c, next_c;
-  logic in_commit, in_excess, live, commit_live, d_behind, d_over;
+  logic in_commit, in_excess, live, commit_live, d_behind, d_over, d_under;
 
   assign head_w = cost_ext(head_i.cost.wcost);
   assign head_c = commit_cost_ext(head_i.cost.ccost);
@@ -75,6 +76,7 @@ module gk_sched_leaf
   assign commit_live = head_valid_i && in_commit;
   assign d_behind = time_le(d_q, now_i);
   assign d_over = time_lt(now_lead_i, d_q);
+  assign d_under = time_lt(d_q, now_lag_i);
 
   // Offer the leaf to the tree
   always_comb begin
@@ -90,8 +92,8 @@ module gk_sched_leaf
     cand_o.len = head_i.pkt.info.len;
   end
 
-  // Precompute every outcome while the tree compares. A committed win adds the cost to D, or to
-  // now plus the lead limit when D leads by more.
+  // Precompute every outcome while the tree compares. A committed win adds the cost to D held
+  // within [now - LAG, now + lead limit].
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_f_excess_q   <= '0;
@@ -104,8 +106,9 @@ module gk_sched_leaf
       win_f_excess_q   <= f_q + next_w;
       win_f_commit_q   <= s_q + next_w;
       win_key_excess_q <= d_q + next_c;
-      win_key_commit_q <= d_over ? now_lead_i + head_c + next_c : key_q + next_c;
-      win_d_commit_q   <= d_over ? now_lead_i + head_c : key_q;
+      win_key_commit_q <= d_over ? now_lead_i + head_c + next_c :
+          d_under ? now_lag_i + head_c + next_c : key_q + next_c;
+      win_d_commit_q <= d_over ? now_lead_i + head_c : d_under ? now_lag_i + head_c : key_q;
       next_valid_q     <= next_valid_i;
     end
   end
@@ -161,6 +164,10 @@ module gk_sched_leaf
         s_d       = keep_raised ? s_q : f_q;
         f_d       = win_f_excess_q;
         key_d     = win_key_excess_q;
+        if (d_under) begin
+          d_d   = now_lag_i;
+          key_d = now_lag_i + next_c;
+        end
         ready_f_d = next_valid_q && !raised_q;
         ready_k_d = next_valid_q;
       end else begin
@@ -173,6 +180,9 @@ module gk_sched_leaf
         if (retire_d) begin
           d_d   = now_i;
           key_d = now_i + head_c;
+        end else if (d_under) begin
+          d_d   = now_lag_i;
+          key_d = now_lag_i + head_c;
         end else if (!ready_k_q || reload_i) begin
           key_d = d_q + head_c;
         end

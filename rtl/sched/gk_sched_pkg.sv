@@ -11,15 +11,19 @@ package gk_sched_pkg;
 
   // Committed deadlines and now, in 2^-15 cycle. A committed cost is below 2^37 because
   // COMMIT_INV_RATE is at most 2^23. D leads now by at most LEAD_COSTS maximum committed costs
-  // of its slice plus one cost, so keys span three maximum costs ahead of now, 2.32e11 of the
-  // 2^38 half range, and D may fall up to 2^35 behind now.
+  // of its slice plus one cost and falls at most LAG behind it, so keys span 3 x 7.73e10 + 2^35
+  // of the 2^38 half range.
   localparam int unsigned TIME_W = 39;
   localparam int unsigned TIME_FRAC_W = 15;
   localparam int unsigned CCOST_W = 37;
   localparam int unsigned LEAD_COSTS = 1;
   localparam int unsigned KEY_PAD_W = TIME_W - VT_W;
   localparam logic [TIME_W-1:0] NOW_STEP = TIME_W'(1) << TIME_FRAC_W;
-  localparam logic [TIME_W-1:0] LAG_LIMIT = TIME_W'(1) << 35;
+  localparam logic [TIME_W-1:0] LAG = TIME_W'(1) << 35;
+
+  // Largest committed cost, and the largest lead of D over now after a win
+  localparam logic [TIME_W-1:0] MAX_COMMIT_COST = TIME_W'(MAX_PKT_BYTES) * TIME_W'(MAX_COMMIT_INV);
+  localparam logic [TIME_W-1:0] MAX_LEAD = TIME_W'(LEAD_COSTS + 1) * MAX_COMMIT_COST;
 
   // Head FIFO and request tracking
   localparam int unsigned HEAD_DEPTH = 10;
@@ -52,8 +56,7 @@ package gk_sched_pkg;
   // it and the decision already started), 36,608 bytes, and its tokens grow by at most that.
   localparam int unsigned COMMIT_FLOOR_PACKETS = 4;
 
-  // Largest committed cost and the capped classes
-  localparam logic [TIME_W-1:0] MAX_COMMIT_COST = TIME_W'(MAX_PKT_BYTES) * TIME_W'(MAX_COMMIT_INV);
+  // Capped classes
   localparam int unsigned NUM_CAPS = 2;
 
   typedef struct packed {

@@ -762,10 +762,9 @@ largest at the highest rate and falls in proportion to the rate:
      - 0.000006%
 
 The widths of D, now and the key follow from the ranges derived under Ranges. Every D lies
-within [now − W, now + 2 × Cc] and every key within [now − W, now + 3 × Cc], where W is how far D
-can fall behind now. The spread 3 × Cc + W must stay below the 39-bit half range of 2^38. 3 × Cc
-takes 2.32 × 10^11 of the 2.75 × 10^11 units, which leaves W up to 4.3 × 10^10 units, about
-1.3 million cycles.
+within [now − LAG, now + 2 × Cc] and every key within [now − LAG, now + 3 × Cc]. The spread
+3 × Cc + LAG = 2.32 × 10^11 + 3.4 × 10^10 must stay below the 39-bit half range of
+2^38 = 2.75 × 10^11, which it does with 9 × 10^9 units to spare.
 
 Class picker
 ~~~~~~~~~~~~
@@ -793,8 +792,11 @@ Tiers
 ~~~~~
 
 A slice with a fetched head packet is in the committed tier while its committed bucket and its
-peak bucket both hold tokens (above zero) and COMMIT_RATE is not zero. It is in the excess set
-while its peak bucket holds tokens and its committed bucket does not, or COMMIT_RATE is zero.
+peak bucket both hold tokens (above zero) and neither COMMIT_RATE nor COMMIT_INV_RATE is zero. It
+is in the excess set while its peak bucket holds tokens and its committed bucket does not, or
+either of the two is zero. You must set COMMIT_INV_RATE to round(2^30 / COMMIT_RATE), because the
+bucket refills at COMMIT_RATE while the deadlines are spaced by COMMIT_INV_RATE, and the
+guarantee is given only for that pair.
 Otherwise it is not served.
 
 A decision sees every bucket with the debits of all earlier decisions taken. For a decision whose
@@ -818,16 +820,19 @@ computed when the next decision starts. Rule 3 keeps the scheduler busy when tha
 slice eligible.
 
 On a committed win, S and V are unchanged and F is reloaded as S + weight cost of the new head. D
-becomes the deadline of the packet served. D may lead now by at most LEAD, one maximum committed
-cost of the slice (9,216 × COMMIT_INV_RATE under the set in force), before the cost is added.
-now is sampled in the first cycle of the decision, and the minimum is taken by the sign of the
-39-bit difference::
+becomes the deadline of the packet served. Before the cost is added, D is held within
+[now − LAG, now + LEAD], where LEAD is one maximum committed cost of the slice
+(9,216 × COMMIT_INV_RATE under the set in force) and LAG = 2^35 units (2^20 cycles). now is
+sampled in the first cycle of the decision, and the bounds are taken by the sign of the 39-bit
+difference::
 
-   D = min(D, now + LEAD) + committed cost of the packet served
+   D = min(max(D, now − LAG), now + LEAD) + committed cost of the packet served
 
 D is not raised to now at a win, so a slice that has waited behind other committed slices keeps
-its earlier deadlines and catches up. In the second cycle of every decision, a slice outside the
-committed tier whose D is at or behind now takes D = now.
+its earlier deadlines and catches up. In every odd cycle, whether or not a decision ends in it,
+a slice that does not win takes D = now when it is outside the committed tier and its D is at or
+behind now, and otherwise D = now − LAG when its D is behind now − LAG. An excess winner takes
+D = now − LAG in that cycle when its D is behind now − LAG, and keeps D otherwise.
 
 On an excess win, S becomes the old F and F becomes S + weight cost of the new head. In the cycle
 after the decision V is updated as follows, where min S is the S of the slice found by rule 3
@@ -881,18 +886,21 @@ because a win moves it to the old F or keeps it, a raised winner keeps the raise
 without a head is set to V. For the upper bound, a rule 2 winner had S ≤ V and takes
 S = F ≤ S + C ≤ V + C. A rule 3 winner had the least S, which the update brings V up to, so its new
 S is at most V + C once V is updated. That is why the upper bound holds from the second cycle and
-not in the first, where the winner's S has moved and V has not. F is S plus one weight cost, at
-most S + C. The widest compare is between two F values, at most 3C = 1.81 × 10^9 apart, below the
-32-bit half range of 2.15 × 10^9.
+not in the first, where the winner's S has moved and V has not. In the first cycle S lies within
+[V − C, V + 2C] and F up to V + 3C. F is compared only among slices with S ≤ V (rule 2), whose F
+lie within [V − C, V + C], and as a tie-break between equal S (rule 3), and S values are compared
+at most 3C apart, 1.81 × 10^9, below the 32-bit half range of 2.15 × 10^9.
 
-D only moves at a committed win, at the set to now outside the committed tier, and at a switch,
-which keeps it. A win leaves D at most now + LEAD + one cost, that is now + 2 × Cc, so D never
-leads now by more than 2 × Cc and a committed key never by more than 3 × Cc. D falls behind now
-only while the slice stays in the committed tier, because outside it D is set to now within two
-cycles. In the committed tier it falls behind by the time the slice waits past its deadlines.
-While the committed rates add up to no more than the link rate, that wait is bounded by the link
-time queued ahead (see Shaper) and one packet of each other committed slice, which is a few
-thousand cycles, within the 1.3 million cycles left under Formats.
+D only moves at a committed win, in the odd-cycle updates above, and at a switch, which keeps it.
+A win leaves D at most now + LEAD + one cost, that is now + 2 × Cc, so D never leads now by more
+than 2 × Cc and a committed key never by more than 3 × Cc. D falls behind now only while the slice
+stays in the committed tier or wins excess decisions, and never by more than LAG and two cycles.
+Keys therefore lie within [now − LAG, now + 3 × Cc], a spread of 2.66 × 10^11 units, below the
+39-bit half range of 2.75 × 10^11. In normal operation a slice in the committed tier falls behind
+only by the time it waits past its deadlines. While the committed rates add up to no more than the
+link rate, that wait is at most the link time of the 143 cells queued ahead (1,171 cycles) and one
+maximum packet of each other committed slice (295 cycles each), 19,800 cycles with 64 slices, so
+the LAG bound acts only after a long credit stall or a mismatched COMMIT_INV_RATE.
 
 Shaper
 ~~~~~~
@@ -922,7 +930,7 @@ Changes at a commit
 ~~~~~~~~~~~~~~~~~~~
 
 The scheduler orders the slices by the departure settings: INV_WEIGHT, LINK_INV,
-COMMIT_INV_RATE, whether COMMIT_RATE is zero, and PEAK_RATE.UNLIMITED. It keeps its own copy of
+COMMIT_INV_RATE, whether COMMIT_RATE or COMMIT_INV_RATE is zero, and PEAK_RATE.UNLIMITED. It keeps its own copy of
 them, the set in force, which every decision uses. After a commit it recomputes the costs of
 every fetched head packet with the committed set while decisions go on at the full rate with the
 set in force. When the recompute ends, every slice switches to the committed set in one cycle,
@@ -945,7 +953,7 @@ The switch changes the slice state as follows:
   its head packet from the new costs, exactly as after a decision. S, D and V are not changed by
   the switch itself.
 * The tiers of the decision that starts in cycle w + 1 are taken from the buckets by the Tiers
-  rule with the new COMMIT_RATE (zero or not) and PEAK_RATE.UNLIMITED.
+  rule with the new COMMIT_RATE and COMMIT_INV_RATE (zero or not) and PEAK_RATE.UNLIMITED.
 
 A recompute runs from its start cycle s to its switch cycle w. A COMMIT write whose cycle a + 1
 falls in that range neither cancels nor delays it. The running recompute ends with the switch to
@@ -1481,6 +1489,7 @@ packet, so admission and reordering switch at the same packet.
    * - FLOW_QUANTUM
      - At each queue operation
    * - INV_WEIGHT, LINK_INV, COMMIT_INV_RATE, COMMIT_RATE zero or not, PEAK_RATE.UNLIMITED
+       (see Tiers for a zero COMMIT_INV_RATE)
      - From decision COMMIT_DECISIONS, for fetched packets too (see Changes at a commit)
    * - Rates and depths, CAP0_RATE.UNLIMITED and CAP1_RATE.UNLIMITED
      - At every refill from cycle a + 1 (see Changes at a commit)

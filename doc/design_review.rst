@@ -38,7 +38,9 @@ First review
        about six maximum packets in a 65,536-cycle window.
      - Serious
      - D never leads now by more than one packet cost (see the committed-deadline rule in the
-       interface specification).
+       interface specification). Since the committed tier was reworked for the link rate (V1
+       below), D may lead by one maximum committed cost of its slice and one packet cost, and
+       the case is reopened there.
      - ``make unit-sched`` (``committed_two_phase``); ``make tb-uc2_guarantee``
    * - R3
      - E = 100 missing, 101 and 102 held, 164 arrives. E moved to 101 with slot 101 still held, so
@@ -339,4 +341,105 @@ lowest committed rate.
      - ``make tb-guarantee_fit_low`` (a slice at the lowest rate beside two slices at the
        link's packet-byte rate), ``make tb-reg_access`` (refused rates), ``make unit-sched``;
        assertions ``d_lead_a``, ``d_lag_a`` and ``inv_range_a`` in ``gk_sched``
+
+The revised rules were then reviewed from the requirements and the specification alone by a
+reviewer who had no part in them. The cases were worked by hand and replayed in a small model of
+the committed rules, and none was simulated on the design. V1 and V2 were worked against a lead
+limit of 2^20 cycles, which was replaced by one maximum committed cost of the slice before the
+RTL was run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A lead limit of 2^20 cycles brings back R2. A slice committed at 10 Gb/s that sends a
+       200,000-byte bucket alone leads now by 64,000 cycles, and a slice that then arrives with
+       a full bucket keeps its keys lower for its whole burst. The first slice starts 19 packets
+       of 9,216 bytes in the following window against the 22 it is owed.
+     - Serious
+     - Open. The lead is now limited to one maximum committed cost of the slice, which bounds
+       the wait to about one maximum packet of its own rate. The reviewer's rule (D = now at a
+       committed win with no other slice in the committed tier) was not adopted, because it
+       does not cover two slices that burst together and has no derivation for several slices.
+     - ``make tb-uc2_guarantee`` (R2 phase)
+   * - V2
+     - A slice at 10 Gb/s sends one 9,216-byte packet alone and a slice of 1,500-byte packets at
+       the rest of the packet-byte sum arrives one packet later. The first slice then starts 21
+       packets in a window against 22, and a window is met only while its lead at the start is
+       below 0.39 of its maximum committed cost. The earlier rule fails this case too.
+     - Serious
+     - Open. A lead of one maximum cost is above the 0.39 that this mix allows.
+     - None yet
+   * - V3
+     - At the packet-byte sum, two jumbo slices at 10 Gb/s whose keys come due together make a
+       slice of 1,500-byte packets at 24.59 bytes per cycle wait 591 cycles, 14,532 bytes of its
+       rate against the allowance of 9,216. The model of the rules misses by 1,736 bytes under
+       every D rule tried, and passes with that slice's rate 1% lower.
+     - Serious
+     - Open. The key order is not preemptive, so a slice can wait one packet of every other
+       committed slice past its deadline. Either a margin below the sum per other committed
+       slice with large packets, or a different order, must be chosen.
+     - None yet
+   * - V4
+     - D had no lower limit in the committed tier. A deadline spacing rounded 0.1% fast, a long
+       credit stall or a rate that the link cannot carry lets D fall behind now until the
+       modular compare wraps, after which D reads as far ahead.
+     - Serious
+     - Fixed. D is held at or above now − LAG (2^20 cycles) in every odd cycle and at a committed
+       win, and the key range is derived with LAG.
+     - Assertion ``d_lag_a`` in ``gk_sched`` and ``d_behind_a`` in ``gk_vtime_props``
+   * - V5
+     - The text set D to now only in the second cycle of a decision, so after a long idle time a
+       stale D could read as far ahead.
+     - Serious
+     - Fixed. The set to now is made in every odd cycle, whether or not a decision ends in it,
+       which is what the design does.
+     - Assertion ``d_lead_a``
+   * - V6
+     - With 13 fraction bits the rounding of COMMIT_INV_RATE reached 0.19% at the line rate, and
+       rates above the line rate could be set.
+     - Serious
+     - Fixed. COMMIT_INV_RATE carries 15 fraction bits (round(2^30 / COMMIT_RATE), 24 bits), a
+       COMMIT_RATE above 1,024,000 is refused, and the error is at most 0.048%, at the line
+       rate.
+     - ``make tb-reg_access``, ``make tb-guarantee_fit_2``
+   * - V7
+     - Raising S after the V update puts the V choice and a compare of 64 S values in series.
+     - Minor
+     - Each leaf compares its S with the four values that the new V − C can take, registered in
+       the decision's second cycle, and the V update selects one (design notes, Selection loop).
+       Not synthesized.
+     - None
+   * - V8
+     - The ranges were stated for the second cycle only, while decisions compare in the first,
+       where F values can be 4C apart.
+     - Minor
+     - Fixed. The first-cycle ranges are stated, and F is compared only among eligible slices,
+       within 2C of each other, and between equal S.
+     - Assertion ``f_eligible_a`` in ``gk_sched``
+   * - V9
+     - A nonzero COMMIT_RATE with COMMIT_INV_RATE left at 0 gives a cost of 0, so D never
+       advances and the slice takes the link ahead of every other committed slice.
+     - Minor
+     - Fixed. A slice has no committed tier while either register is zero, and the pair is
+       stated.
+     - None yet
+   * - V10
+     - Several figures of the ranges were off.
+     - Minor
+     - Fixed with the new widths, and the lag bound is given as a formula with its value for 64
+       slices.
+     - Review only
+   * - V11
+     - The design notes and this record disagreed with the new text.
+     - Minor
+     - Fixed. The scheduler notes describe the raise and the new deadline rule, R19 is closed,
+       S3 has a row and R2 points to V1.
+     - Review only
 

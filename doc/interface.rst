@@ -846,8 +846,9 @@ whether or not it holds a head packet. That cycle is the first cycle of the next
 compares the S and F from before the raise. A raised slice reloads F = S + weight cost of its head
 in the second cycle of that decision and does not count as in the excess set in that cycle. If
 a raised slice wins that decision, it keeps the raised S when that is larger than the S the win
-gives it (its old F on an excess decision). It then reloads F in the second cycle of the decision
-after instead, and takes no part in rules 2 and 3 of that decision.
+gives it (its old F on an excess decision). Every raised winner, whichever S it keeps and in
+either tier, then reloads F in the second cycle of the decision after instead, and takes no part
+in rules 2 and 3 of that decision.
 
 A slice leaves the excess set when it has no head packet or its tier changes. While it has no
 head packet, and in the second cycle of the decision in which a newly fetched head first

@@ -384,8 +384,12 @@ RTL was run.
      - Serious
      - Open. The key order is not preemptive, so a slice can wait one packet of every other
        committed slice past its deadline. Either a margin below the sum per other committed
-       slice with large packets, or a different order, must be chosen.
-     - None yet
+       slice with large packets, or a different order, must be chosen. Packets are counted whole
+       at their start, so a slice loses up to one of its own packets to that count and the rest
+       of the allowance must cover its wait, which a slice of 9,216-byte packets at the sum does
+       not have.
+     - ``make unit-sched`` (``commit_floor_8``, eight slices of 78 to 9,216 bytes at the sum,
+       703 bytes short at the small build, seed 1), failing
    * - V4
      - D had no lower limit in the committed tier. A deadline spacing rounded 0.1% fast, a long
        credit stall or a rate that the link cannot carry lets D fall behind now until the

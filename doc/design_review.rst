@@ -338,9 +338,13 @@ lowest committed rate.
        cost below 2^37, and D, now and the key are 39 bits, so three maximum costs stay within
        the half range with 1.3 million cycles of lag to spare (Formats and Ranges in the
        interface specification).
-     - ``make tb-guarantee_fit_low`` (a slice at the lowest rate beside two slices at the
-       link's packet-byte rate), ``make tb-reg_access`` (refused rates), ``make unit-sched``;
-       assertions ``d_lead_a``, ``d_lag_a`` and ``inv_range_a`` in ``gk_sched``
+     - ``make tb-reg_access`` (refused rates), ``make unit-sched`` (``commit_lowest_deep``);
+       assertions ``d_lead_a``, ``d_lag_a`` and ``inv_range_a`` in ``gk_sched``. The widths
+       hold there, but ``make tb-guarantee_fit_low`` (a slice at the lowest rate with a
+       1,048,575-byte bucket beside two slices at the link's packet-byte rate) fails at seed 1:
+       the slow slice sends 31 packets of 9,216 bytes, far above its rate, and the two others
+       get 998,463 bytes in their least window against 1,001,340 (11 of 1,201 windows short).
+       Open with V3
 
 The revised rules were then reviewed from the requirements and the specification alone by a
 reviewer who had no part in them. The cases were worked by hand and replayed in a small model of
@@ -389,7 +393,8 @@ RTL was run.
        of the allowance must cover its wait, which a slice of 9,216-byte packets at the sum does
        not have.
      - ``make unit-sched`` (``commit_floor_8``, eight slices of 78 to 9,216 bytes at the sum,
-       703 bytes short at the small build, seed 1), failing
+       703 bytes short, and ``commit_lowest_deep``, 1,331 bytes short, at the small build, seed
+       1) and ``make tb-guarantee_fit_low`` (see S3), failing
    * - V4
      - D had no lower limit in the committed tier. A deadline spacing rounded 0.1% fast, a long
        credit stall or a rate that the link cannot carry lets D fall behind now until the

@@ -3,15 +3,15 @@ module gk_vtime_props
   import gk_pkg::*;
   import gk_sched_pkg::*;
 (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 phase_b_i,
-    input logic            [        VT_W-1:0]   vtime_i,
-    input logic            [      TIME_W-1:0]   now_i,
-    input logic            [NUM_SLICES-1:0]     live_i,
-    input logic [NUM_SLICES-1:0][  VT_W-1:0]    s_i,
-    input logic [NUM_SLICES-1:0][  VT_W-1:0]    f_i,
-    input logic [NUM_SLICES-1:0][TIME_W-1:0]    d_i
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              phase_b_i,
+    input logic [      VT_W-1:0]             vtime_i,
+    input logic [    TIME_W-1:0]             now_i,
+    input logic [NUM_SLICES-1:0]             live_i,
+    input logic [NUM_SLICES-1:0][  VT_W-1:0] s_i,
+    input logic [NUM_SLICES-1:0][  VT_W-1:0] f_i,
+    input logic [NUM_SLICES-1:0][TIME_W-1:0] d_i
 );
 
   `include "gk_assert.svh"

@@ -496,25 +496,25 @@ module gk_sched
   // Keep what the V update and the shaper need from the decision
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      made_q        <= 1'b0;
-      made_commit_q <= 1'b0;
-      made_slice_q  <= '0;
-      made_len_q    <= '0;
-      made_t1_q     <= '0;
-      made_min_s_q  <= '0;
-      made_min_sc_q <= '0;
-      made_t1_low_q <= '0;
+      made_q         <= 1'b0;
+      made_commit_q  <= 1'b0;
+      made_slice_q   <= '0;
+      made_len_q     <= '0;
+      made_t1_q      <= '0;
+      made_min_s_q   <= '0;
+      made_min_sc_q  <= '0;
+      made_t1_low_q  <= '0;
       made_min_low_q <= '0;
     end else begin
       made_q <= decide;
       if (decide) begin
-        made_commit_q <= win_commit;
-        made_slice_q  <= win_slice;
-        made_len_q    <= winner.len;
-        made_t1_q     <= win_t1;
-        made_min_s_q  <= final_fb.s;
-        made_min_sc_q <= win_min_sc;
-        made_t1_low_q <= win_t1_low;
+        made_commit_q  <= win_commit;
+        made_slice_q   <= win_slice;
+        made_len_q     <= winner.len;
+        made_t1_q      <= win_t1;
+        made_min_s_q   <= final_fb.s;
+        made_min_sc_q  <= win_min_sc;
+        made_t1_low_q  <= win_t1_low;
         made_min_low_q <= win_min_low;
       end
     end
@@ -537,11 +537,11 @@ module gk_sched
     raise.bound[RAISE_MIN_S] = made_min_s_q;
     if (v_update) begin
       if (v_case_low) begin
-        raise.sel[v_keep_low ? RAISE_KEEP : RAISE_MIN_LOW] = 1'b1;
+        raise.sel[v_keep_low?RAISE_KEEP : RAISE_MIN_LOW] = 1'b1;
       end else if (v_case_mid) begin
         raise.sel[RAISE_T1_LOW] = 1'b1;
       end else begin
-        raise.sel[v_keep_high ? RAISE_KEEP : RAISE_MIN_S] = 1'b1;
+        raise.sel[v_keep_high?RAISE_KEEP : RAISE_MIN_S] = 1'b1;
       end
     end
     raise.floor = '0;

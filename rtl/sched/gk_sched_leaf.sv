@@ -3,30 +3,30 @@ module gk_sched_leaf
   import gk_pkg::*;
   import gk_sched_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                phase_b_i,
-    input  logic                head_valid_i,
-    input  logic                next_valid_i,
-    input  gk_head_t            head_i,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   phase_b_i,
+    input  logic                   head_valid_i,
+    input  logic                   next_valid_i,
+    input  gk_head_t               head_i,
     // The link cost of the next packet is read once it is the head
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gk_cost_t            next_cost_i,
+    input  gk_cost_t               next_cost_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gk_tier_t            tier_i,
-    input  logic     [VT_W-1:0] vtime_i,
-    input  logic     [TIME_W-1:0] now_i,
-    input  logic     [TIME_W-1:0] now_lead_i,
-    input  logic     [TIME_W-1:0] now_lag_i,
-    input  logic                win_i,
-    input  logic                win_commit_i,
-    input  logic                reload_i,
-    input  gk_raise_t           raise_i,
-    output gk_cand_t            cand_o,
-    output logic                live_o,
-    output logic     [VT_W-1:0] s_o,
-    output logic     [VT_W-1:0] f_o,
-    output logic     [TIME_W-1:0] d_o
+    input  gk_tier_t               tier_i,
+    input  logic      [  VT_W-1:0] vtime_i,
+    input  logic      [TIME_W-1:0] now_i,
+    input  logic      [TIME_W-1:0] now_lead_i,
+    input  logic      [TIME_W-1:0] now_lag_i,
+    input  logic                   win_i,
+    input  logic                   win_commit_i,
+    input  logic                   reload_i,
+    input  gk_raise_t              raise_i,
+    output gk_cand_t               cand_o,
+    output logic                   live_o,
+    output logic      [  VT_W-1:0] s_o,
+    output logic      [  VT_W-1:0] f_o,
+    output logic      [TIME_W-1:0] d_o
 );
 
   `include "gk_assert.svh"
@@ -81,7 +81,8 @@ module gk_sched_leaf
   // Offer the leaf to the tree
   always_comb begin
     cand_o = '0;
-    cand_o.key_valid = head_valid_i && ((in_commit && ready_k_q) || (in_excess && ready_f_q && elig_q));
+    cand_o.key_valid = head_valid_i &&
+        ((in_commit && ready_k_q) || (in_excess && ready_f_q && elig_q));
     cand_o.key_tier = !in_commit;
     cand_o.key = in_commit ? key_q : finish_key(f_q);
     cand_o.fb_valid = head_valid_i && in_excess;
@@ -103,13 +104,13 @@ module gk_sched_leaf
       win_d_commit_q   <= '0;
       next_valid_q     <= 1'b0;
     end else if (!phase_b_i) begin
-      win_f_excess_q   <= f_q + next_w;
-      win_f_commit_q   <= s_q + next_w;
+      win_f_excess_q <= f_q + next_w;
+      win_f_commit_q <= s_q + next_w;
       win_key_excess_q <= d_q + next_c;
       win_key_commit_q <= d_over ? now_lead_i + head_c + next_c :
           d_under ? now_lag_i + head_c + next_c : key_q + next_c;
       win_d_commit_q <= d_over ? now_lead_i + head_c : d_under ? now_lag_i + head_c : key_q;
-      next_valid_q     <= next_valid_i;
+      next_valid_q <= next_valid_i;
     end
   end
 
@@ -161,9 +162,9 @@ module gk_sched_leaf
         ready_f_d = next_valid_q && !raised_q;
         ready_k_d = next_valid_q;
       end else if (win_i) begin
-        s_d       = keep_raised ? s_q : f_q;
-        f_d       = win_f_excess_q;
-        key_d     = win_key_excess_q;
+        s_d   = keep_raised ? s_q : f_q;
+        f_d   = win_f_excess_q;
+        key_d = win_key_excess_q;
         if (d_under) begin
           d_d   = now_lag_i;
           key_d = now_lag_i + next_c;

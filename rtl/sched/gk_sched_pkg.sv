@@ -60,8 +60,8 @@ package gk_sched_pkg;
   localparam int unsigned NUM_CAPS = 2;
 
   typedef struct packed {
-    logic [COST_W-1:0] wcost;
-    logic [COST_W-1:0] lcost;
+    logic [COST_W-1:0]  wcost;
+    logic [COST_W-1:0]  lcost;
     logic [CCOST_W-1:0] ccost;
   } gk_cost_t;
 

@@ -349,8 +349,8 @@ lowest committed rate.
 The revised rules were then reviewed from the requirements and the specification alone by a
 reviewer who had no part in them. The cases were worked by hand and replayed in a small model of
 the committed rules, and none was simulated on the design. V1 and V2 were worked against a lead
-limit of 2^20 cycles, which was replaced by one maximum committed cost of the slice before the
-RTL was run.
+limit of 2^20 cycles, which was then replaced by one maximum committed cost of the slice, and
+the top-level tests were run with the replacement.
 
 .. list-table::
    :header-rows: 1

@@ -692,7 +692,9 @@ short.
 Formats
 ~~~~~~~
 
-A cost is a 14-bit length in bytes times a 16-bit inverse, so it is below C = 9,216 × 2^16.
+A weight or link cost is a 14-bit length in bytes times a 16-bit inverse, so it is below
+C = 9,216 × 2^16. A committed cost is the length times COMMIT_INV_RATE, which is at most 2^23, so
+it is at most Cc = 9,216 × 2^23, below 2^37.
 
 .. list-table::
    :header-rows: 1
@@ -708,25 +710,61 @@ A cost is a 14-bit length in bytes times a 16-bit inverse, so it is below C = 9,
      - 16-bit integer
      - round(2^16 / sum of all slice weights)
    * - COMMIT_INV_RATE
-     - 16-bit integer
-     - Cycles per byte at the committed rate in units of 1/256 cycle, that is
-       2^23 / COMMIT_RATE
+     - 24-bit integer
+     - Cycles per byte at the committed rate in units of 2^-15 cycle, that is
+       round(2^30 / COMMIT_RATE), from 1,049 to 2^23 for the rates that can be set
    * - Rates
      - Q12.12
-     - Bytes per period of 8 cycles
+     - Bytes per period of 8 cycles, so COMMIT_RATE counts 2^-15 bytes per cycle
    * - Depths
      - 20-bit integer
      - Bytes
    * - S, F, V
      - 32-bit modular
      - Virtual time, compared by the sign of the 32-bit difference
-   * - D, now
-     - 32-bit modular
-     - Real time in units of 1/256 cycle. now advances by 256 every cycle from 0 at reset
+   * - D, now, committed key
+     - 39-bit modular
+     - Real time in units of 2^-15 cycle, compared by the sign of the 39-bit difference. now
+       advances by 2^15 every cycle from 0 at reset
 
 The weight cost of a packet is length × INV_WEIGHT, its link cost length × LINK_INV and its
 committed cost length × COMMIT_INV_RATE. A decision uses the set in force when it starts, for
 head packets fetched before a commit as well (see Changes at a commit).
+
+A nonzero COMMIT_RATE can be set from 128 to 1,024,000, that is from 2^-8 bytes per cycle
+(12.5 Mb/s at 400 MHz) to 31.25 bytes per cycle, the 100 Gb/s line rate. Other nonzero values are
+refused (see APB transfers). At the lowest rate COMMIT_INV_RATE is 2^23 (256 cycles per byte),
+and a maximum packet costs Cc, which is 2,359,296 cycles. At 100 Mb/s a 9,216-byte packet already
+costs 294,912 cycles, about 2^33.2 units, so a 32-bit D would wrap within one packet.
+
+Rounding COMMIT_INV_RATE to an integer moves the deadlines of a slice by at most
+0.5 / COMMIT_INV_RATE of their spacing, which is COMMIT_RATE / 2^31 of the rate. The error is
+largest at the highest rate and falls in proportion to the rate:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Committed rate
+     - COMMIT_INV_RATE
+     - Largest rounding error
+   * - 100 Gb/s (COMMIT_RATE 1,024,000)
+     - 1,049
+     - 0.048%
+   * - 49.35 Gb/s (505,344)
+     - 2,125
+     - 0.024%
+   * - 10 Gb/s (102,400)
+     - 10,486
+     - 0.0048%
+   * - 12.5 Mb/s (128)
+     - 8,388,608
+     - 0.000006%
+
+The widths of D, now and the key follow from the ranges derived under Ranges. Every D lies
+within [now − LAG, now + 2 × Cc] and every key within [now − LAG, now + 3 × Cc]. The spread
+3 × Cc + LAG = 2.32 × 10^11 + 3.4 × 10^10 must stay below the 39-bit half range of
+2^38 = 2.75 × 10^11, which it does with 9 × 10^9 units to spare.
 
 Class picker
 ~~~~~~~~~~~~
@@ -754,8 +792,11 @@ Tiers
 ~~~~~
 
 A slice with a fetched head packet is in the committed tier while its committed bucket and its
-peak bucket both hold tokens (above zero) and COMMIT_RATE is not zero. It is in the excess set
-while its peak bucket holds tokens and its committed bucket does not, or COMMIT_RATE is zero.
+peak bucket both hold tokens (above zero) and neither COMMIT_RATE nor COMMIT_INV_RATE is zero. It
+is in the excess set while its peak bucket holds tokens and its committed bucket does not, or
+either of the two is zero. You must set COMMIT_INV_RATE to round(2^30 / COMMIT_RATE), because the
+bucket refills at COMMIT_RATE while the deadlines are spaced by COMMIT_INV_RATE, and the
+guarantee is given only for that pair.
 Otherwise it is not served.
 
 A decision sees every bucket with the debits of all earlier decisions taken. For a decision whose
@@ -779,10 +820,19 @@ computed when the next decision starts. Rule 3 keeps the scheduler busy when tha
 slice eligible.
 
 On a committed win, S and V are unchanged and F is reloaded as S + weight cost of the new head. D
-becomes the deadline of the packet served, limited to one packet ahead of now, where now is
-sampled in the first cycle of the decision::
+becomes the deadline of the packet served. Before the cost is added, D is held within
+[now − LAG, now + LEAD], where LEAD is one maximum committed cost of the slice
+(9,216 × COMMIT_INV_RATE under the set in force) and LAG = 2^35 units (2^20 cycles). now is
+sampled in the first cycle of the decision, and the bounds are taken by the sign of the 39-bit
+difference::
 
-   D = (D <= now ? D : now) + committed cost of the packet served
+   D = min(max(D, now − LAG), now + LEAD) + committed cost of the packet served
+
+D is not raised to now at a win, so a slice that has waited behind other committed slices keeps
+its earlier deadlines and catches up. In every odd cycle, whether or not a decision ends in it,
+a slice that does not win takes D = now when it is outside the committed tier and its D is at or
+behind now, and otherwise D = now − LAG when its D is behind now − LAG. An excess winner takes
+D = now − LAG in that cycle when its D is behind now − LAG, and keeps D otherwise.
 
 On an excess win, S becomes the old F and F becomes S + weight cost of the new head. In the cycle
 after the decision V is updated as follows, where min S is the S of the slice found by rule 3
@@ -791,24 +841,67 @@ when the decision started::
    t = V + link cost of the packet served
    V = min(max(t, min S), min S + C), and never below the old V
 
+In the cycle in which V is updated, every slice whose S is below the new V − C takes S = V − C,
+whether or not it holds a head packet. That cycle is the first cycle of the next decision, which
+compares the S and F from before the raise. A raised slice reloads F = S + weight cost of its head
+in the second cycle of that decision and does not count as in the excess set in that cycle. If
+a raised slice wins that decision, it keeps the raised S when that is larger than the S the win
+gives it (its old F on an excess decision). Every raised winner, whichever S it keeps and in
+either tier, then reloads F in the second cycle of the decision after instead, and takes no part
+in rules 2 and 3 of that decision.
+
 A slice leaves the excess set when it has no head packet or its tier changes. While it has no
 head packet, and in the second cycle of the decision in which a newly fetched head first
 appears, its S is set to V whenever V has reached it, so a slice that becomes backlogged joins
 at S = max(S, V). A slice that holds a head packet outside the excess set (in the committed tier
-or without peak tokens) keeps its S, so a committed visit neither earns nor loses excess share,
-except that S is raised to V − C whenever it falls further behind V. D is set to now whenever now
-has reached it while the slice is outside the committed tier. The D of a slice that stays in the
-committed tier is not limited from below, so the committed rates you set must add up to no more
-than the link rate in packet bytes. Because the MAC spends 20 bytes of preamble and gap on every
-packet, that is the line rate times L / (L + 20), where L is the length of the shortest packet that
-a committed slice sends. The committed guarantee is given for rates within that sum, except at the
-sum itself, where it can be missed because committed slices that all hold tokens are ordered by
-key, and the key does not follow their tokens. At a win D is clamped to now whenever it leads now, which it does
-when COMMIT_INV_RATE is rounded up or the slice is served above its rate. A slice can then fall
-more than one maximum packet short of its rate in a 65,536-cycle window. A newly fetched head at an
-empty slice competes from the decision after the next one.
+or without peak tokens) keeps its S apart from the raise to V − C, so a committed visit neither
+earns nor loses excess share beyond C. A newly fetched head at an empty slice competes from the
+decision after the next one.
 
-Every live S stays within [V − C, V + C] and every live F within [V − C, V + 2C].
+The D of a slice that stays in the committed tier is not limited from below, so the committed
+rates you set must add up to no more than the link rate in packet bytes. Because the MAC spends
+20 bytes of preamble and gap on every packet, that is the line rate times L / (L + 20), where L
+is the length of the shortest packet that a committed slice sends. The committed guarantee is
+given for every set of rates within that sum, the sum itself included.
+
+Committed slices that all hold tokens share the link by key. Because D is not cut back to now at
+a win, the deadlines of a slice are spaced by its own committed cost and follow the bytes it has
+been given, also while the decisions run ahead of the link. The decisions run up to 143 cells
+ahead, and slices that share the link take their parts of that queue as lead, about one maximum
+packet between two slices at half the link each. The lead limit bounds what a slice that was
+served above its rate while the link had room carries into a later competition. When it and a
+slice that starts with D = now both hold tokens, it can wait behind the other for about its lead,
+one maximum committed cost, in which its rate earns one maximum packet. This case (review case R2)
+is measured by ``make tb-uc2_guarantee``.
+
+Ranges
+~~~~~~
+
+These ranges keep every modular compare valid, and the design asserts them in every bench.
+
+In every cycle every slice has S ≥ V − C. In the second cycle of every decision, every slice in
+the excess set also has S ≤ V + C and F ≤ V + 2C. V changes only in its update cycle. There it
+grows by at most C, because t ≤ V + C and min S ≤ V + C give V ≤ max(old V, min S + C) ≤ old V + C,
+and every S below the new V − C is raised in the same cycle. Outside the update S never falls,
+because a win moves it to the old F or keeps it, a raised winner keeps the raised S, and a slice
+without a head is set to V. For the upper bound, a rule 2 winner had S ≤ V and takes
+S = F ≤ S + C ≤ V + C. A rule 3 winner had the least S, which the update brings V up to, so its new
+S is at most V + C once V is updated. That is why the upper bound holds from the second cycle and
+not in the first, where the winner's S has moved and V has not. In the first cycle S lies within
+[V − C, V + 2C] and F up to V + 3C. F is compared only among slices with S ≤ V (rule 2), whose F
+lie within [V − C, V + C], and as a tie-break between equal S (rule 3), and S values are compared
+at most 3C apart, 1.81 × 10^9, below the 32-bit half range of 2.15 × 10^9.
+
+D only moves at a committed win, in the odd-cycle updates above, and at a switch, which keeps it.
+A win leaves D at most now + LEAD + one cost, that is now + 2 × Cc, so D never leads now by more
+than 2 × Cc and a committed key never by more than 3 × Cc. D falls behind now only while the slice
+stays in the committed tier or wins excess decisions, and never by more than LAG and two cycles.
+Keys therefore lie within [now − LAG, now + 3 × Cc], a spread of 2.66 × 10^11 units, below the
+39-bit half range of 2.75 × 10^11. In normal operation a slice in the committed tier falls behind
+only by the time it waits past its deadlines. While the committed rates add up to no more than the
+link rate, that wait is at most the link time of the 143 cells queued ahead (1,171 cycles) and one
+maximum packet of each other committed slice (295 cycles each), 19,800 cycles with 64 slices, so
+the LAG bound acts only after a long credit stall or a mismatched COMMIT_INV_RATE.
 
 Shaper
 ~~~~~~
@@ -838,7 +931,7 @@ Changes at a commit
 ~~~~~~~~~~~~~~~~~~~
 
 The scheduler orders the slices by the departure settings: INV_WEIGHT, LINK_INV,
-COMMIT_INV_RATE, whether COMMIT_RATE is zero, and PEAK_RATE.UNLIMITED. It keeps its own copy of
+COMMIT_INV_RATE, whether COMMIT_RATE or COMMIT_INV_RATE is zero, and PEAK_RATE.UNLIMITED. It keeps its own copy of
 them, the set in force, which every decision uses. After a commit it recomputes the costs of
 every fetched head packet with the committed set while decisions go on at the full rate with the
 set in force. When the recompute ends, every slice switches to the committed set in one cycle,
@@ -861,7 +954,7 @@ The switch changes the slice state as follows:
   its head packet from the new costs, exactly as after a decision. S, D and V are not changed by
   the switch itself.
 * The tiers of the decision that starts in cycle w + 1 are taken from the buckets by the Tiers
-  rule with the new COMMIT_RATE (zero or not) and PEAK_RATE.UNLIMITED.
+  rule with the new COMMIT_RATE and COMMIT_INV_RATE (zero or not) and PEAK_RATE.UNLIMITED.
 
 A recompute runs from its start cycle s to its switch cycle w. A COMMIT write whose cycle a + 1
 falls in that range neither cancels nor delays it. The running recompute ends with the switch to
@@ -1147,12 +1240,13 @@ are Q12.12 in bytes per period of 8 cycles and depths are in bytes.
      - COMMIT_INV_RATE
      - RW
      - 0
-     - [15:0] committed cycles per byte in units of 1/256 cycle (2^23 / COMMIT_RATE)
+     - [23:0] committed cycles per byte in units of 2^-15 cycle, round(2^30 / COMMIT_RATE)
    * - 0x08
      - COMMIT_RATE
      - RW
      - 0
-     - [23:0] committed rate, 0 disables the committed tier
+     - [23:0] committed rate in 2^-15 bytes per cycle, 0 disables the committed tier, nonzero
+       values from 128 to 1,024,000
    * - 0x0C
      - COMMIT_DEPTH
      - RW
@@ -1344,6 +1438,10 @@ value.
      - Refused value
    * - INV_WEIGHT
      - 0
+   * - COMMIT_RATE
+     - 1 to 127, below the lowest committed rate, and above 1,024,000, the line rate
+   * - COMMIT_INV_RATE
+     - Above 2^23 (8,388,608), the inverse of the lowest committed rate
    * - FLOW_QUANTUM, CLASS_QUANTUM
      - Below 9,216
    * - ALPHA_SHIFT
@@ -1392,6 +1490,7 @@ packet, so admission and reordering switch at the same packet.
    * - FLOW_QUANTUM
      - At each queue operation
    * - INV_WEIGHT, LINK_INV, COMMIT_INV_RATE, COMMIT_RATE zero or not, PEAK_RATE.UNLIMITED
+       (see Tiers for a zero COMMIT_INV_RATE)
      - From decision COMMIT_DECISIONS, for fetched packets too (see Changes at a commit)
    * - Rates and depths, CAP0_RATE.UNLIMITED and CAP1_RATE.UNLIMITED
      - At every refill from cycle a + 1 (see Changes at a commit)

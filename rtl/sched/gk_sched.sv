@@ -46,7 +46,9 @@ module gk_sched
 
   // Decision phase and time
   logic phase_b_q;
-  logic [VT_W-1:0] now_q, vtime_q;
+  logic [VT_W-1:0] vtime_q, vlow_q;
+  logic [TIME_W-1:0] now_q, now_lag_q;
+  logic [NUM_SLICES-1:0][TIME_W-1:0] now_lead_q;
 
   // Class pickers and requests
   logic [NUM_SLICES-1:0] want, pick;
@@ -65,7 +67,8 @@ module gk_sched
   gk_pkt_t [NUM_SLICES-1:0] popped;
   logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] head_count;
   gk_cand_t [NUM_SLICES-1:0] cand;
-  logic [NUM_SLICES-1:0][VT_W-1:0] leaf_s, leaf_f, leaf_d;
+  logic [NUM_SLICES-1:0][VT_W-1:0] leaf_s, leaf_f;
+  logic [NUM_SLICES-1:0][TIME_W-1:0] leaf_d;
 
   // Cost recompute after a commit, and the inverses in force
   logic [NUM_SLICES-1:0][FRONT_DEPTH-1:0][LEN_W-1:0] slot_len;
@@ -90,14 +93,18 @@ module gk_sched
   /* verilator lint_on UNUSEDSIGNAL */
   logic use_key, use_fb, decide, win_commit, go, go_q, work, work_q;
   logic [SLICE_W-1:0] win_slice;
-  logic [VT_W-1:0] win_t1, win_min_sc;
-  logic [NUM_GROUPS-1:0][VT_W-1:0] key_t1, fb_t1;
+  logic [VT_W-1:0] win_t1, win_t1_low, win_min_sc, win_min_low;
+  logic [NUM_GROUPS-1:0][VT_W-1:0] key_t1, fb_t1, key_t1_low, fb_t1_low;
 
   // Results of a decision, applied in the following cycle
   logic made_q, made_commit_q;
   logic [SLICE_W-1:0] made_slice_q;
   logic [  LEN_W-1:0] made_len_q;
-  logic [VT_W-1:0] made_t1_q, made_min_s_q, made_min_sc_q;
+  logic [VT_W-1:0] made_t1_q, made_min_s_q, made_min_sc_q, made_t1_low_q, made_min_low_q;
+
+  // V update and the raise of S that goes with it
+  logic v_update, v_keep_low, v_keep_high, v_case_low, v_case_mid;
+  gk_raise_t raise;
 
   // Cells decided and not yet sent
   logic [AHEAD_W-1:0] ahead_q, ahead_made;
@@ -112,9 +119,24 @@ module gk_sched
     if (!rst_ni) begin
       phase_b_q <= 1'b0;
       now_q     <= '0;
+      now_lag_q <= '0 - LAG;
     end else begin
       phase_b_q <= !phase_b_q;
       now_q     <= now_q + NOW_STEP;
+      now_lag_q <= now_lag_q + NOW_STEP;
+    end
+  end
+
+  // Keep now plus the lead limit of each slice under the inverse in force, so that the leaf
+  // tests the lead of D with one compare. The limit is a multiple of 9,216, so the product is
+  // two shifted copies of the inverse.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_lead_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        now_lead_q[s] <= now_q + NOW_STEP + lead_limit(force_inv_q[s].commit_inv_rate);
+      end
     end
   end
 
@@ -197,8 +219,10 @@ module gk_sched
           inv_weight: slice_cfg_i[s].inv_weight,
           commit_inv_rate: slice_cfg_i[s].commit_inv_rate
       };
+      // A slice without a committed inverse has no committed tier, so that a deadline always
+      // advances
       active_tier[s] = '{
-          rate_set: slice_cfg_i[s].commit.rate != '0,
+          rate_set: (slice_cfg_i[s].commit.rate != '0) && (slice_cfg_i[s].commit_inv_rate != '0),
           peak_unlimited: slice_cfg_i[s].peak_unlimited
       };
     end
@@ -289,9 +313,12 @@ module gk_sched
         .tier_i      (tier_i[s]),
         .vtime_i     (vtime_q),
         .now_i       (now_q),
+        .now_lead_i  (now_lead_q[s]),
+        .now_lag_i   (now_lag_q),
         .win_i       (leaf_win[s]),
         .win_commit_i(win_commit),
         .reload_i    (switch_set),
+        .raise_i     (raise),
         .cand_o      (cand[s]),
         .live_o      (live[s]),
         .s_o         (leaf_s[s]),
@@ -323,7 +350,7 @@ module gk_sched
               valid: c.fb_valid && c.fb_ready,
               ready: 1'b1,
               tier: 1'b1,
-              key: c.f,
+              key: finish_key(c.f),
               s: c.s,
               f: c.f,
               lcost: c.lcost,
@@ -395,20 +422,27 @@ module gk_sched
       .best_o   (final_fb)
   );
 
-  // Add every group's link cost to V alongside the compare, then select the winner's sum
+  // Add every group's link cost to V and to V - C alongside the compare, then select the
+  // winner's sums
   always_comb begin
     win_t1 = '0;
+    win_t1_low = '0;
     win_min_sc = '0;
+    win_min_low = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       key_t1[g] = vtime_q + cost_ext(group_key_q[g].lcost);
-      fb_t1[g]  = vtime_q + cost_ext(group_fb_q[g].lcost);
+      fb_t1[g] = vtime_q + cost_ext(group_fb_q[g].lcost);
+      key_t1_low[g] = vlow_q + cost_ext(group_key_q[g].lcost);
+      fb_t1_low[g] = vlow_q + cost_ext(group_fb_q[g].lcost);
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (use_key ? final_key_onehot[g] : final_fb_onehot[g]) begin
         win_t1 |= use_key ? key_t1[g] : fb_t1[g];
+        win_t1_low |= use_key ? key_t1_low[g] : fb_t1_low[g];
       end
       if (final_fb_onehot[g]) begin
         win_min_sc |= group_fb_q[g].s + MAX_COST;
+        win_min_low |= group_fb_q[g].s - MAX_COST;
       end
     end
   end
@@ -462,37 +496,73 @@ module gk_sched
   // Keep what the V update and the shaper need from the decision
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      made_q        <= 1'b0;
-      made_commit_q <= 1'b0;
-      made_slice_q  <= '0;
-      made_len_q    <= '0;
-      made_t1_q     <= '0;
-      made_min_s_q  <= '0;
-      made_min_sc_q <= '0;
+      made_q         <= 1'b0;
+      made_commit_q  <= 1'b0;
+      made_slice_q   <= '0;
+      made_len_q     <= '0;
+      made_t1_q      <= '0;
+      made_min_s_q   <= '0;
+      made_min_sc_q  <= '0;
+      made_t1_low_q  <= '0;
+      made_min_low_q <= '0;
     end else begin
       made_q <= decide;
       if (decide) begin
-        made_commit_q <= win_commit;
-        made_slice_q  <= win_slice;
-        made_len_q    <= winner.len;
-        made_t1_q     <= win_t1;
-        made_min_s_q  <= final_fb.s;
-        made_min_sc_q <= win_min_sc;
+        made_commit_q  <= win_commit;
+        made_slice_q   <= win_slice;
+        made_len_q     <= winner.len;
+        made_t1_q      <= win_t1;
+        made_min_s_q   <= final_fb.s;
+        made_min_sc_q  <= win_min_sc;
+        made_t1_low_q  <= win_t1_low;
+        made_min_low_q <= win_min_low;
       end
     end
   end
 
-  // Advance V after an excess decision, clamped to [min S, min S + C]
+  // Pick the case of the V update, every compare between registers
+  assign v_update = made_q && !made_commit_q;
+  assign v_case_low = vt_le(made_t1_q, made_min_s_q);
+  assign v_case_mid = vt_le(made_t1_q, made_min_sc_q);
+  assign v_keep_low = vt_le(made_min_s_q, vtime_q);
+  assign v_keep_high = vt_le(made_min_sc_q, vtime_q);
+
+  // Offer the leaves every bound that the new V - C can be, and the one that it is. A leaf
+  // compares its S with each bound in parallel, so that no compare waits for the new V.
+  always_comb begin
+    raise.sel = '0;
+    raise.bound[RAISE_KEEP] = vlow_q;
+    raise.bound[RAISE_MIN_LOW] = made_min_low_q;
+    raise.bound[RAISE_T1_LOW] = made_t1_low_q;
+    raise.bound[RAISE_MIN_S] = made_min_s_q;
+    if (v_update) begin
+      if (v_case_low) begin
+        raise.sel[v_keep_low?RAISE_KEEP : RAISE_MIN_LOW] = 1'b1;
+      end else if (v_case_mid) begin
+        raise.sel[RAISE_T1_LOW] = 1'b1;
+      end else begin
+        raise.sel[v_keep_high?RAISE_KEEP : RAISE_MIN_S] = 1'b1;
+      end
+    end
+    raise.floor = '0;
+    for (int r = 0; r < NUM_RAISE; r++) begin
+      raise.floor |= raise.sel[r] ? raise.bound[r] : '0;
+    end
+  end
+
+  // Advance V after an excess decision, clamped to [min S, min S + C], and keep V - C with it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vtime_q <= '0;
-    end else if (made_q && !made_commit_q) begin
-      if (vt_le(made_t1_q, made_min_s_q)) begin
-        vtime_q <= vt_le(made_min_s_q, vtime_q) ? vtime_q : made_min_s_q;
-      end else if (vt_le(made_t1_q, made_min_sc_q)) begin
+      vlow_q  <= '0 - MAX_COST;
+    end else if (v_update) begin
+      vlow_q <= raise.floor;
+      if (v_case_low) begin
+        vtime_q <= v_keep_low ? vtime_q : made_min_s_q;
+      end else if (v_case_mid) begin
         vtime_q <= made_t1_q;
       end else begin
-        vtime_q <= vt_le(made_min_sc_q, vtime_q) ? vtime_q : made_min_sc_q;
+        vtime_q <= v_keep_high ? vtime_q : made_min_sc_q;
       end
     end
   end
@@ -541,21 +611,30 @@ module gk_sched
   assign dec_valid_o = out_count_q != '0;
   assign dec_o = out_q[out_rd_q];
 
-  // Virtual times of live slices stay within the modular range. The check waits for the second
-  // cycle, because the winner's S moves one cycle before V does.
+  // Virtual times stay within the modular range. Every S is at or above V - C in every cycle.
+  // The upper bounds wait for the second cycle, because a winner's S moves one cycle before V.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_range
     logic [VT_W-1:0] s_off, f_off;
     assign s_off = leaf_s[s] - vtime_q + MAX_COST;
     assign f_off = leaf_f[s] - vtime_q + MAX_COST;
+    `GK_ASSERT(s_floor_a, !s_off[VT_W-1])
+    // F is compared only among eligible slices, which stay within 2C of each other
+    `GK_ASSERT(f_eligible_a,
+               !phase_b_q && cand[s].key_valid && cand[s].key_tier |-> f_off <= 2 * MAX_COST)
     `GK_ASSERT(s_range_a, phase_b_q && live[s] |-> s_off <= 2 * MAX_COST)
     `GK_ASSERT(f_range_a, phase_b_q && live[s] |-> f_off <= 3 * MAX_COST)
   end
 
-  // D never leads now by more than one committed cost
+  `GK_ASSERT(v_low_a, vlow_q == vtime_q - MAX_COST)
+
+  // D leads now by at most its lead limit and one committed cost, and falls behind it by less
+  // than the margin left in the modular range. Every inverse in force fits the committed cost.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_lead
-    logic [VT_W-1:0] lead;
+    logic [TIME_W-1:0] lead;
     assign lead = leaf_d[s] - now_q;
-    `GK_ASSERT(d_lead_a, lead[VT_W-1] || (lead <= MAX_COMMIT_COST + NOW_STEP))
+    `GK_ASSERT(d_lead_a, lead[TIME_W-1] || (lead <= MAX_LEAD))
+    `GK_ASSERT(d_lag_a, !lead[TIME_W-1] || (-lead <= LAG + 2 * NOW_STEP))
+    `GK_ASSERT(inv_range_a, force_inv_q[s].commit_inv_rate <= COMMIT_INV_W'(MAX_COMMIT_INV))
   end
 
   // Serve every decision slot while a slice is ready in a tier

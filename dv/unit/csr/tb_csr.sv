@@ -204,7 +204,7 @@ module tb_csr;
       end
       'h04: begin
         info.reset = 0;
-        info.mask  = 'hFFFF;
+        info.mask  = 'hFF_FFFF;
       end
       'h08, 'h10, 'h18, 'h20: begin
         info.reset = (offset == 'h08) ? 0 : 32'h8000_0000;
@@ -242,6 +242,8 @@ module tb_csr;
   function automatic bit slice_refused(int unsigned offset, logic [31:0] value);
     case (offset)
       'h00: return value[15:0] == 0;
+      'h04: return value[23:0] > 24'h80_0000;
+      'h08: return (value[23:0] != 0) && ((value[23:0] < 128) || (value[23:0] > 1_024_000));
       'h2C: return value[2:0] == 3'b100;
       'h28, 'h30: return value[15:0] > NUM_CELLS;
       default: return (offset >= 'h40) && (value[15:0] < MAX_PKT_BYTES);
@@ -273,7 +275,7 @@ module tb_csr;
   function automatic gk_slice_cfg_t model_slice(int unsigned s);
     gk_slice_cfg_t cfg;
     cfg.inv_weight      = model_regs[slice_addr(s, 'h00)][15:0];
-    cfg.commit_inv_rate = model_regs[slice_addr(s, 'h04)][15:0];
+    cfg.commit_inv_rate = model_regs[slice_addr(s, 'h04)][23:0];
     cfg.commit.rate     = model_regs[slice_addr(s, 'h08)][23:0];
     cfg.commit.depth    = model_regs[slice_addr(s, 'h0C)][19:0];
     cfg.peak.rate       = model_regs[slice_addr(s, 'h10)][23:0];

@@ -68,6 +68,7 @@ class gk_gps_checker;
   longint decisions;
   longint skipped_shaped;
   longint skipped_open;
+  longint skipped_reset;
   longint committed;
   longint settings_applied;
   longint commits_named;
@@ -91,8 +92,10 @@ class gk_gps_checker;
     reset();
   endfunction
 
-  // Restart the reference with nothing arrived, as after a reset of the block
+  // Restart the reference with nothing arrived, as after a reset of the block. First beats not
+  // yet applied are left out and counted.
   function void reset();
+    foreach (pending[i]) if (pending[i].dequeue) skipped_reset++;
     foreach (weight[s]) begin
       arrived[s] = 0.0;
       served[s] = 0.0;
@@ -391,10 +394,10 @@ class gk_gps_checker;
 
   // Figures of the check, with the skipped first beats by kind
   function string summary();
-    return $sformatf("%0d checks at %0d excess first beats, worst lag %0.0f bytes (slice %0d at %0d, %s fluid), %0d errors, %0d committed first beats, skipped: %0d shaped, %0d open",
+    return $sformatf("%0d checks at %0d excess first beats, worst lag %0.0f bytes (slice %0d at %0d, %s fluid), %0d errors, %0d committed first beats, skipped: %0d shaped, %0d open, %0d reset",
                      checks, dequeues, worst, worst_slice, worst_cycle,
                      worst_ahead > 0.0 ? "ahead of" : "behind", errors, committed, skipped_shaped,
-                     skipped_open);
+                     skipped_open, skipped_reset);
   endfunction
 endclass
 

@@ -1,5 +1,21 @@
 // Model bookkeeping types
 
+// Committed cost format: cycles per byte with 13 fraction bits in 22 bits, and the lowest
+// nonzero COMMIT_RATE that a write may set
+localparam int unsigned COMMIT_INV_BITS = 22;
+localparam int unsigned COMMIT_FRAC_BITS = 13;
+localparam int unsigned COMMIT_RATE_MIN = 128;
+
+// Lead of D over now that a committed win keeps, in 2^-13 cycle
+localparam longint COMMIT_LEAD_MAX = 64'sd1 << 33;
+
+// D after a committed win: the lead over now is limited, never clamped to now
+function automatic longint commit_deadline(longint deadline, longint now_fine, longint cost);
+  longint limit;
+  limit = now_fine + COMMIT_LEAD_MAX;
+  return (deadline < limit ? deadline : limit) + cost;
+endfunction
+
 typedef enum int {
   FATE_PENDING,
   FATE_DROPPED,
@@ -113,6 +129,8 @@ endclass
 // Active configuration captured by a commit
 class gk_cfg_snapshot;
   gk_slice_cfg_t slice[NUM_SLICES];
+  // COMMIT_INV_RATE as the register holds it, kept apart from the design's config struct
+  longint commit_inv[NUM_SLICES];
   gk_global_cfg_t global_cfg;
   longint effective;
   int unsigned generation;

@@ -20,6 +20,7 @@ class gk_ref_model;
 
   // Shadow configuration, the active set is kept as a history of commits
   gk_slice_cfg_t shadow_slice[NUM_SLICES];
+  longint shadow_commit_inv[NUM_SLICES];
   gk_global_cfg_t shadow_global;
   gk_cap_change cap_history[int unsigned][$];
   int unsigned cap_default;
@@ -71,6 +72,7 @@ class gk_ref_model;
     regs_to_shadow();
     snap = new();
     snap.slice = shadow_slice;
+    snap.commit_inv = shadow_commit_inv;
     snap.global_cfg = shadow_global;
     snap.effective = -1;
     snap.generation = 0;
@@ -194,6 +196,7 @@ class gk_ref_model;
     gk_boundary b;
     snap = new();
     snap.slice = shadow_slice;
+    snap.commit_inv = shadow_commit_inv;
     snap.global_cfg = shadow_global;
     snap.effective = cycle + commit_delay;
     snap.generation = history.size();

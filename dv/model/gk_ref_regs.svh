@@ -59,7 +59,8 @@
       o = (a - SLICE_BASE) % 16'h80;
       if (s >= NUM_SLICES) return 0;
       case (o)
-        OFS_INV_WEIGHT, OFS_COMMIT_INV_RATE, OFS_RESERVED, OFS_HELD_CAP: return 32'hffff;
+        OFS_INV_WEIGHT, OFS_RESERVED, OFS_HELD_CAP: return 32'hffff;
+        OFS_COMMIT_INV_RATE: return (32'h1 << COMMIT_INV_BITS) - 1;
         OFS_COMMIT_RATE: return 32'hff_ffff;
         OFS_COMMIT_DEPTH, OFS_PEAK_DEPTH, OFS_CAP0_DEPTH, OFS_CAP1_DEPTH: return 32'hf_ffff;
         OFS_PEAK_RATE, OFS_CAP0_RATE, OFS_CAP1_RATE: return 32'h80ff_ffff;
@@ -123,7 +124,7 @@
       int unsigned b;
       b = SLICE_BASE + s * 16'h80;
       shadow_slice[s].inv_weight = INV_W'(regs[b+OFS_INV_WEIGHT]);
-      shadow_slice[s].commit_inv_rate = INV_W'(regs[b+OFS_COMMIT_INV_RATE]);
+      shadow_commit_inv[s] = longint'(regs[b+OFS_COMMIT_INV_RATE]);
       shadow_slice[s].commit.rate = RATE_W'(regs[b+OFS_COMMIT_RATE]);
       shadow_slice[s].commit.depth = DEPTH_W'(regs[b+OFS_COMMIT_DEPTH]);
       shadow_slice[s].peak.rate = RATE_W'(regs[b+OFS_PEAK_RATE]);
@@ -157,6 +158,7 @@
         OFS_INV_WEIGHT: return v[15:0] == 0;
         OFS_ALPHA: return v[2:0] == 3'b100;
         OFS_RESERVED, OFS_HELD_CAP: return v[15:0] > NUM_CELLS;
+        OFS_COMMIT_RATE: return v[23:0] != 0 && v[23:0] < COMMIT_RATE_MIN;
         default: return o >= OFS_QUANTUM && v[15:0] < MIN_QUANTUM;
       endcase
     end

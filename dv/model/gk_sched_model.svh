@@ -193,9 +193,9 @@ class gk_sched_model;
     return longint'(bytes) * longint'(cfg.slice[s].inv_weight);
   endfunction
 
-  // Committed cost in 1/256 cycle
+  // Committed cost in 2^-13 cycle
   function longint commit_cost(int unsigned s, int unsigned bytes);
-    return longint'(bytes) * longint'(cfg.slice[s].commit_inv_rate);
+    return longint'(bytes) * cfg.commit_inv[s];
   endfunction
 
   // Committed key of the head packet
@@ -215,7 +215,7 @@ class gk_sched_model;
     int c;
 
     refill(now);
-    now_fine = now * 256;
+    now_fine = now << COMMIT_FRAC_BITS;
 
     // tier membership, S and D catch up with V and now while outside
     foreach (slices[s]) begin
@@ -296,7 +296,7 @@ class gk_sched_model;
     vtime_prev = vtime;
     if (best_commit) begin
       x.commit_tokens -= longint'(p.bytes) << RATE_FRAC_W;
-      x.deadline = (x.deadline <= now_fine ? x.deadline : now_fine) + commit_cost(best, p.bytes);
+      x.deadline = commit_deadline(x.deadline, now_fine, commit_cost(best, p.bytes));
       x.committed_bytes += p.bytes;
     end else begin
       longint next_v;

@@ -131,7 +131,7 @@ class gk_sched_replay;
   endfunction
 
   function longint commit_cost(int unsigned s, int unsigned bytes);
-    return longint'(bytes) * longint'(cfg.slice[s].commit_inv_rate);
+    return longint'(bytes) * cfg.commit_inv[s];
   endfunction
 
   // Refill every bucket for each multiple of 8 up to the given cycle
@@ -211,7 +211,7 @@ class gk_sched_replay;
     a = p.slice;
     in_commit = new[num];
     in_excess = new[num];
-    now_fine = p.decision_cycle * 256;
+    now_fine = p.decision_cycle << COMMIT_FRAC_BITS;
     // contents at the start of the decision's first cycle, refills up to the cycle before
     refill(p.decision_cycle - 1);
 
@@ -289,7 +289,7 @@ class gk_sched_replay;
     v_lag = vtime;
     if (in_commit[a]) begin
       tokens[a] -= longint'(p.bytes) << RATE_FRAC_W;
-      deadline[a] = (deadline[a] <= now_fine ? deadline[a] : now_fine) + commit_cost(a, p.bytes);
+      deadline[a] = commit_deadline(deadline[a], now_fine, commit_cost(a, p.bytes));
     end else begin
       longint t;
       start[a] = finish[a];
@@ -426,7 +426,7 @@ class gk_sched_replay;
                      tokens_min >>> RATE_FRAC_W);
   endfunction
 
-  // First decisions that no rule gives, with the committed keys in 1/256 cycle from now
+  // First decisions that no rule gives, with the committed keys in 2^-13 cycle from now
   function void print_mismatches(int unsigned limit, string prefix);
     int unsigned n;
     n = 0;

@@ -980,7 +980,7 @@ module tb_model;
     // slice 0 committed 8 bytes per cycle, 64 bytes per period
     cfg.slice[0].commit.rate = 24'(64 * 4096);
     cfg.slice[0].commit.depth = 20'd16384;
-    cfg.slice[0].commit_inv_rate = 16'(256 / 8);
+    cfg.commit_inv[0] = (longint'(1) << COMMIT_FRAC_BITS) / 8;
     cfg.slice[1].inv_weight = 16;
     sched = new(cfg);
     g = new(2);

@@ -566,7 +566,8 @@
     // Values near the range limits, with random ones between
     function bit [31:0] edge_value();
       bit [31:0] values[] = '{0, 1, 3, 4, 7, NUM_CELLS, NUM_CELLS + 1, NUM_FLOWS - 1, NUM_FLOWS,
-                              9215, 9216, 32'h100, 32'h40, 32'hFFFF, 32'h1_0000, 32'hFFFF_FFFF};
+                              9215, 9216, 32'h100, 32'h40, 32'hFFFF, 32'h1_0000, 32'hFFFF_FFFF,
+                              COMMIT_RATE_MIN - 1, COMMIT_RATE_MIN, 32'h3F_FFFF, 32'h40_0000};
       if ($urandom_range(3) == 0) return $urandom;
       return values[$urandom_range(values.size() - 1)];
     endfunction
@@ -612,6 +613,45 @@
       regs.write(regs.slice_addr(0, S_PEAK_RATE), 32'hFFFF_FFFF);
       regs.check(regs.slice_addr(0, S_PEAK_RATE), 32'h80FF_FFFF, "PEAK_RATE written as all ones");
       regs.write(regs.slice_addr(0, S_PEAK_RATE), 32'h8000_0000);
+    endtask
+
+    // A nonzero COMMIT_RATE below the lowest committed rate is refused and the value kept
+    task commit_rate_floor();
+      bit [15:0] rate;
+      bit [15:0] inv;
+      gk_apb_txn t;
+      int unsigned refused[] = '{1, 64, 127};
+      progress($sformatf("COMMIT_RATE floor of %0d", COMMIT_RATE_MIN));
+      rate = regs.slice_addr(1, S_COMMIT_RATE);
+      inv = regs.slice_addr(1, S_COMMIT_INV_RATE);
+
+      // Lowest rate and zero are taken, lower nonzero rates refused
+      regs.write(rate, COMMIT_RATE_MIN);
+      regs.check(rate, COMMIT_RATE_MIN, "COMMIT_RATE written as the lowest rate");
+      foreach (refused[i]) regs.write(rate, refused[i], 1);
+      regs.check(rate, COMMIT_RATE_MIN, "COMMIT_RATE after refused writes below the floor");
+      regs.write(rate, 0);
+      regs.check(rate, 0, "COMMIT_RATE written as 0");
+      regs.write(rate, COMMIT_RATE_MIN - 1, 1);
+      regs.check(rate, 0, "COMMIT_RATE after a refused write from 0");
+      regs.write(rate, COMMIT_RATE_MIN + 1);
+      regs.check(rate, COMMIT_RATE_MIN + 1, "COMMIT_RATE written just above the floor");
+
+      // The floor applies to the value after the strobe merge
+      regs.write(rate, 32'h0001_007F);
+      t = env.apb.post(1, rate, 32'h0000_0000, 4'b0100);
+      wait (t.done);
+      if (!t.slverr) gk_log::error("COMMIT_RATE merged to 127 through strobe 0100 was taken");
+      regs.check(rate, 32'h0001_007F, "COMMIT_RATE after a refused merge");
+      t = env.apb.post(1, rate, 32'h0000_0080, 4'b0001);
+      wait (t.done);
+      if (t.slverr) gk_log::error("COMMIT_RATE merged to 65,664 through strobe 0001 was refused");
+
+      // COMMIT_INV_RATE holds 22 bits
+      regs.write(inv, 32'hFFFF_FFFF);
+      regs.check(inv, (32'h1 << COMMIT_INV_BITS) - 1, "COMMIT_INV_RATE written as all ones");
+      regs.write(inv, 0);
+      regs.write(rate, 0);
     endtask
 
     task wait_states();
@@ -746,6 +786,7 @@
       end
       progress("holes and mapped words read");
       strobe_merges();
+      commit_rate_floor();
       wait_states();
       cap_window();
       cap_busy_setups();

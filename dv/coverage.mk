@@ -19,7 +19,7 @@ COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(TB_ORDERED))
 # and is a known issue at the default build.
 # The data of a failing test is never merged, so running them would only cost time.
 COV_SKIP_TESTS ?= uc2_guarantee guarantee_full_2 guarantee_full_8 guarantee_fit_2 guarantee_fit_8 \
-                  uc3_share uc4_reorder
+                  guarantee_fit_low uc3_share uc4_reorder
 COV_BUILD ?= small
 COV_DEFS := $(BUILD_DEFS_$(COV_BUILD))
 COV_TOP_JOBS ?= 4

@@ -223,8 +223,8 @@ The changes that carry the arrival-side settings with each packet, apply the dep
 settings at a decision, make the tiers exact, limit the decided cells to 72, keep S through a
 committed visit and define the fluid reference were reviewed from the requirements and this
 specification alone, by a reviewer who had no part in them. The cases were worked by hand and
-none was simulated. R17, R18 and R21 are fixed, and each open one is listed in README's known
-issues.
+none was simulated. R17, R18 and R21 to R24 are fixed, and each open one is listed in README's
+known issues.
 
 .. list-table::
    :header-rows: 1
@@ -288,19 +288,29 @@ issues.
        descriptor in front of classification and the release of held packets, so a backlog can
        start up to about 70 cycles early in the reference.
      - Minor
-     - Open. Define arrival from port events only and state the remaining error.
-     - None yet
+     - Fixed. The arrival is placed from port events alone: ``tlast`` + 26 plus the wait of the
+       packet's decision slot, the arrival of the packet whose classification releases a held
+       one, or the tick edge of the timeout. The specification states the remaining error, a
+       join up to about 70 cycles early (about 2,200 bytes of work at the line rate), and does
+       not widen the bound for it (Fluid reference in the interface specification).
+     - Scoreboard GPS check of every top-level test; ``make tb-uc3_share``
    * - R23
      - The fluid reference skips the use case 3 check while any slice has a committed rate or a
        limited peak or cap, while the paragraph before it describes a check under shaping with a
        looser error than the requirement's tolerance.
      - Minor
-     - Open. Keep one of the two rules.
-     - None yet
+     - Fixed. The skip is kept. The check is left out while any slice is shaped, and the
+       replay of the committed bucket is no longer described. A packet sent on a committed
+       decision leaves the reference as neither service nor work only in a bench that sees
+       the tier of each decision.
+     - Scoreboard GPS check of every top-level test, which prints the count of first beats
+       left out by each kind (shaped, open, reset)
    * - R24
      - CLASS_QUANTUM and FLOW_QUANTUM act when packets are fetched, which no port shows, so the
        order among the flows and classes 2 to 7 of one slice cannot be predicted.
      - Minor
-     - Open. State that this order is free apart from the order within a flow and the priority of
-       classes 0 and 1.
-     - None yet
+     - Fixed. The Fluid reference states that this order is free at the ports apart from the
+       order within a flow and the priority of classes 0 and 1. The reference measures each
+       slice as a whole, and the scoreboard matches every packet against the head of its own
+       flow only. The priority of classes 0 and 1 is not checked at the ports.
+     - Scoreboard flow-order check of every top-level test

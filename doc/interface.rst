@@ -915,26 +915,48 @@ among the others in the same way. The weights of a commit apply in the reference
 decision as in the scheduler, decision COMMIT_DECISIONS read after the switch (see Changes at a
 commit).
 
-A packet arrives at the reference in the cycle in which the reorder engine releases it
-(``tlast`` + 26 for a packet that is not held). A slice is backlogged in the reference while the
-bytes that arrived exceed its fluid service. A slice that becomes backlogged joins with its
-fluid service as it was, so it gets no credit for the time it was idle and shares only in work
-done after it joined. A first beat and an arrival in the same cycle are applied first beat first.
+A packet arrives at the reference in a cycle that is placed from port events alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Packet
+     - Arrival at the reference
+   * - Released by its own classification
+     - ``tlast`` + 26 + (t_k − q_k), where slot k is the packet's decision slot (see Commit
+       under Admission), so ``tlast`` + 26 without a commit
+   * - Held, released by the classification of another packet
+     - The arrival of that packet
+   * - Held, released by a hole timeout
+     - The tick edge at which the timeout is due (see Hole timeout)
+
+The design releases a packet later than that. Its classification follows the issue of its
+descriptor, 1 to 70 cycles after the descriptor arrives, and a timer event is issued about
+4 + 8n cycles after its tick edge. A slice can therefore join the reference up to about 70 cycles
+before the scheduler can serve it, and gain there its share of the work done in those cycles,
+about 2,200 bytes at the line rate. The bound below is not widened for this error.
+
+A slice is backlogged in the reference while the bytes that arrived exceed its fluid service. A
+slice that becomes backlogged joins with its fluid service as it was, so it gets no credit for
+the time it was idle and shares only in work done after it joined. A first beat and an arrival
+in the same cycle are applied first beat first.
 
 The service of a slice is the length of each of its packets sent on an excess decision, counted
 in full at the packet's first beat. At every such first beat, after the work is shared, each
 slice that had a released packet waiting or starting in that cycle is compared, and its service
 must lie within 2 × 9,216 = 18,432 bytes of its fluid service, in either direction.
 
-A packet sent on a committed decision leaves its slice's backlog in the reference at its first
-beat and is neither service nor work. Its slice stays backlogged there while it has other
-packets. Time in the committed tier therefore takes no work in the reference, so a slice neither
-earns nor loses excess share by holding committed credit. The tier of a decision is not seen
-at the ports. To check the excess share with a committed rate set, you replay the committed
-bucket over the first beats by the Tiers and Shaper rules and count a first beat as committed
-when that bucket held tokens. The decision comes before the first beat, so near a hand-over the
-replay can put a packet in the wrong tier. The error stays within a few packets, because the
-replayed bucket gains and loses tokens at the same rate as the real one.
+The reference measures each slice as a whole. The order among the flows of one slice, and among
+its classes 2 to 7, is free at the ports apart from the order of the packets within a flow and
+the priority of classes 0 and 1 (see Class picker and Queues), because CLASS_QUANTUM and
+FLOW_QUANTUM act when packets are fetched. A check at the ports therefore accepts any such order.
+
+While any slice is shaped, the check is left out, because the tier of a decision and a slice
+held back by its peak or cap bucket are not seen at the ports. A bench that sees the tier of
+every decision takes a packet sent on a committed decision out of its slice's backlog at its
+first beat, as neither service nor work. Time in the committed tier then takes no work in the
+reference, so a slice neither earns nor loses excess share by holding committed credit.
 
 The reference is restarted with every service equal to its fluid service at reset. The check is
 left out, and the test prints the count of each kind, for these first beats:
@@ -947,12 +969,14 @@ left out, and the test prints the count of each kind, for these first beats:
      - Rule
    * - Shaped
      - Any slice has COMMIT_RATE other than zero, or PEAK_RATE, CAP0_RATE or CAP1_RATE without
-       UNLIMITED, because the tier of a decision and a slice held back by its peak or cap bucket
-       are not seen at the ports. The reference pauses and restarts from the decision at which
-       the commit that ends this takes effect.
+       UNLIMITED. The reference pauses and restarts from the decision at which the commit that
+       ends this takes effect.
    * - Open
      - The packet's outcome is left open by the reorder rules (sent or dropped), so it never
        arrived at the reference. Its bytes are neither service nor work.
+   * - Reset
+     - A reset restarts the reference before the first beat is applied. These are the last
+       first beat before the reset and those still waiting for COMMIT_DECISIONS to name a switch.
 
 The committed guarantee is measured over the first beats of a slice's packets. A window of
 65,536 cycles is checked when it lies inside one backlogged period of the slice, which runs from

@@ -1,10 +1,19 @@
 // Model bookkeeping types
 
-// Committed cost format: cycles per byte with 13 fraction bits in 22 bits, and the lowest
-// nonzero COMMIT_RATE that a write may set
+// Committed cost format: cycles per byte with 13 fraction bits in 22 bits. COMMIT_RATE counts
+// 2^-15 bytes per cycle, and a write may set no nonzero rate below the lowest one, nor an
+// inverse above that of the lowest rate.
 localparam int unsigned COMMIT_INV_BITS = 22;
 localparam int unsigned COMMIT_FRAC_BITS = 13;
 localparam int unsigned COMMIT_RATE_MIN = 128;
+localparam int unsigned COMMIT_INV_MAX = (1 << (15 + COMMIT_FRAC_BITS)) / COMMIT_RATE_MIN;
+
+// COMMIT_INV_RATE for a COMMIT_RATE field, round(2^28 / rate)
+function automatic int unsigned commit_inv_for(int unsigned rate);
+  longint one;
+  one = longint'(1) << (15 + COMMIT_FRAC_BITS);
+  return rate == 0 ? 0 : int'((one + rate / 2) / rate);
+endfunction
 
 // Lead of D over now that a committed win keeps, in 2^-13 cycle
 localparam longint COMMIT_LEAD_MAX = 64'sd1 << 33;

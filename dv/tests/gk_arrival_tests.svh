@@ -567,7 +567,8 @@
     function bit [31:0] edge_value();
       bit [31:0] values[] = '{0, 1, 3, 4, 7, NUM_CELLS, NUM_CELLS + 1, NUM_FLOWS - 1, NUM_FLOWS,
                               9215, 9216, 32'h100, 32'h40, 32'hFFFF, 32'h1_0000, 32'hFFFF_FFFF,
-                              COMMIT_RATE_MIN - 1, COMMIT_RATE_MIN, 32'h3F_FFFF, 32'h40_0000};
+                              COMMIT_RATE_MIN - 1, COMMIT_RATE_MIN, COMMIT_INV_MAX,
+                              COMMIT_INV_MAX + 1, 32'h3F_FFFF};
       if ($urandom_range(3) == 0) return $urandom;
       return values[$urandom_range(values.size() - 1)];
     endfunction
@@ -647,9 +648,17 @@
       wait (t.done);
       if (t.slverr) gk_log::error("COMMIT_RATE merged to 65,664 through strobe 0001 was refused");
 
-      // COMMIT_INV_RATE holds 22 bits
-      regs.write(inv, 32'hFFFF_FFFF);
-      regs.check(inv, (32'h1 << COMMIT_INV_BITS) - 1, "COMMIT_INV_RATE written as all ones");
+      // COMMIT_INV_RATE holds 22 bits and refuses an inverse above that of the lowest rate
+      regs.write(inv, COMMIT_INV_MAX);
+      regs.check(inv, COMMIT_INV_MAX, "COMMIT_INV_RATE written as the inverse of the lowest rate");
+      regs.write(inv, COMMIT_INV_MAX + 1, 1);
+      regs.write(inv, 32'hFFFF_FFFF, 1);
+      regs.check(inv, COMMIT_INV_MAX, "COMMIT_INV_RATE after refused writes above the limit");
+      t = env.apb.post(1, inv, 32'h0000_0001, 4'b0001);
+      wait (t.done);
+      if (!t.slverr) gk_log::error("COMMIT_INV_RATE merged above the limit was taken");
+      regs.write(inv, 32'hFFC0_0010);
+      regs.check(inv, 16, "COMMIT_INV_RATE written with bits above 21 set");
       regs.write(inv, 0);
       regs.write(rate, 0);
     endtask

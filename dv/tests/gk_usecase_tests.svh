@@ -270,18 +270,13 @@
       return inv > 65535 ? 65535 : inv;
     endfunction
 
-    // COMMIT_INV_RATE for a COMMIT_RATE field: round(2^28 / rate), cycles per byte in 2^-13
-    static function int unsigned commit_inv_rate(int unsigned rate);
-      return rate == 0 ? 0 : int'((longint'(1) << 28) + rate / 2) / rate;
-    endfunction
-
     task set_commit(int unsigned s, real gbps, int unsigned depth);
       set_commit_field(s, rate_field(gbps), depth);
     endtask
 
     task set_commit_field(int unsigned s, int unsigned rate, int unsigned depth);
       regs.slice_write(s, S_COMMIT_RATE, rate);
-      regs.slice_write(s, S_COMMIT_INV_RATE, commit_inv_rate(rate));
+      regs.slice_write(s, S_COMMIT_INV_RATE, commit_inv_for(rate));
       regs.slice_write(s, S_COMMIT_DEPTH, depth);
     endtask
 
@@ -1516,7 +1511,7 @@
       // Configure the committed slice at depth 0 with its own reservation, the rest flood
       flood_slices = NUM_SLICES - FIRST_FLOOD < 16 ? NUM_SLICES - FIRST_FLOOD : 16;
       regs.slice_write(COMMITTED, S_COMMIT_RATE, RATE_FIELD);
-      regs.slice_write(COMMITTED, S_COMMIT_INV_RATE, commit_inv_rate(RATE_FIELD));
+      regs.slice_write(COMMITTED, S_COMMIT_INV_RATE, commit_inv_for(RATE_FIELD));
       regs.slice_write(COMMITTED, S_COMMIT_DEPTH, 0);
       regs.slice_write(COMMITTED, S_RESERVED_CELLS, NUM_CELLS / 4);
       regs.commit();

@@ -1,27 +1,26 @@
 // Model bookkeeping types
 
-// Committed cost format: cycles per byte with 13 fraction bits in 22 bits. COMMIT_RATE counts
-// 2^-15 bytes per cycle, and a write may set no nonzero rate below the lowest one, nor an
-// inverse above that of the lowest rate.
-localparam int unsigned COMMIT_INV_BITS = 22;
-localparam int unsigned COMMIT_FRAC_BITS = 13;
+// Committed cost format: cycles per byte with 15 fraction bits in 24 bits. COMMIT_RATE counts
+// 2^-15 bytes per cycle, and a nonzero rate must lie from the lowest rate to the line rate.
+localparam int unsigned COMMIT_INV_BITS = 24;
+localparam int unsigned COMMIT_FRAC_BITS = 15;
 localparam int unsigned COMMIT_RATE_MIN = 128;
+localparam int unsigned COMMIT_RATE_MAX = 1_024_000;
 localparam int unsigned COMMIT_INV_MAX = (1 << (15 + COMMIT_FRAC_BITS)) / COMMIT_RATE_MIN;
 
-// COMMIT_INV_RATE for a COMMIT_RATE field, round(2^28 / rate)
+// COMMIT_INV_RATE for a COMMIT_RATE field, round(2^30 / rate)
 function automatic int unsigned commit_inv_for(int unsigned rate);
   longint one;
   one = longint'(1) << (15 + COMMIT_FRAC_BITS);
   return rate == 0 ? 0 : int'((one + rate / 2) / rate);
 endfunction
 
-// Lead of D over now that a committed win keeps, in 2^-13 cycle
-localparam longint COMMIT_LEAD_MAX = 64'sd1 << 33;
-
-// D after a committed win: the lead over now is limited, never clamped to now
-function automatic longint commit_deadline(longint deadline, longint now_fine, longint cost);
+// D after a committed win. D may lead now by one maximum committed cost of the slice before the
+// cost is added, and is never cut back to now.
+function automatic longint commit_deadline(longint deadline, longint now_fine, longint inv,
+                                           longint cost);
   longint limit;
-  limit = now_fine + COMMIT_LEAD_MAX;
+  limit = now_fine + longint'(MAX_PKT_BYTES) * inv;
   return (deadline < limit ? deadline : limit) + cost;
 endfunction
 

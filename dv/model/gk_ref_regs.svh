@@ -158,7 +158,8 @@
         OFS_INV_WEIGHT: return v[15:0] == 0;
         OFS_ALPHA: return v[2:0] == 3'b100;
         OFS_RESERVED, OFS_HELD_CAP: return v[15:0] > NUM_CELLS;
-        OFS_COMMIT_RATE: return v[23:0] != 0 && v[23:0] < COMMIT_RATE_MIN;
+        OFS_COMMIT_RATE: return v[23:0] != 0 && (v[23:0] < COMMIT_RATE_MIN ||
+                                                 v[23:0] > COMMIT_RATE_MAX);
         OFS_COMMIT_INV_RATE: return v > COMMIT_INV_MAX;
         default: return o >= OFS_QUANTUM && v[15:0] < MIN_QUANTUM;
       endcase

@@ -193,7 +193,7 @@ class gk_sched_model;
     return longint'(bytes) * longint'(cfg.slice[s].inv_weight);
   endfunction
 
-  // Committed cost in 2^-13 cycle
+  // Committed cost in 2^-15 cycle
   function longint commit_cost(int unsigned s, int unsigned bytes);
     return longint'(bytes) * cfg.commit_inv[s];
   endfunction
@@ -296,7 +296,8 @@ class gk_sched_model;
     vtime_prev = vtime;
     if (best_commit) begin
       x.commit_tokens -= longint'(p.bytes) << RATE_FRAC_W;
-      x.deadline = commit_deadline(x.deadline, now_fine, commit_cost(best, p.bytes));
+      x.deadline = commit_deadline(x.deadline, now_fine, cfg.commit_inv[best],
+                                   commit_cost(best, p.bytes));
       x.committed_bytes += p.bytes;
     end else begin
       longint next_v;

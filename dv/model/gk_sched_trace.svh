@@ -289,7 +289,8 @@ class gk_sched_replay;
     v_lag = vtime;
     if (in_commit[a]) begin
       tokens[a] -= longint'(p.bytes) << RATE_FRAC_W;
-      deadline[a] = commit_deadline(deadline[a], now_fine, commit_cost(a, p.bytes));
+      deadline[a] = commit_deadline(deadline[a], now_fine, cfg.commit_inv[a],
+                                    commit_cost(a, p.bytes));
     end else begin
       longint t;
       start[a] = finish[a];
@@ -426,7 +427,7 @@ class gk_sched_replay;
                      tokens_min >>> RATE_FRAC_W);
   endfunction
 
-  // First decisions that no rule gives, with the committed keys in 2^-13 cycle from now
+  // First decisions that no rule gives, with the committed keys in 2^-15 cycle from now
   function void print_mismatches(int unsigned limit, string prefix);
     int unsigned n;
     n = 0;

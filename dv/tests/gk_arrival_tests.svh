@@ -567,8 +567,8 @@
     function bit [31:0] edge_value();
       bit [31:0] values[] = '{0, 1, 3, 4, 7, NUM_CELLS, NUM_CELLS + 1, NUM_FLOWS - 1, NUM_FLOWS,
                               9215, 9216, 32'h100, 32'h40, 32'hFFFF, 32'h1_0000, 32'hFFFF_FFFF,
-                              COMMIT_RATE_MIN - 1, COMMIT_RATE_MIN, COMMIT_INV_MAX,
-                              COMMIT_INV_MAX + 1, 32'h3F_FFFF};
+                              COMMIT_RATE_MIN - 1, COMMIT_RATE_MIN, COMMIT_RATE_MAX,
+                              COMMIT_RATE_MAX + 1, COMMIT_INV_MAX, COMMIT_INV_MAX + 1};
       if ($urandom_range(3) == 0) return $urandom;
       return values[$urandom_range(values.size() - 1)];
     endfunction
@@ -616,13 +616,14 @@
       regs.write(regs.slice_addr(0, S_PEAK_RATE), 32'h8000_0000);
     endtask
 
-    // A nonzero COMMIT_RATE below the lowest committed rate is refused and the value kept
+    // A nonzero COMMIT_RATE outside the lowest committed rate and the line rate is refused and
+    // the value kept
     task commit_rate_floor();
       bit [15:0] rate;
       bit [15:0] inv;
       gk_apb_txn t;
       int unsigned refused[] = '{1, 64, 127};
-      progress($sformatf("COMMIT_RATE floor of %0d", COMMIT_RATE_MIN));
+      progress($sformatf("COMMIT_RATE range %0d to %0d", COMMIT_RATE_MIN, COMMIT_RATE_MAX));
       rate = regs.slice_addr(1, S_COMMIT_RATE);
       inv = regs.slice_addr(1, S_COMMIT_INV_RATE);
 
@@ -638,6 +639,13 @@
       regs.write(rate, COMMIT_RATE_MIN + 1);
       regs.check(rate, COMMIT_RATE_MIN + 1, "COMMIT_RATE written just above the floor");
 
+      // Line rate is taken, higher rates refused
+      regs.write(rate, COMMIT_RATE_MAX);
+      regs.check(rate, COMMIT_RATE_MAX, "COMMIT_RATE written as the line rate");
+      regs.write(rate, COMMIT_RATE_MAX + 1, 1);
+      regs.write(rate, 32'hFF_FFFF, 1);
+      regs.check(rate, COMMIT_RATE_MAX, "COMMIT_RATE after refused writes above the line rate");
+
       // The floor applies to the value after the strobe merge
       regs.write(rate, 32'h0001_007F);
       t = env.apb.post(1, rate, 32'h0000_0000, 4'b0100);
@@ -648,7 +656,7 @@
       wait (t.done);
       if (t.slverr) gk_log::error("COMMIT_RATE merged to 65,664 through strobe 0001 was refused");
 
-      // COMMIT_INV_RATE holds 22 bits and refuses an inverse above that of the lowest rate
+      // COMMIT_INV_RATE holds 24 bits and refuses an inverse above that of the lowest rate
       regs.write(inv, COMMIT_INV_MAX);
       regs.check(inv, COMMIT_INV_MAX, "COMMIT_INV_RATE written as the inverse of the lowest rate");
       regs.write(inv, COMMIT_INV_MAX + 1, 1);
@@ -657,8 +665,8 @@
       t = env.apb.post(1, inv, 32'h0000_0001, 4'b0001);
       wait (t.done);
       if (!t.slverr) gk_log::error("COMMIT_INV_RATE merged above the limit was taken");
-      regs.write(inv, 32'hFFC0_0010);
-      regs.check(inv, 16, "COMMIT_INV_RATE written with bits above 21 set");
+      regs.write(inv, 32'hFF00_0010);
+      regs.check(inv, 16, "COMMIT_INV_RATE written with bits above 23 set");
       regs.write(inv, 0);
       regs.write(rate, 0);
     endtask

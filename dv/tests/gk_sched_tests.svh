@@ -10,8 +10,7 @@
     real link_gbps = 100.0;
     bit low_slice;
     localparam int unsigned DEEP_BYTES = 20'hF_FFFF;
-    localparam int unsigned FILL_RATE = 24'h80_0000;
-    localparam longint FILL_CYCLES = 6000;
+    localparam longint FILL_CYCLES = 36000;
 
     virtual task body();
       real gbps;
@@ -27,10 +26,10 @@
       start_test();
       low = 1 + committed;
 
-      // Fill the low slice's deep bucket at a high rate before any traffic, because a change of
-      // rate or depth keeps the tokens and the lowest rate would take years to fill it
+      // Fill the low slice's deep bucket at the line rate before any traffic, because a change
+      // of rate or depth keeps the tokens and the lowest rate would take 2^28 cycles to fill it
       if (low_slice) begin
-        set_commit_field(low, FILL_RATE, DEEP_BYTES);
+        set_commit_field(low, COMMIT_RATE_MAX, DEEP_BYTES);
         regs.commit();
         env.wait_cycles(FILL_CYCLES);
         progress($sformatf("slice %0d committed bucket filled to %0d bytes", low, DEEP_BYTES));

@@ -15,13 +15,18 @@ function automatic int unsigned commit_inv_for(int unsigned rate);
   return rate == 0 ? 0 : int'((one + rate / 2) / rate);
 endfunction
 
-// D after a committed win. D may lead now by one maximum committed cost of the slice before the
-// cost is added, and is never cut back to now.
+// Lag of D behind now that the odd-cycle updates and a committed win allow, in 2^-15 cycle
+localparam longint COMMIT_LAG = 64'sd1 << 35;
+
+// D after a committed win. D is held within [now - LAG, now + one maximum committed cost of the
+// slice] before the cost is added, so it is never cut back to now.
 function automatic longint commit_deadline(longint deadline, longint now_fine, longint inv,
                                            longint cost);
-  longint limit;
-  limit = now_fine + longint'(MAX_PKT_BYTES) * inv;
-  return (deadline < limit ? deadline : limit) + cost;
+  longint lead;
+  longint held;
+  lead = now_fine + longint'(MAX_PKT_BYTES) * inv;
+  held = deadline < now_fine - COMMIT_LAG ? now_fine - COMMIT_LAG : deadline;
+  return (held < lead ? held : lead) + cost;
 endfunction
 
 typedef enum int {

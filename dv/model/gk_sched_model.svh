@@ -186,7 +186,7 @@ class gk_sched_model;
   endfunction
 
   function bit commit_credit(int unsigned s);
-    return cfg.slice[s].commit.rate != 0 && slices[s].commit_tokens > 0;
+    return cfg.slice[s].commit.rate != 0 && cfg.commit_inv[s] != 0 && slices[s].commit_tokens > 0;
   endfunction
 
   function longint cost(int unsigned s, int unsigned bytes);
@@ -229,6 +229,7 @@ class gk_sched_model;
       end
       if (!x.in_excess && x.start < vtime) x.start = vtime;
       if (!x.in_commit && x.deadline < now_fine) x.deadline = now_fine;
+      else if (x.deadline < now_fine - COMMIT_LAG) x.deadline = now_fine - COMMIT_LAG;
       if (x.in_excess || x.in_commit) x.finish = x.start + cost(s, head_bytes(s));
     end
 

@@ -224,9 +224,11 @@ class gk_sched_replay;
         late_heads++;
       end
       if (!head[s] || !was_head[s]) if (start[s] < vtime) start[s] = vtime;
-      in_commit[s] = head[s] && cfg.slice[s].commit.rate != 0 && tokens[s] > 0;
+      in_commit[s] = head[s] && cfg.slice[s].commit.rate != 0 && cfg.commit_inv[s] != 0 &&
+                     tokens[s] > 0;
       in_excess[s] = head[s] && !in_commit[s];
       if (!in_commit[s] && deadline[s] < now_fine) deadline[s] = now_fine;
+      else if (deadline[s] < now_fine - COMMIT_LAG) deadline[s] = now_fine - COMMIT_LAG;
       if (head[s] && !in_excess[s] && start[s] < vtime - max_cost) start[s] = vtime - max_cost;
       if (head[s]) finish[s] = start[s] + cost(s, head_bytes(s, order, next));
       was_head[s] = head[s];

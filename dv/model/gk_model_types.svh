@@ -1,5 +1,34 @@
 // Model bookkeeping types
 
+// Committed cost format: cycles per byte with 15 fraction bits in 24 bits. COMMIT_RATE counts
+// 2^-15 bytes per cycle, and a nonzero rate must lie from the lowest rate to the line rate.
+localparam int unsigned COMMIT_INV_BITS = 24;
+localparam int unsigned COMMIT_FRAC_BITS = 15;
+localparam int unsigned COMMIT_RATE_MIN = 128;
+localparam int unsigned COMMIT_RATE_MAX = 1_024_000;
+localparam int unsigned COMMIT_INV_MAX = (1 << (15 + COMMIT_FRAC_BITS)) / COMMIT_RATE_MIN;
+
+// COMMIT_INV_RATE for a COMMIT_RATE field, round(2^30 / rate)
+function automatic int unsigned commit_inv_for(int unsigned rate);
+  longint one;
+  one = longint'(1) << (15 + COMMIT_FRAC_BITS);
+  return rate == 0 ? 0 : int'((one + rate / 2) / rate);
+endfunction
+
+// Lag of D behind now that the odd-cycle updates and a committed win allow, in 2^-15 cycle
+localparam longint COMMIT_LAG = 64'sd1 << 35;
+
+// D after a committed win. D is held within [now - LAG, now + one maximum committed cost of the
+// slice] before the cost is added, so it is never cut back to now.
+function automatic longint commit_deadline(longint deadline, longint now_fine, longint inv,
+                                           longint cost);
+  longint lead;
+  longint held;
+  lead = now_fine + longint'(MAX_PKT_BYTES) * inv;
+  held = deadline < now_fine - COMMIT_LAG ? now_fine - COMMIT_LAG : deadline;
+  return (held < lead ? held : lead) + cost;
+endfunction
+
 typedef enum int {
   FATE_PENDING,
   FATE_DROPPED,
@@ -113,6 +142,8 @@ endclass
 // Active configuration captured by a commit
 class gk_cfg_snapshot;
   gk_slice_cfg_t slice[NUM_SLICES];
+  // COMMIT_INV_RATE as the register holds it, kept apart from the design's config struct
+  longint commit_inv[NUM_SLICES];
   gk_global_cfg_t global_cfg;
   longint effective;
   int unsigned generation;

@@ -186,16 +186,16 @@ class gk_sched_model;
   endfunction
 
   function bit commit_credit(int unsigned s);
-    return cfg.slice[s].commit.rate != 0 && slices[s].commit_tokens > 0;
+    return cfg.slice[s].commit.rate != 0 && cfg.commit_inv[s] != 0 && slices[s].commit_tokens > 0;
   endfunction
 
   function longint cost(int unsigned s, int unsigned bytes);
     return longint'(bytes) * longint'(cfg.slice[s].inv_weight);
   endfunction
 
-  // Committed cost in 1/256 cycle
+  // Committed cost in 2^-15 cycle
   function longint commit_cost(int unsigned s, int unsigned bytes);
-    return longint'(bytes) * longint'(cfg.slice[s].commit_inv_rate);
+    return longint'(bytes) * cfg.commit_inv[s];
   endfunction
 
   // Committed key of the head packet
@@ -215,7 +215,7 @@ class gk_sched_model;
     int c;
 
     refill(now);
-    now_fine = now * 256;
+    now_fine = now << COMMIT_FRAC_BITS;
 
     // tier membership, S and D catch up with V and now while outside
     foreach (slices[s]) begin
@@ -229,6 +229,7 @@ class gk_sched_model;
       end
       if (!x.in_excess && x.start < vtime) x.start = vtime;
       if (!x.in_commit && x.deadline < now_fine) x.deadline = now_fine;
+      else if (x.deadline < now_fine - COMMIT_LAG) x.deadline = now_fine - COMMIT_LAG;
       if (x.in_excess || x.in_commit) x.finish = x.start + cost(s, head_bytes(s));
     end
 
@@ -296,7 +297,8 @@ class gk_sched_model;
     vtime_prev = vtime;
     if (best_commit) begin
       x.commit_tokens -= longint'(p.bytes) << RATE_FRAC_W;
-      x.deadline = (x.deadline <= now_fine ? x.deadline : now_fine) + commit_cost(best, p.bytes);
+      x.deadline = commit_deadline(x.deadline, now_fine, cfg.commit_inv[best],
+                                   commit_cost(best, p.bytes));
       x.committed_bytes += p.bytes;
     end else begin
       longint next_v;

@@ -271,10 +271,12 @@
     endfunction
 
     task set_commit(int unsigned s, real gbps, int unsigned depth);
-      int unsigned rate;
-      rate = rate_field(gbps);
+      set_commit_field(s, rate_field(gbps), depth);
+    endtask
+
+    task set_commit_field(int unsigned s, int unsigned rate, int unsigned depth);
       regs.slice_write(s, S_COMMIT_RATE, rate);
-      regs.slice_write(s, S_COMMIT_INV_RATE, rate == 0 ? 0 : ((1 << 23) + rate / 2) / rate);
+      regs.slice_write(s, S_COMMIT_INV_RATE, commit_inv_for(rate));
       regs.slice_write(s, S_COMMIT_DEPTH, depth);
     endtask
 
@@ -1509,7 +1511,7 @@
       // Configure the committed slice at depth 0 with its own reservation, the rest flood
       flood_slices = NUM_SLICES - FIRST_FLOOD < 16 ? NUM_SLICES - FIRST_FLOOD : 16;
       regs.slice_write(COMMITTED, S_COMMIT_RATE, RATE_FIELD);
-      regs.slice_write(COMMITTED, S_COMMIT_INV_RATE, ((1 << 23) + RATE_FIELD / 2) / RATE_FIELD);
+      regs.slice_write(COMMITTED, S_COMMIT_INV_RATE, commit_inv_for(RATE_FIELD));
       regs.slice_write(COMMITTED, S_COMMIT_DEPTH, 0);
       regs.slice_write(COMMITTED, S_RESERVED_CELLS, NUM_CELLS / 4);
       regs.commit();

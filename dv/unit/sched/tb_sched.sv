@@ -9,6 +9,14 @@ module tb_sched;
   localparam real MAX_BYTES = real'(MAX_PKT_BYTES);
   localparam longint unsigned VT_MOD = 64'd1 << VT_W;
 
+  // Committed real time: D, now and the key in 2^-13 cycle, and the lead limit of D
+  localparam int unsigned TIME_BITS = 37;
+  localparam int unsigned TIME_FRAC = 13;
+  localparam longint unsigned TIME_MOD = 64'd1 << TIME_BITS;
+  localparam longint unsigned LEAD_UNITS = 64'd1 << 33;
+  localparam int unsigned COMMIT_INV_SHIFT = 15 + TIME_FRAC;
+  localparam int unsigned LOWEST_COMMIT_RATE = 128;
+
   // Packet in the queue model
   typedef struct {
     int unsigned id;
@@ -176,6 +184,11 @@ module tb_sched;
   localparam logic signed [LEVEL_W-1:0] LEVEL_FULL = {1'b0, {(LEVEL_W - 1) {1'b1}}};
   int unsigned check_slice;
   longint ordering_checks;
+  bit raised_winner_valid;
+  int unsigned raised_winner;
+  bit had_head[N], held_before[N];
+  longint unsigned raise_floor[N];
+  longint range_errors, raise_checks, raised_wins;
 
   function automatic void fail(string msg);
     errors++;
@@ -197,6 +210,15 @@ module tb_sched;
     return vt_before(a, b) || (vt(a) == vt(b));
   endfunction
 
+  // Modular helpers on 37-bit committed time
+  function automatic longint unsigned rt(longint unsigned x);
+    return x % TIME_MOD;
+  endfunction
+
+  function automatic bit rt_before(longint unsigned a, longint unsigned b);
+    return rt(a - b) >= (TIME_MOD >> 1);
+  endfunction
+
   function automatic real weight_of(int unsigned s);
     return 65536.0 / real'(force_cfg[s].inv_weight);
   endfunction
@@ -206,6 +228,15 @@ module tb_sched;
     int unsigned inv;
     inv = (65536 + w / 2) / w;
     return (inv > 65535) ? 16'hffff : INV_W'(inv);
+  endfunction
+
+  // Committed rate in bytes per cycle as a COMMIT_RATE value, and its committed inverse
+  function automatic int unsigned rate_field(real bytes_per_cycle);
+    return int'(bytes_per_cycle * 8.0 * 4096.0);
+  endfunction
+
+  function automatic longint unsigned commit_inv_for(int unsigned rate);
+    return ((64'd1 << COMMIT_INV_SHIFT) + longint'(rate / 2)) / longint'(rate);
   endfunction
 
   task automatic set_defaults();
@@ -288,6 +319,11 @@ module tb_sched;
     pending_link_inv = global_cfg.link_inv;
     check_leaf_pending = 1'b0;
     check_v_pending = 1'b0;
+    raised_winner_valid = 1'b0;
+    for (int s = 0; s < N; s++) begin
+      had_head[s] = 1'b0;
+      held_before[s] = 1'b0;
+    end
     link_backlog = 0.0;
     errors = 0;
     repeat (3) @(posedge clk);
@@ -504,12 +540,12 @@ module tb_sched;
 
   // Leaf flags not on the scheduler's own nets
   logic [N-1:0] probe_ready_f, probe_ready_k;
-  logic [N-1:0][VT_W-1:0] probe_key;
+  logic [N-1:0][TIME_BITS-1:0] probe_key;
 
   for (genvar s = 0; s < N; s++) begin : g_probe
     assign probe_ready_f[s] = u_sched.g_slice[s].u_leaf.ready_f_q;
     assign probe_ready_k[s] = u_sched.g_slice[s].u_leaf.ready_k_q;
-    assign probe_key[s] = u_sched.g_slice[s].u_leaf.key_q;
+    assign probe_key[s] = TIME_BITS'(u_sched.g_slice[s].u_leaf.key_q);
   end
 
   // Head and next packet of a slice, past those already decided
@@ -567,9 +603,9 @@ module tb_sched;
                 w.s
             ) != vt(
                 expect_s
-            ) || vt(
+            ) || rt(
                 w.d
-            ) != vt(
+            ) != rt(
                 expect_d
             ) || (expect_f_valid && vt(
                 w.f
@@ -588,12 +624,24 @@ module tb_sched;
                vt(
                    expect_f
                ),
-               vt(
+               rt(
                    expect_d
                )
                ));
         end
         check_leaf_pending = 1'b0;
+      end
+
+      // Slices that held a head through the last two decisions without winning keep their S,
+      // raised to V - C where the last V update passed it
+      for (int s = 0; s < N; s++) begin
+        if (held_before[s] && u_sched.head_valid[s]) begin
+          if (vt(u_sched.leaf_s[s]) != vt(raise_floor[s])) begin
+            fail($sformatf("slice %0d S %0h, expected %0h from the raise to V - C", s,
+                           u_sched.leaf_s[s], vt(raise_floor[s])));
+          end
+          if (vt(raise_floor[s]) != vt(view[s].s)) raise_checks++;
+        end
       end
 
       // Snapshot leaves and check F = S + cost and the committed key
@@ -602,6 +650,15 @@ module tb_sched;
         view[s].ready_f = probe_ready_f[s];
         view[s].ready_k = probe_ready_k[s];
         view[s].key = probe_key[s];
+
+        // A raised winner reloads F in this decision and stays out of rules 2 and 3
+        if (raised_winner_valid && raised_winner == s) begin
+          if (view[s].ready_f) begin
+            fail($sformatf("slice %0d raised at its win competes for excess with F %0h", s,
+                           view[s].f));
+          end
+          view[s].ready_f = 1'b0;
+        end
         if (view[s].head && (responded[s].size() <= decided[s])) begin
           fail($sformatf("slice %0d has a head the model does not", s));
           view[s].head = 1'b0;
@@ -615,9 +672,9 @@ module tb_sched;
                "slice %0d F %0h is not S %0h + cost %0h", s, view[s].f, view[s].s, head_of(s).wcost
                ));
         end
-        if (view[s].head && view[s].ready_k && vt(
+        if (view[s].head && view[s].ready_k && rt(
                 view[s].key
-            ) != vt(
+            ) != rt(
                 view[s].d + head_of(s).ccost
             )) begin
           fail($sformatf(
@@ -636,7 +693,7 @@ module tb_sched;
       for (int s = 0; s < N; s++) begin
         if (!view[s].head) continue;
         if (view[s].in_commit && view[s].ready_k) begin
-          if (best_commit < 0 || vt_before(view[s].key, view[best_commit].key)) best_commit = s;
+          if (best_commit < 0 || rt_before(view[s].key, view[best_commit].key)) best_commit = s;
         end
         if (view[s].in_excess && view[s].ready_f && vt_not_after(view[s].s, v_now)) begin
           if (best_excess < 0 || vt_before(view[s].f, view[best_excess].f)) best_excess = s;
@@ -678,7 +735,7 @@ module tb_sched;
       if (expect_win) begin
         leaf_view_t w;
         packet_t h;
-        longint unsigned next_w;
+        longint unsigned next_w, lead_limit;
         w = view[expect_slice];
         h = head_of(expect_slice);
         expect_f_valid = w.next && responded[expect_slice].size() > decided[expect_slice] + 1;
@@ -692,7 +749,8 @@ module tb_sched;
         if (expect_commit) begin
           expect_s = w.s;
           expect_f = expect_f_valid ? w.s + next_w : 0;
-          expect_d = vt_not_after(w.d, u_sched.now_q) ? w.d + h.ccost : u_sched.now_q + h.ccost;
+          lead_limit = rt(u_sched.now_q + LEAD_UNITS);
+          expect_d = rt((rt_before(lead_limit, w.d) ? lead_limit : w.d) + h.ccost);
         end else begin
           expect_s = w.f;
           expect_f = expect_f_valid ? w.f + next_w : 0;
@@ -743,6 +801,31 @@ module tb_sched;
         end
       end
 
+      // Excess slices lie within V + C and their F within V + 2C in the second cycle
+      for (int s = 0; s < N; s++) begin
+        if (view[s].head && view[s].in_excess && probe_ready_f[s]) begin
+          if (vt_before(u_sched.vtime_q + MAX_COST, u_sched.leaf_s[s]) ||
+              vt_before(u_sched.vtime_q + 2 * MAX_COST, u_sched.leaf_f[s])) begin
+            range_errors++;
+            if (range_errors <= 3) begin
+              fail($sformatf("excess slice %0d S %0h F %0h above V + C, V + 2C with V %0h", s,
+                             u_sched.leaf_s[s], u_sched.leaf_f[s], u_sched.vtime_q));
+            end
+          end
+        end
+      end
+
+      // Every S the V update left below V - C has been raised to it
+      for (int s = 0; s < N; s++) begin
+        longint unsigned floor_s;
+        floor_s = vt(u_sched.vtime_q - MAX_COST);
+        raise_floor[s] = vt_before(view[s].s, floor_s) ? floor_s : view[s].s;
+        held_before[s] = had_head[s] && view[s].head && !(made && made_slice == s) &&
+            !(last_winner_valid && last_winner == s);
+        had_head[s] = view[s].head;
+      end
+      raised_winner_valid = 1'b0;
+
       // Compare the decision with the model
       if (made != (go && expect_win)) begin
         fail($sformatf("decision %0d with go %0d, model expects %0d", made, go, expect_win));
@@ -759,6 +842,16 @@ module tb_sched;
         end else begin
           check_leaf_pending = 1'b1;
           check_slice = made_slice;
+
+          // A winner raised in this decision keeps the raised S where the win gives less, and
+          // loads F one decision later
+          if (vt_before(expect_s, u_sched.vtime_q - MAX_COST)) begin
+            expect_s = vt(u_sched.vtime_q - MAX_COST);
+            expect_f_valid = 1'b0;
+            raised_winner_valid = 1'b1;
+            raised_winner = made_slice;
+            raised_wins++;
+          end
           check_v_pending = 1'b1;
           check_v = expect_commit ? u_sched.vtime_q : next_vtime(u_sched.vtime_q);
           if (!made_commit) excess_decisions++;
@@ -914,21 +1007,15 @@ module tb_sched;
 
   // Count the errors the simulator has reported, design assertion failures included
   int unsigned errors_at_start;
-  int unsigned error_limit;
 
   function automatic int unsigned simulator_errors();
     return $c("Verilated::threadContextp()->errorCount()");
   endfunction
 
-  // Raise the error limit for a known issue that trips a design assertion, and restore it after
-  // the case. The simulator stops the run at its first error otherwise.
-  function automatic void expect_design_errors(bit expected);
-    if (expected) begin
-      error_limit = $c("Verilated::threadContextp()->errorLimit()");
-      $c("Verilated::threadContextp()->errorLimit(1000000000);");
-    end else begin
-      $c("Verilated::threadContextp()->errorLimit(", error_limit, ");");
-    end
+  // Raise the error limit so that a design assertion failure is counted against its case and the
+  // later cases still run. The simulator stops the run at its first error otherwise.
+  function automatic void count_design_errors();
+    $c("Verilated::threadContextp()->errorLimit(1000000000);");
   endfunction
 
   // A test listed as a known issue reports its failure without failing the run
@@ -940,9 +1027,13 @@ module tb_sched;
       errors++;
       $display("[%0d] ERROR %s: %0d design assertion failures", cycle, test_name, design_failures);
     end
+    if (range_errors != 0) begin
+      $display("[%0d] %0d S or F range violations", cycle, range_errors);
+    end
     if (ok && errors == 0) begin
       passed++;
-      $display("[%0d] PASS %s (%0d ordering checks)", cycle, test_name, ordering_checks);
+      $display("[%0d] PASS %s (%0d ordering checks, %0d raised heads, %0d raised winners)", cycle,
+               test_name, ordering_checks, raise_checks, raised_wins);
     end else if (known) begin
       known_issues++;
       $display("[%0d] KNOWN ISSUE %s (%0d errors)", cycle, test_name, errors);
@@ -955,6 +1046,9 @@ module tb_sched;
   task automatic start_test(string name);
     test_name = name;
     ordering_checks = 0;
+    range_errors = 0;
+    raise_checks = 0;
+    raised_wins = 0;
     errors_at_start = simulator_errors();
     $display("[%0d] start %s", cycle, name);
   endtask
@@ -1192,7 +1286,7 @@ module tb_sched;
     // 2 bytes per cycle committed, the minimum depth
     slice_cfg[0].commit.rate = RATE_W'(16 << RATE_FRAC_W);
     slice_cfg[0].commit.depth = '0;
-    slice_cfg[0].commit_inv_rate = INV_W'((1 << 23) / (16 << RATE_FRAC_W));
+    slice_cfg[0].commit_inv_rate = commit_inv_for(16 << RATE_FRAC_W);
     set_link_inv();
     gps_check = 1'b1;
     reset_all();
@@ -1223,7 +1317,7 @@ module tb_sched;
     for (int s = 0; s < 2; s++) begin
       slice_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
       slice_cfg[s].commit.depth = DEPTH_W'(65536);
-      slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate));
+      slice_cfg[s].commit_inv_rate = commit_inv_for(rate_field(rate));
       len_min[s] = 78;
       len_max[s] = MAX_PKT_BYTES;
     end
@@ -1280,7 +1374,7 @@ module tb_sched;
       if (s < committed) begin
         slice_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
         slice_cfg[s].commit.depth = '0;
-        slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+        slice_cfg[s].commit_inv_rate = commit_inv_for(rate_field(rate));
         slice_cfg[s].inv_weight = inv_for_weight(1);
         len_min[s] = 78;
         len_max[s] = (committed == 1) ? 1518 : MAX_PKT_BYTES;
@@ -1319,13 +1413,10 @@ module tb_sched;
       end
     end
     drain();
-    // With committed rates that fill the link, the earliest-deadline order among committed slices
-    // can leave one of them short by up to about two maximum packets in a window, which is a known
-    // issue
-    finish_test(ok, committed > 1);
+    finish_test(ok);
   endtask
 
-  // Two committed slices whose rates fill the link, at a rate where COMMIT_INV_RATE rounds up
+  // Two committed slices whose rates fill the link for 1,518-byte packets
   task automatic test_commit_fit();
     bit ok;
     real rate;
@@ -1335,14 +1426,14 @@ module tb_sched;
     set_defaults();
     use_link();
 
-    // Take 15.42 bytes per cycle, where 256 / rate is 16.6 and the register holds 17
+    // Take 15.42 bytes per cycle, where COMMIT_INV_RATE is 531.26 rounded to 531
     rate = real'(int'(15.42 * 8.0 * 4096.0)) / (8.0 * 4096.0);
     link_bytes_per_cycle = 2.0 * rate;
     for (int s = 0; s < N; s++) begin
       if (s < 2) begin
         slice_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
         slice_cfg[s].commit.depth = '0;
-        slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+        slice_cfg[s].commit_inv_rate = commit_inv_for(rate_field(rate));
         slice_cfg[s].inv_weight = inv_for_weight(1);
         len_min[s] = 1518;
         len_max[s] = MAX_PKT_BYTES;
@@ -1385,10 +1476,90 @@ module tb_sched;
       end
     end
     drain();
+    finish_test(ok);
+  endtask
 
-    // The committed key does not follow the tokens once D is clamped to now, so a slice can fall
-    // short at rates that fill the link. This is a known issue of the Selection rules.
-    finish_test(ok, 1'b1);
+  // Two slices committed at the link's packet-byte rate beside a slice at the lowest committed
+  // rate with the deepest bucket, whose 9,216-byte packets carry the longest committed cost
+  task automatic test_commit_lowest();
+    localparam int unsigned LOW = 2;
+    bit ok;
+    int unsigned high_rate;
+    int unsigned rates[3];
+    longint quarter[2][$];
+    longint last[2], start_cycle;
+    real allowed;
+    start_test("commit_lowest_deep");
+    set_defaults();
+    use_link();
+
+    // Share the link for 1,518-byte packets between slices 0 and 1, less the lowest rate
+    high_rate = (rate_field(31.25 * 1518.0 / 1538.0) - LOWEST_COMMIT_RATE) / 2;
+    rates = '{high_rate, high_rate, LOWEST_COMMIT_RATE};
+    link_bytes_per_cycle = real'(2 * high_rate + LOWEST_COMMIT_RATE) / 32768.0;
+    for (int s = 0; s < N; s++) begin
+      if (s <= LOW) begin
+        slice_cfg[s].commit.rate = RATE_W'(rates[s]);
+        slice_cfg[s].commit.depth = (s == LOW) ? '1 : '0;
+        slice_cfg[s].commit_inv_rate = commit_inv_for(rates[s]);
+        slice_cfg[s].inv_weight = inv_for_weight(1);
+        len_min[s] = (s == LOW) ? MAX_PKT_BYTES : 1518;
+        len_max[s] = MAX_PKT_BYTES;
+        backlog_target[s][2+s%6] = 8;
+      end else begin
+        len_min[s] = 256;
+        len_max[s] = MAX_PKT_BYTES;
+        backlog_target[s][2] = 4;
+      end
+    end
+    set_link_inv();
+    reset_all();
+    start_cycle = cycle;
+
+    // Measure slices 0 and 1 in quarter windows after the buckets have settled
+    run_cycles(16384);
+    for (int s = 0; s < 2; s++) last[s] = served_bytes[s];
+    for (int k = 0; k < 12; k++) begin
+      run_cycles(65536 / 4);
+      for (int s = 0; s < 2; s++) begin
+        quarter[s].push_back(served_bytes[s] - last[s]);
+        last[s] = served_bytes[s];
+      end
+      $display("[%0d] quarter %0d: slice 0 %0d, slice 1 %0d, slice %0d %0d committed bytes so far",
+               cycle, k, quarter[0][k], quarter[1][k], LOW, commit_bytes[LOW]);
+    end
+
+    // Compare the least window of slices 0 and 1 with the committed bytes less one packet
+    ok = 1'b1;
+    for (int s = 0; s < 2; s++) begin
+      longint least;
+      real rate;
+      rate = real'(rates[s]) / 32768.0;
+      least = -1;
+      for (int k = 0; k + 4 <= quarter[s].size(); k++) begin
+        longint sum;
+        sum = quarter[s][k] + quarter[s][k+1] + quarter[s][k+2] + quarter[s][k+3];
+        if (least < 0 || sum < least) least = sum;
+      end
+      $display("[%0d] slice %0d committed %0.4f bytes per cycle, inverse %0d: least bytes in a 65,536-cycle window %0d, owed %0.0f",
+               cycle, s, rate, slice_cfg[s].commit_inv_rate, least, rate * 65536.0 - MAX_BYTES);
+      if (real'(least) < rate * 65536.0 - MAX_BYTES) begin
+        ok = 1'b0;
+        fail($sformatf("slice %0d short of its committed bytes", s));
+      end
+    end
+
+    // The slow slice never takes more than its bucket, its rate and one packet
+    allowed = real'(slice_cfg[LOW].commit.depth) + real'(rates[LOW]) / 32768.0 *
+        real'(cycle - start_cycle) + MAX_BYTES;
+    $display("[%0d] slice %0d at the lowest rate: %0d committed bytes, bucket allows %0.0f", cycle,
+             LOW, commit_bytes[LOW], allowed);
+    if (real'(commit_bytes[LOW]) > allowed) begin
+      ok = 1'b0;
+      fail($sformatf("slice %0d took more committed bytes than its bucket holds", LOW));
+    end
+    drain();
+    finish_test(ok);
   endtask
 
   // Class 0 under a rate cap while class 2 floods the same slice
@@ -1443,7 +1614,7 @@ module tb_sched;
         real rate;
         rate = real'($urandom_range(60, 5)) / 10.0;
         shadow_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
-        shadow_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+        shadow_cfg[s].commit_inv_rate = commit_inv_for(rate_field(rate));
       end else if (s < committed) begin
         shadow_cfg[s].commit.rate = '0;
         shadow_cfg[s].commit_inv_rate = '0;
@@ -1542,7 +1713,7 @@ module tb_sched;
     rate = 23.5;
     slice_cfg[0].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
     slice_cfg[0].commit.depth = '0;
-    slice_cfg[0].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+    slice_cfg[0].commit_inv_rate = commit_inv_for(rate_field(rate));
     len_min[0] = 64;
     len_max[0] = 64;
     backlog_target[0][2] = 10;
@@ -1752,7 +1923,7 @@ module tb_sched;
     end
     rates = '{8.0, 2.0, 0.0, 12.5};
     slice_cfg[0].commit.rate = RATE_W'(int'(4.0 * 8.0 * 4096.0));
-    slice_cfg[0].commit_inv_rate = INV_W'(64);
+    slice_cfg[0].commit_inv_rate = commit_inv_for(rate_field(4.0));
     slice_cfg[0].inv_weight = inv_for_weight(1);
     set_link_inv();
     reset_all();
@@ -1762,7 +1933,7 @@ module tb_sched;
       longint start_bytes, start_cycle;
       real got, owed;
       shadow_cfg[0].commit.rate = RATE_W'(int'(rates[k] * 8.0 * 4096.0));
-      shadow_cfg[0].commit_inv_rate = (rates[k] == 0.0) ? '0 : INV_W'(int'(256.0 / rates[k] + 0.5));
+      shadow_cfg[0].commit_inv_rate = (rates[k] == 0.0) ? '0 : commit_inv_for(rate_field(rates[k]));
       do_commit();
       while (switch_due >= 0) @(negedge clk);
       // Leave out the bucket's own backlog and measure the new rate
@@ -1783,20 +1954,15 @@ module tb_sched;
     finish_test(ok);
   endtask
 
-  // Check every live S against [V - C, V + C] beside the design's own assertion
-  bit range_check;
-  longint range_errors;
-
+  // Check every S against V - C in every cycle beside the design's own assertion
   always @(posedge clk) begin
-    if (rst_n && range_check) begin
+    if (rst_n) begin
       for (int s = 0; s < N; s++) begin
-        if (u_sched.live[s] &&
-            vt(longint'(u_sched.leaf_s[s]) - longint'(u_sched.vtime_q) + longint'(MAX_COST)) >
-            2 * longint'(MAX_COST)) begin
+        if (vt_before(u_sched.leaf_s[s], u_sched.vtime_q - MAX_COST)) begin
           range_errors++;
           if (range_errors <= 3) begin
-            fail($sformatf("slice %0d S %0h outside [V - C, V + C] with V %0h", s,
-                           u_sched.leaf_s[s], u_sched.vtime_q));
+            fail($sformatf("slice %0d S %0h below V - C with V %0h", s, u_sched.leaf_s[s],
+                           u_sched.vtime_q));
           end
         end
       end
@@ -1837,17 +2003,11 @@ module tb_sched;
       if (commit_rate[s] > 0.0) begin
         slice_cfg[s].commit.rate = RATE_W'(int'(commit_rate[s] * 8.0 * 4096.0));
         slice_cfg[s].commit.depth = '0;
-        slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / commit_rate[s] + 0.5));
+        slice_cfg[s].commit_inv_rate = commit_inv_for(rate_field(commit_rate[s]));
       end
     end
     set_link_inv();
 
-    // Let the design's assertion failures of the known issue run on, counted as case errors
-    if (held_behind) begin
-      expect_design_errors(1'b1);
-      range_errors = 0;
-      range_check = 1'b1;
-    end
     reset_all();
     start_cycle = cycle;
     for (int s = 0; s < SHAPED; s++) last[s] = 0;
@@ -1907,15 +2067,7 @@ module tb_sched;
       fail("slice 0 won a committed decision without a committed rate");
     end
     drain();
-    if (held_behind) begin
-      range_check = 1'b0;
-      $display("[%0d] %0d cycles with a live S outside [V - C, V + C]", cycle, range_errors);
-      expect_design_errors(1'b0);
-    end
-
-    // V runs more than C past the S of a slice held by its peak bucket, and the design's S range
-    // assertion fails. This is a known issue of the Selection rules.
-    finish_test(ok, held_behind);
+    finish_test(ok);
   endtask
 
   string only;
@@ -1931,8 +2083,15 @@ module tb_sched;
     enq_note = '0;
     deq_rsp_valid = 1'b0;
     deq_rsp = '0;
-    range_check = 1'b0;
     set_defaults();
+    count_design_errors();
+
+    // Check the formats the model takes from the specification against the design
+    if ($bits(slice_cfg[0].commit_inv_rate) != 22 || $bits(u_sched.now_q) != TIME_BITS) begin
+      $display("ERROR COMMIT_INV_RATE is %0d bits and now %0d bits, the model expects 22 and %0d",
+               $bits(slice_cfg[0].commit_inv_rate), $bits(u_sched.now_q), TIME_BITS);
+      failed++;
+    end
     $display("gk_sched unit test, %0d slices, head FIFO depth %0d", N, HEAD_DEPTH);
     trace_on = $test$plusargs("trace");
     if (!$value$plusargs("test=%s", only)) only = "";
@@ -1966,6 +2125,7 @@ module tb_sched;
     if (only == "" || only == "peak") test_peak_limited(1'b0);
     if (only == "" || only == "peak_held") test_peak_limited(1'b1);
     if (only == "" || only == "commit_fit") test_commit_fit();
+    if (only == "" || only == "commit_lowest") test_commit_lowest();
     if (known_issues != 0) $display("%0d known issues", known_issues);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

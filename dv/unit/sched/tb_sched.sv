@@ -9,13 +9,16 @@ module tb_sched;
   localparam real MAX_BYTES = real'(MAX_PKT_BYTES);
   localparam longint unsigned VT_MOD = 64'd1 << VT_W;
 
-  // Committed real time: D, now and the key in 2^-13 cycle, and the lead limit of D
-  localparam int unsigned TIME_BITS = 37;
-  localparam int unsigned TIME_FRAC = 13;
+  // Committed real time: D, now and the key in 2^-15 cycle, the committed inverse and the
+  // largest committed cost Cc at the lowest rate
+  localparam int unsigned TIME_BITS = 39;
+  localparam int unsigned TIME_FRAC = 15;
   localparam longint unsigned TIME_MOD = 64'd1 << TIME_BITS;
-  localparam longint unsigned LEAD_UNITS = 64'd1 << 33;
+  localparam int unsigned COMMIT_INV_BITS = 24;
   localparam int unsigned COMMIT_INV_SHIFT = 15 + TIME_FRAC;
   localparam int unsigned LOWEST_COMMIT_RATE = 128;
+  localparam longint unsigned MAX_CCOST = longint'(MAX_PKT_BYTES) << 23;
+  localparam longint unsigned MAX_LAG = (TIME_MOD >> 1) - 3 * MAX_CCOST;
 
   // Packet in the queue model
   typedef struct {
@@ -161,6 +164,7 @@ module tb_sched;
   bit link_limited;
   longint warmup_cycles;
   real link_bytes_per_cycle, link_backlog;
+  longint link_idle, idle_start;
 
   // Decision statistics
   longint decisions, excess_decisions;
@@ -188,7 +192,9 @@ module tb_sched;
   int unsigned raised_winner;
   bit had_head[N], held_before[N];
   longint unsigned raise_floor[N];
-  longint range_errors, raise_checks, raised_wins;
+  longint range_errors, raise_checks, raised_wins, d_checks;
+  bit outside_before[N];
+  longint unsigned most_lead[N];
 
   function automatic void fail(string msg);
     errors++;
@@ -210,7 +216,7 @@ module tb_sched;
     return vt_before(a, b) || (vt(a) == vt(b));
   endfunction
 
-  // Modular helpers on 37-bit committed time
+  // Modular helpers on 39-bit committed time
   function automatic longint unsigned rt(longint unsigned x);
     return x % TIME_MOD;
   endfunction
@@ -323,8 +329,11 @@ module tb_sched;
     for (int s = 0; s < N; s++) begin
       had_head[s] = 1'b0;
       held_before[s] = 1'b0;
+      outside_before[s] = 1'b0;
+      most_lead[s] = 0;
     end
     link_backlog = 0.0;
+    link_idle = 0;
     errors = 0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
@@ -500,6 +509,7 @@ module tb_sched;
       if (cycle < warmup_cycles) begin
         dec_ready <= 1'b0;
       end else if (link_limited) begin
+        if (link_backlog < link_bytes_per_cycle) link_idle++;
         link_backlog = (link_backlog > link_bytes_per_cycle) ? link_backlog - link_bytes_per_cycle : 0.0;
         dec_ready <= link_backlog < 2.0 * MAX_BYTES;
       end else begin
@@ -651,6 +661,32 @@ module tb_sched;
         view[s].ready_k = probe_ready_k[s];
         view[s].key = probe_key[s];
 
+        // D leads now by at most 2 Cc and lags it by at most what the time range leaves
+        begin
+          longint unsigned lead;
+          lead = rt(view[s].d - u_sched.now_q);
+          if (lead < (TIME_MOD >> 1)) begin
+            if (lead > most_lead[s]) most_lead[s] = lead;
+            if (lead > 2 * MAX_CCOST) begin
+              fail($sformatf("slice %0d D %0h leads now %0h by more than 2 Cc", s, view[s].d,
+                             u_sched.now_q));
+            end
+          end else if (TIME_MOD - lead > MAX_LAG) begin
+            fail($sformatf("slice %0d D %0h lags now %0h by more than the range allows", s,
+                           view[s].d, u_sched.now_q));
+          end
+        end
+
+        // A slice outside the committed tier through the last decision and this one has its
+        // D set to now where now reached it in the second cycle of the last decision
+        if (outside_before[s] && !(view[s].head && view[s].in_commit)) begin
+          d_checks++;
+          if (rt_before(view[s].d, u_sched.now_q - (64'd1 << TIME_FRAC))) begin
+            fail($sformatf("slice %0d outside the committed tier keeps D %0h behind now %0h", s,
+                           view[s].d, u_sched.now_q));
+          end
+        end
+
         // A raised winner reloads F in this decision and stays out of rules 2 and 3
         if (raised_winner_valid && raised_winner == s) begin
           if (view[s].ready_f) begin
@@ -749,7 +785,8 @@ module tb_sched;
         if (expect_commit) begin
           expect_s = w.s;
           expect_f = expect_f_valid ? w.s + next_w : 0;
-          lead_limit = rt(u_sched.now_q + LEAD_UNITS);
+          lead_limit = rt(u_sched.now_q + longint'(MAX_PKT_BYTES) *
+                          longint'(force_cfg[expect_slice].commit_inv_rate));
           expect_d = rt((rt_before(lead_limit, w.d) ? lead_limit : w.d) + h.ccost);
         end else begin
           expect_s = w.f;
@@ -823,6 +860,8 @@ module tb_sched;
         held_before[s] = had_head[s] && view[s].head && !(made && made_slice == s) &&
             !(last_winner_valid && last_winner == s);
         had_head[s] = view[s].head;
+        outside_before[s] = made && !(view[s].head && view[s].in_commit) &&
+            !(made_slice == s);
       end
       raised_winner_valid = 1'b0;
 
@@ -1049,6 +1088,7 @@ module tb_sched;
     range_errors = 0;
     raise_checks = 0;
     raised_wins = 0;
+    d_checks = 0;
     errors_at_start = simulator_errors();
     $display("[%0d] start %s", cycle, name);
   endtask
@@ -1367,6 +1407,7 @@ module tb_sched;
     longint quarter[N][$];
     longint last[N];
     start_test($sformatf("commit_floor_%0d", committed));
+    idle_start = 0;
     set_defaults();
     use_link();
     rate = (committed == 1) ? 12.5 : 31.25 / real'(committed);
@@ -1389,6 +1430,7 @@ module tb_sched;
     reset_all();
     run_cycles(16384);
     for (int s = 0; s < N; s++) last[s] = served_bytes[s];
+    idle_start = link_idle;
     for (int k = 0; k < 12; k++) begin
       run_cycles(65536 / 4);
       for (int s = 0; s < committed; s++) begin
@@ -1396,6 +1438,7 @@ module tb_sched;
         last[s] = served_bytes[s];
       end
     end
+    $display("[%0d] link idle in %0d cycles of the measured windows", cycle, link_idle - idle_start);
     ok = 1'b1;
     for (int s = 0; s < committed; s++) begin
       longint least;
@@ -1423,10 +1466,11 @@ module tb_sched;
     longint quarter[2][$];
     longint last[2];
     start_test("commit_fit_2");
+    idle_start = 0;
     set_defaults();
     use_link();
 
-    // Take 15.42 bytes per cycle, where COMMIT_INV_RATE is 531.26 rounded to 531
+    // Take 15.42 bytes per cycle, where COMMIT_INV_RATE is 2,125.04 rounded to 2,125
     rate = real'(int'(15.42 * 8.0 * 4096.0)) / (8.0 * 4096.0);
     link_bytes_per_cycle = 2.0 * rate;
     for (int s = 0; s < N; s++) begin
@@ -1450,6 +1494,7 @@ module tb_sched;
     // Measure every slice in quarter windows after the buckets have settled
     run_cycles(16384);
     for (int s = 0; s < 2; s++) last[s] = served_bytes[s];
+    idle_start = link_idle;
     for (int k = 0; k < 12; k++) begin
       run_cycles(65536 / 4);
       for (int s = 0; s < 2; s++) begin
@@ -1457,6 +1502,8 @@ module tb_sched;
         last[s] = served_bytes[s];
       end
     end
+
+    $display("[%0d] link idle in %0d cycles of the measured windows", cycle, link_idle - idle_start);
 
     // Compare the least window with the committed bytes less one packet
     ok = 1'b1;
@@ -1480,16 +1527,20 @@ module tb_sched;
   endtask
 
   // Two slices committed at the link's packet-byte rate beside a slice at the lowest committed
-  // rate with the deepest bucket, whose 9,216-byte packets carry the longest committed cost
+  // rate with the deepest bucket, whose 9,216-byte packets carry the largest committed cost Cc.
+  // The slow slice first sends from its bucket alone, so its D runs to now + 2 Cc and its key to
+  // now + 3 Cc, beyond the half range of any key narrower than 39 bits. Slices 0 and 1 then fill
+  // the link and must each get their committed bytes in every window.
   task automatic test_commit_lowest();
     localparam int unsigned LOW = 2;
     bit ok;
     int unsigned high_rate;
     int unsigned rates[3];
     longint quarter[2][$];
-    longint last[2], start_cycle;
+    longint last[2], start_cycle, alone_bytes;
     real allowed;
     start_test("commit_lowest_deep");
+    idle_start = 0;
     set_defaults();
     use_link();
 
@@ -1505,7 +1556,6 @@ module tb_sched;
         slice_cfg[s].inv_weight = inv_for_weight(1);
         len_min[s] = (s == LOW) ? MAX_PKT_BYTES : 1518;
         len_max[s] = MAX_PKT_BYTES;
-        backlog_target[s][2+s%6] = 8;
       end else begin
         len_min[s] = 256;
         len_max[s] = MAX_PKT_BYTES;
@@ -1513,12 +1563,22 @@ module tb_sched;
       end
     end
     set_link_inv();
+    backlog_target[LOW][2+LOW%6] = 8;
     reset_all();
     start_cycle = cycle;
 
-    // Measure slices 0 and 1 in quarter windows after the buckets have settled
+    // Let the slow slice send from its bucket alone
+    run_cycles(16384);
+    alone_bytes = commit_bytes[LOW];
+    $display("[%0d] slice %0d alone: %0d committed bytes, D led now by up to %0d cycles", cycle,
+             LOW, alone_bytes, most_lead[LOW] >> TIME_FRAC);
+    if (alone_bytes == 0) fail($sformatf("slice %0d won no committed decision alone", LOW));
+
+    // Measure slices 0 and 1 in quarter windows after their buckets have settled
+    for (int s = 0; s < 2; s++) backlog_target[s][2+s%6] = 8;
     run_cycles(16384);
     for (int s = 0; s < 2; s++) last[s] = served_bytes[s];
+    idle_start = link_idle;
     for (int k = 0; k < 12; k++) begin
       run_cycles(65536 / 4);
       for (int s = 0; s < 2; s++) begin
@@ -1529,8 +1589,10 @@ module tb_sched;
                cycle, k, quarter[0][k], quarter[1][k], LOW, commit_bytes[LOW]);
     end
 
+    $display("[%0d] link idle in %0d cycles of the measured windows", cycle, link_idle - idle_start);
+
     // Compare the least window of slices 0 and 1 with the committed bytes less one packet
-    ok = 1'b1;
+    ok = alone_bytes != 0;
     for (int s = 0; s < 2; s++) begin
       longint least;
       real rate;
@@ -1552,8 +1614,8 @@ module tb_sched;
     // The slow slice never takes more than its bucket, its rate and one packet
     allowed = real'(slice_cfg[LOW].commit.depth) + real'(rates[LOW]) / 32768.0 *
         real'(cycle - start_cycle) + MAX_BYTES;
-    $display("[%0d] slice %0d at the lowest rate: %0d committed bytes, bucket allows %0.0f", cycle,
-             LOW, commit_bytes[LOW], allowed);
+    $display("[%0d] slice %0d at the lowest rate: %0d committed bytes, bucket allows %0.0f, D led now by up to %0d cycles",
+             cycle, LOW, commit_bytes[LOW], allowed, most_lead[LOW] >> TIME_FRAC);
     if (real'(commit_bytes[LOW]) > allowed) begin
       ok = 1'b0;
       fail($sformatf("slice %0d took more committed bytes than its bucket holds", LOW));
@@ -2087,9 +2149,11 @@ module tb_sched;
     count_design_errors();
 
     // Check the formats the model takes from the specification against the design
-    if ($bits(slice_cfg[0].commit_inv_rate) != 22 || $bits(u_sched.now_q) != TIME_BITS) begin
-      $display("ERROR COMMIT_INV_RATE is %0d bits and now %0d bits, the model expects 22 and %0d",
-               $bits(slice_cfg[0].commit_inv_rate), $bits(u_sched.now_q), TIME_BITS);
+    if ($bits(slice_cfg[0].commit_inv_rate) != COMMIT_INV_BITS || $bits(u_sched.now_q) != TIME_BITS)
+    begin
+      $display("ERROR COMMIT_INV_RATE is %0d bits and now %0d bits, the model expects %0d and %0d",
+               $bits(slice_cfg[0].commit_inv_rate), $bits(u_sched.now_q), COMMIT_INV_BITS,
+               TIME_BITS);
       failed++;
     end
     $display("gk_sched unit test, %0d slices, head FIFO depth %0d", N, HEAD_DEPTH);

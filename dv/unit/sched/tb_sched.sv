@@ -9,8 +9,8 @@ module tb_sched;
   localparam real MAX_BYTES = real'(MAX_PKT_BYTES);
   localparam longint unsigned VT_MOD = 64'd1 << VT_W;
 
-  // Committed real time: D, now and the key in 2^-15 cycle, the committed inverse and the
-  // largest committed cost Cc at the lowest rate
+  // Committed real time: D, now and the key in 2^-15 cycle, the committed inverse, the largest
+  // committed cost Cc at the lowest rate and the lag limit of D
   localparam int unsigned TIME_BITS = 39;
   localparam int unsigned TIME_FRAC = 15;
   localparam longint unsigned TIME_MOD = 64'd1 << TIME_BITS;
@@ -18,7 +18,8 @@ module tb_sched;
   localparam int unsigned COMMIT_INV_SHIFT = 15 + TIME_FRAC;
   localparam int unsigned LOWEST_COMMIT_RATE = 128;
   localparam longint unsigned MAX_CCOST = longint'(MAX_PKT_BYTES) << 23;
-  localparam longint unsigned MAX_LAG = (TIME_MOD >> 1) - 3 * MAX_CCOST;
+  localparam longint unsigned LAG_UNITS = 64'd1 << 35;
+  localparam longint unsigned MAX_LAG = LAG_UNITS + (64'd2 << TIME_FRAC);
 
   // Packet in the queue model
   typedef struct {
@@ -223,6 +224,13 @@ module tb_sched;
 
   function automatic bit rt_before(longint unsigned a, longint unsigned b);
     return rt(a - b) >= (TIME_MOD >> 1);
+  endfunction
+
+  // Whether x lies within [v - below C, v + above C], measured from the lower end because the
+  // whole range can be wider than the half range of a modular compare
+  function automatic bit in_band(longint unsigned x, longint unsigned v, int unsigned below,
+                                int unsigned above);
+    return vt(x - v + longint'(below) * MAX_COST) <= longint'(below + above) * MAX_COST;
   endfunction
 
   function automatic real weight_of(int unsigned s);
@@ -578,6 +586,7 @@ module tb_sched;
     v.next = u_sched.next_valid[s];
     // the buckets as seen in the previous second cycle, less the packet won there
     commit_ok = t.commit > $signed(LEVEL_W'(last && last_winner_commit ? 2 * last_winner_len : 0));
+    commit_ok = commit_ok && force_cfg[s].commit.rate != '0 && force_cfg[s].commit_inv_rate != '0;
     peak_ok = t.peak > $signed(LEVEL_W'(last ? 2 * last_winner_len : 0));
     v.in_commit = commit_ok && peak_ok;
     v.in_excess = peak_ok && !commit_ok;
@@ -661,7 +670,7 @@ module tb_sched;
         view[s].ready_k = probe_ready_k[s];
         view[s].key = probe_key[s];
 
-        // D leads now by at most 2 Cc and lags it by at most what the time range leaves
+        // D leads now by at most 2 Cc and lags it by at most LAG and two cycles
         begin
           longint unsigned lead;
           lead = rt(view[s].d - u_sched.now_q);
@@ -672,13 +681,13 @@ module tb_sched;
                              u_sched.now_q));
             end
           end else if (TIME_MOD - lead > MAX_LAG) begin
-            fail($sformatf("slice %0d D %0h lags now %0h by more than the range allows", s,
+            fail($sformatf("slice %0d D %0h lags now %0h by more than LAG", s,
                            view[s].d, u_sched.now_q));
           end
         end
 
         // A slice outside the committed tier through the last decision and this one has its
-        // D set to now where now reached it in the second cycle of the last decision
+        // D set to now where now reached it in the odd cycle before
         if (outside_before[s] && !(view[s].head && view[s].in_commit)) begin
           d_checks++;
           if (rt_before(view[s].d, u_sched.now_q - (64'd1 << TIME_FRAC))) begin
@@ -694,6 +703,21 @@ module tb_sched;
                            view[s].f));
           end
           view[s].ready_f = 1'b0;
+        end
+
+        // Excess slices lie within V + 2C and their F within V + 3C in the first cycle, and the
+        // F of an eligible slice within V - C and V + C
+        if (view[s].head && view[s].in_excess && view[s].ready_f) begin
+          bit eligible;
+          eligible = vt_not_after(view[s].s, v_now);
+          if (!in_band(view[s].s, v_now, 1, 2) || !in_band(view[s].f, v_now, 1, 3) ||
+              (eligible && !in_band(view[s].f, v_now, 1, 1))) begin
+            range_errors++;
+            if (range_errors <= 3) begin
+              fail($sformatf("excess slice %0d S %0h F %0h out of range in the first cycle with V %0h",
+                             s, view[s].s, view[s].f, v_now));
+            end
+          end
         end
         if (view[s].head && (responded[s].size() <= decided[s])) begin
           fail($sformatf("slice %0d has a head the model does not", s));
@@ -771,7 +795,7 @@ module tb_sched;
       if (expect_win) begin
         leaf_view_t w;
         packet_t h;
-        longint unsigned next_w, lead_limit;
+        longint unsigned next_w, lead_limit, lag_limit, held_d;
         w = view[expect_slice];
         h = head_of(expect_slice);
         expect_f_valid = w.next && responded[expect_slice].size() > decided[expect_slice] + 1;
@@ -787,11 +811,15 @@ module tb_sched;
           expect_f = expect_f_valid ? w.s + next_w : 0;
           lead_limit = rt(u_sched.now_q + longint'(MAX_PKT_BYTES) *
                           longint'(force_cfg[expect_slice].commit_inv_rate));
-          expect_d = rt((rt_before(lead_limit, w.d) ? lead_limit : w.d) + h.ccost);
+          lag_limit = rt(u_sched.now_q - LAG_UNITS);
+          held_d = rt_before(w.d, lag_limit) ? lag_limit : w.d;
+          held_d = rt_before(lead_limit, held_d) ? lead_limit : held_d;
+          expect_d = rt(held_d + h.ccost);
         end else begin
           expect_s = w.f;
           expect_f = expect_f_valid ? w.f + next_w : 0;
-          expect_d = w.d;
+          lag_limit = rt(u_sched.now_q + (64'd1 << TIME_FRAC) - LAG_UNITS);
+          expect_d = rt_before(w.d, lag_limit) ? lag_limit : w.d;
           expect_min_s = view[best_live].s;
           expect_lcost = h.lcost;
         end
@@ -841,11 +869,11 @@ module tb_sched;
       // Excess slices lie within V + C and their F within V + 2C in the second cycle
       for (int s = 0; s < N; s++) begin
         if (view[s].head && view[s].in_excess && probe_ready_f[s]) begin
-          if (vt_before(u_sched.vtime_q + MAX_COST, u_sched.leaf_s[s]) ||
-              vt_before(u_sched.vtime_q + 2 * MAX_COST, u_sched.leaf_f[s])) begin
+          if (!in_band(u_sched.leaf_s[s], u_sched.vtime_q, 1, 1) ||
+              !in_band(u_sched.leaf_f[s], u_sched.vtime_q, 1, 2)) begin
             range_errors++;
             if (range_errors <= 3) begin
-              fail($sformatf("excess slice %0d S %0h F %0h above V + C, V + 2C with V %0h", s,
+              fail($sformatf("excess slice %0d S %0h F %0h outside V + C, V + 2C with V %0h", s,
                              u_sched.leaf_s[s], u_sched.leaf_f[s], u_sched.vtime_q));
             end
           end
@@ -1624,6 +1652,33 @@ module tb_sched;
     finish_test(ok);
   endtask
 
+  // A committed rate with COMMIT_INV_RATE left at zero gives no committed tier, so the slice is
+  // served in the excess set by its weight alone
+  task automatic test_commit_no_inverse();
+    bit ok;
+    start_test("commit_no_inverse");
+    set_defaults();
+    use_link();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight(100);
+      len_min[s] = 78;
+      len_max[s] = 1518;
+      backlog_target[s][2] = 6;
+    end
+    slice_cfg[0].commit.rate = RATE_W'(rate_field(12.5));
+    slice_cfg[0].commit.depth = '1;
+    slice_cfg[0].commit_inv_rate = '0;
+    set_link_inv();
+    reset_all();
+    run_cycles(20000);
+    $display("[%0d] slice 0 with COMMIT_RATE %0d and no inverse: %0d bytes, %0d committed", cycle,
+             slice_cfg[0].commit.rate, served_bytes[0], commit_bytes[0]);
+    ok = served_bytes[0] != 0 && commit_bytes[0] == 0;
+    if (!ok) fail("slice 0 won a committed decision without COMMIT_INV_RATE, or none at all");
+    drain();
+    finish_test(ok);
+  endtask
+
   // Class 0 under a rate cap while class 2 floods the same slice
   task automatic test_capped();
     bit ok;
@@ -2190,6 +2245,7 @@ module tb_sched;
     if (only == "" || only == "peak_held") test_peak_limited(1'b1);
     if (only == "" || only == "commit_fit") test_commit_fit();
     if (only == "" || only == "commit_lowest") test_commit_lowest();
+    if (only == "" || only == "commit_no_inverse") test_commit_no_inverse();
     if (known_issues != 0) $display("%0d known issues", known_issues);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

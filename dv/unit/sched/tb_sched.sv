@@ -911,9 +911,11 @@ module tb_sched;
           check_slice = made_slice;
 
           // A winner raised in this decision keeps the raised S where the win gives less, and
-          // loads F one decision later
-          if (vt_before(expect_s, u_sched.vtime_q - MAX_COST)) begin
-            expect_s = vt(u_sched.vtime_q - MAX_COST);
+          // loads F one decision later whichever S it keeps
+          if (vt_before(view[made_slice].s, u_sched.vtime_q - MAX_COST)) begin
+            if (vt_before(expect_s, u_sched.vtime_q - MAX_COST)) begin
+              expect_s = vt(u_sched.vtime_q - MAX_COST);
+            end
             expect_f_valid = 1'b0;
             raised_winner_valid = 1'b1;
             raised_winner = made_slice;

@@ -651,8 +651,7 @@ module tb_sched;
         check_leaf_pending = 1'b0;
       end
 
-      // Slices that held a head through the last two decisions without winning keep their S,
-      // raised to V - C where the last V update passed it
+      // Check the raise of held slices to V - C
       for (int s = 0; s < N; s++) begin
         if (held_before[s] && u_sched.head_valid[s]) begin
           if (vt(u_sched.leaf_s[s]) != vt(raise_floor[s])) begin
@@ -670,7 +669,7 @@ module tb_sched;
         view[s].ready_k = probe_ready_k[s];
         view[s].key = probe_key[s];
 
-        // D leads now by at most 2 Cc and lags it by at most LAG and two cycles
+        // Check the lead and lag of D
         begin
           longint unsigned lead;
           lead = rt(view[s].d - u_sched.now_q);
@@ -686,8 +685,7 @@ module tb_sched;
           end
         end
 
-        // A slice outside the committed tier through the last decision and this one has its
-        // D set to now where now reached it in the odd cycle before
+        // Check D = now outside the committed tier
         if (outside_before[s] && !(view[s].head && view[s].in_commit)) begin
           d_checks++;
           if (rt_before(view[s].d, u_sched.now_q - (64'd1 << TIME_FRAC))) begin
@@ -696,7 +694,7 @@ module tb_sched;
           end
         end
 
-        // A raised winner reloads F in this decision and stays out of rules 2 and 3
+        // Keep a raised winner out of rules 2 and 3
         if (raised_winner_valid && raised_winner == s) begin
           if (view[s].ready_f) begin
             fail($sformatf("slice %0d raised at its win competes for excess with F %0h", s,
@@ -705,8 +703,7 @@ module tb_sched;
           view[s].ready_f = 1'b0;
         end
 
-        // Excess slices lie within V + 2C and their F within V + 3C in the first cycle, and the
-        // F of an eligible slice within V - C and V + C
+        // Check the first-cycle ranges of excess slices
         if (view[s].head && view[s].in_excess && view[s].ready_f) begin
           bit eligible;
           eligible = vt_not_after(view[s].s, v_now);
@@ -866,7 +863,7 @@ module tb_sched;
         end
       end
 
-      // Excess slices lie within V + C and their F within V + 2C in the second cycle
+      // Check the second-cycle ranges of excess slices
       for (int s = 0; s < N; s++) begin
         if (view[s].head && view[s].in_excess && probe_ready_f[s]) begin
           if (!in_band(u_sched.leaf_s[s], u_sched.vtime_q, 1, 1) ||
@@ -880,7 +877,7 @@ module tb_sched;
         end
       end
 
-      // Every S the V update left below V - C has been raised to it
+      // Record the raised S of every slice
       for (int s = 0; s < N; s++) begin
         longint unsigned floor_s;
         floor_s = vt(u_sched.vtime_q - MAX_COST);
@@ -910,8 +907,7 @@ module tb_sched;
           check_leaf_pending = 1'b1;
           check_slice = made_slice;
 
-          // A winner raised in this decision keeps the raised S where the win gives less, and
-          // loads F one decision later whichever S it keeps
+          // Apply the raise to the winner, which then loads F one decision later
           if (vt_before(view[made_slice].s, u_sched.vtime_q - MAX_COST)) begin
             if (vt_before(expect_s, u_sched.vtime_q - MAX_COST)) begin
               expect_s = vt(u_sched.vtime_q - MAX_COST);

@@ -9,6 +9,18 @@ module tb_sched;
   localparam real MAX_BYTES = real'(MAX_PKT_BYTES);
   localparam longint unsigned VT_MOD = 64'd1 << VT_W;
 
+  // Committed real time: D, now and the key in 2^-15 cycle, the committed inverse, the largest
+  // committed cost Cc at the lowest rate and the lag limit of D
+  localparam int unsigned TIME_BITS = 39;
+  localparam int unsigned TIME_FRAC = 15;
+  localparam longint unsigned TIME_MOD = 64'd1 << TIME_BITS;
+  localparam int unsigned COMMIT_INV_BITS = 24;
+  localparam int unsigned COMMIT_INV_SHIFT = 15 + TIME_FRAC;
+  localparam int unsigned LOWEST_COMMIT_RATE = 128;
+  localparam longint unsigned MAX_CCOST = longint'(MAX_PKT_BYTES) << 23;
+  localparam longint unsigned LAG_UNITS = 64'd1 << 35;
+  localparam longint unsigned MAX_LAG = LAG_UNITS + (64'd2 << TIME_FRAC);
+
   // Packet in the queue model
   typedef struct {
     int unsigned id;
@@ -153,6 +165,7 @@ module tb_sched;
   bit link_limited;
   longint warmup_cycles;
   real link_bytes_per_cycle, link_backlog;
+  longint link_idle, idle_start;
 
   // Decision statistics
   longint decisions, excess_decisions;
@@ -176,6 +189,13 @@ module tb_sched;
   localparam logic signed [LEVEL_W-1:0] LEVEL_FULL = {1'b0, {(LEVEL_W - 1) {1'b1}}};
   int unsigned check_slice;
   longint ordering_checks;
+  bit raised_winner_valid;
+  int unsigned raised_winner;
+  bit had_head[N], held_before[N];
+  longint unsigned raise_floor[N];
+  longint range_errors, raise_checks, raised_wins, d_checks;
+  bit outside_before[N];
+  longint unsigned most_lead[N];
 
   function automatic void fail(string msg);
     errors++;
@@ -197,6 +217,22 @@ module tb_sched;
     return vt_before(a, b) || (vt(a) == vt(b));
   endfunction
 
+  // Modular helpers on 39-bit committed time
+  function automatic longint unsigned rt(longint unsigned x);
+    return x % TIME_MOD;
+  endfunction
+
+  function automatic bit rt_before(longint unsigned a, longint unsigned b);
+    return rt(a - b) >= (TIME_MOD >> 1);
+  endfunction
+
+  // Whether x lies within [v - below C, v + above C], measured from the lower end because the
+  // whole range can be wider than the half range of a modular compare
+  function automatic bit in_band(longint unsigned x, longint unsigned v, int unsigned below,
+                                int unsigned above);
+    return vt(x - v + longint'(below) * MAX_COST) <= longint'(below + above) * MAX_COST;
+  endfunction
+
   function automatic real weight_of(int unsigned s);
     return 65536.0 / real'(force_cfg[s].inv_weight);
   endfunction
@@ -206,6 +242,15 @@ module tb_sched;
     int unsigned inv;
     inv = (65536 + w / 2) / w;
     return (inv > 65535) ? 16'hffff : INV_W'(inv);
+  endfunction
+
+  // Committed rate in bytes per cycle as a COMMIT_RATE value, and its committed inverse
+  function automatic int unsigned rate_field(real bytes_per_cycle);
+    return int'(bytes_per_cycle * 8.0 * 4096.0);
+  endfunction
+
+  function automatic longint unsigned commit_inv_for(int unsigned rate);
+    return ((64'd1 << COMMIT_INV_SHIFT) + longint'(rate / 2)) / longint'(rate);
   endfunction
 
   task automatic set_defaults();
@@ -288,7 +333,15 @@ module tb_sched;
     pending_link_inv = global_cfg.link_inv;
     check_leaf_pending = 1'b0;
     check_v_pending = 1'b0;
+    raised_winner_valid = 1'b0;
+    for (int s = 0; s < N; s++) begin
+      had_head[s] = 1'b0;
+      held_before[s] = 1'b0;
+      outside_before[s] = 1'b0;
+      most_lead[s] = 0;
+    end
     link_backlog = 0.0;
+    link_idle = 0;
     errors = 0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
@@ -464,6 +517,7 @@ module tb_sched;
       if (cycle < warmup_cycles) begin
         dec_ready <= 1'b0;
       end else if (link_limited) begin
+        if (link_backlog < link_bytes_per_cycle) link_idle++;
         link_backlog = (link_backlog > link_bytes_per_cycle) ? link_backlog - link_bytes_per_cycle : 0.0;
         dec_ready <= link_backlog < 2.0 * MAX_BYTES;
       end else begin
@@ -504,12 +558,12 @@ module tb_sched;
 
   // Leaf flags not on the scheduler's own nets
   logic [N-1:0] probe_ready_f, probe_ready_k;
-  logic [N-1:0][VT_W-1:0] probe_key;
+  logic [N-1:0][TIME_BITS-1:0] probe_key;
 
   for (genvar s = 0; s < N; s++) begin : g_probe
     assign probe_ready_f[s] = u_sched.g_slice[s].u_leaf.ready_f_q;
     assign probe_ready_k[s] = u_sched.g_slice[s].u_leaf.ready_k_q;
-    assign probe_key[s] = u_sched.g_slice[s].u_leaf.key_q;
+    assign probe_key[s] = TIME_BITS'(u_sched.g_slice[s].u_leaf.key_q);
   end
 
   // Head and next packet of a slice, past those already decided
@@ -532,6 +586,7 @@ module tb_sched;
     v.next = u_sched.next_valid[s];
     // the buckets as seen in the previous second cycle, less the packet won there
     commit_ok = t.commit > $signed(LEVEL_W'(last && last_winner_commit ? 2 * last_winner_len : 0));
+    commit_ok = commit_ok && force_cfg[s].commit.rate != '0 && force_cfg[s].commit_inv_rate != '0;
     peak_ok = t.peak > $signed(LEVEL_W'(last ? 2 * last_winner_len : 0));
     v.in_commit = commit_ok && peak_ok;
     v.in_excess = peak_ok && !commit_ok;
@@ -567,9 +622,9 @@ module tb_sched;
                 w.s
             ) != vt(
                 expect_s
-            ) || vt(
+            ) || rt(
                 w.d
-            ) != vt(
+            ) != rt(
                 expect_d
             ) || (expect_f_valid && vt(
                 w.f
@@ -588,12 +643,23 @@ module tb_sched;
                vt(
                    expect_f
                ),
-               vt(
+               rt(
                    expect_d
                )
                ));
         end
         check_leaf_pending = 1'b0;
+      end
+
+      // Check the raise of held slices to V - C
+      for (int s = 0; s < N; s++) begin
+        if (held_before[s] && u_sched.head_valid[s]) begin
+          if (vt(u_sched.leaf_s[s]) != vt(raise_floor[s])) begin
+            fail($sformatf("slice %0d S %0h, expected %0h from the raise to V - C", s,
+                           u_sched.leaf_s[s], vt(raise_floor[s])));
+          end
+          if (vt(raise_floor[s]) != vt(view[s].s)) raise_checks++;
+        end
       end
 
       // Snapshot leaves and check F = S + cost and the committed key
@@ -602,6 +668,54 @@ module tb_sched;
         view[s].ready_f = probe_ready_f[s];
         view[s].ready_k = probe_ready_k[s];
         view[s].key = probe_key[s];
+
+        // Check the lead and lag of D
+        begin
+          longint unsigned lead;
+          lead = rt(view[s].d - u_sched.now_q);
+          if (lead < (TIME_MOD >> 1)) begin
+            if (lead > most_lead[s]) most_lead[s] = lead;
+            if (lead > 2 * MAX_CCOST) begin
+              fail($sformatf("slice %0d D %0h leads now %0h by more than 2 Cc", s, view[s].d,
+                             u_sched.now_q));
+            end
+          end else if (TIME_MOD - lead > MAX_LAG) begin
+            fail($sformatf("slice %0d D %0h lags now %0h by more than LAG", s,
+                           view[s].d, u_sched.now_q));
+          end
+        end
+
+        // Check D = now outside the committed tier
+        if (outside_before[s] && !(view[s].head && view[s].in_commit)) begin
+          d_checks++;
+          if (rt_before(view[s].d, u_sched.now_q - (64'd1 << TIME_FRAC))) begin
+            fail($sformatf("slice %0d outside the committed tier keeps D %0h behind now %0h", s,
+                           view[s].d, u_sched.now_q));
+          end
+        end
+
+        // Keep a raised winner out of rules 2 and 3
+        if (raised_winner_valid && raised_winner == s) begin
+          if (view[s].ready_f) begin
+            fail($sformatf("slice %0d raised at its win competes for excess with F %0h", s,
+                           view[s].f));
+          end
+          view[s].ready_f = 1'b0;
+        end
+
+        // Check the first-cycle ranges of excess slices
+        if (view[s].head && view[s].in_excess && view[s].ready_f) begin
+          bit eligible;
+          eligible = vt_not_after(view[s].s, v_now);
+          if (!in_band(view[s].s, v_now, 1, 2) || !in_band(view[s].f, v_now, 1, 3) ||
+              (eligible && !in_band(view[s].f, v_now, 1, 1))) begin
+            range_errors++;
+            if (range_errors <= 3) begin
+              fail($sformatf("excess slice %0d S %0h F %0h out of range in the first cycle with V %0h",
+                             s, view[s].s, view[s].f, v_now));
+            end
+          end
+        end
         if (view[s].head && (responded[s].size() <= decided[s])) begin
           fail($sformatf("slice %0d has a head the model does not", s));
           view[s].head = 1'b0;
@@ -615,9 +729,9 @@ module tb_sched;
                "slice %0d F %0h is not S %0h + cost %0h", s, view[s].f, view[s].s, head_of(s).wcost
                ));
         end
-        if (view[s].head && view[s].ready_k && vt(
+        if (view[s].head && view[s].ready_k && rt(
                 view[s].key
-            ) != vt(
+            ) != rt(
                 view[s].d + head_of(s).ccost
             )) begin
           fail($sformatf(
@@ -636,7 +750,7 @@ module tb_sched;
       for (int s = 0; s < N; s++) begin
         if (!view[s].head) continue;
         if (view[s].in_commit && view[s].ready_k) begin
-          if (best_commit < 0 || vt_before(view[s].key, view[best_commit].key)) best_commit = s;
+          if (best_commit < 0 || rt_before(view[s].key, view[best_commit].key)) best_commit = s;
         end
         if (view[s].in_excess && view[s].ready_f && vt_not_after(view[s].s, v_now)) begin
           if (best_excess < 0 || vt_before(view[s].f, view[best_excess].f)) best_excess = s;
@@ -678,7 +792,7 @@ module tb_sched;
       if (expect_win) begin
         leaf_view_t w;
         packet_t h;
-        longint unsigned next_w;
+        longint unsigned next_w, lead_limit, lag_limit, held_d;
         w = view[expect_slice];
         h = head_of(expect_slice);
         expect_f_valid = w.next && responded[expect_slice].size() > decided[expect_slice] + 1;
@@ -692,11 +806,17 @@ module tb_sched;
         if (expect_commit) begin
           expect_s = w.s;
           expect_f = expect_f_valid ? w.s + next_w : 0;
-          expect_d = vt_not_after(w.d, u_sched.now_q) ? w.d + h.ccost : u_sched.now_q + h.ccost;
+          lead_limit = rt(u_sched.now_q + longint'(MAX_PKT_BYTES) *
+                          longint'(force_cfg[expect_slice].commit_inv_rate));
+          lag_limit = rt(u_sched.now_q - LAG_UNITS);
+          held_d = rt_before(w.d, lag_limit) ? lag_limit : w.d;
+          held_d = rt_before(lead_limit, held_d) ? lead_limit : held_d;
+          expect_d = rt(held_d + h.ccost);
         end else begin
           expect_s = w.f;
           expect_f = expect_f_valid ? w.f + next_w : 0;
-          expect_d = w.d;
+          lag_limit = rt(u_sched.now_q + (64'd1 << TIME_FRAC) - LAG_UNITS);
+          expect_d = rt_before(w.d, lag_limit) ? lag_limit : w.d;
           expect_min_s = view[best_live].s;
           expect_lcost = h.lcost;
         end
@@ -743,6 +863,33 @@ module tb_sched;
         end
       end
 
+      // Check the second-cycle ranges of excess slices
+      for (int s = 0; s < N; s++) begin
+        if (view[s].head && view[s].in_excess && probe_ready_f[s]) begin
+          if (!in_band(u_sched.leaf_s[s], u_sched.vtime_q, 1, 1) ||
+              !in_band(u_sched.leaf_f[s], u_sched.vtime_q, 1, 2)) begin
+            range_errors++;
+            if (range_errors <= 3) begin
+              fail($sformatf("excess slice %0d S %0h F %0h outside V + C, V + 2C with V %0h", s,
+                             u_sched.leaf_s[s], u_sched.leaf_f[s], u_sched.vtime_q));
+            end
+          end
+        end
+      end
+
+      // Record the raised S of every slice
+      for (int s = 0; s < N; s++) begin
+        longint unsigned floor_s;
+        floor_s = vt(u_sched.vtime_q - MAX_COST);
+        raise_floor[s] = vt_before(view[s].s, floor_s) ? floor_s : view[s].s;
+        held_before[s] = had_head[s] && view[s].head && !(made && made_slice == s) &&
+            !(last_winner_valid && last_winner == s);
+        had_head[s] = view[s].head;
+        outside_before[s] = made && !(view[s].head && view[s].in_commit) &&
+            !(made_slice == s);
+      end
+      raised_winner_valid = 1'b0;
+
       // Compare the decision with the model
       if (made != (go && expect_win)) begin
         fail($sformatf("decision %0d with go %0d, model expects %0d", made, go, expect_win));
@@ -759,6 +906,17 @@ module tb_sched;
         end else begin
           check_leaf_pending = 1'b1;
           check_slice = made_slice;
+
+          // Apply the raise to the winner, which then loads F one decision later
+          if (vt_before(view[made_slice].s, u_sched.vtime_q - MAX_COST)) begin
+            if (vt_before(expect_s, u_sched.vtime_q - MAX_COST)) begin
+              expect_s = vt(u_sched.vtime_q - MAX_COST);
+            end
+            expect_f_valid = 1'b0;
+            raised_winner_valid = 1'b1;
+            raised_winner = made_slice;
+            raised_wins++;
+          end
           check_v_pending = 1'b1;
           check_v = expect_commit ? u_sched.vtime_q : next_vtime(u_sched.vtime_q);
           if (!made_commit) excess_decisions++;
@@ -914,21 +1072,15 @@ module tb_sched;
 
   // Count the errors the simulator has reported, design assertion failures included
   int unsigned errors_at_start;
-  int unsigned error_limit;
 
   function automatic int unsigned simulator_errors();
     return $c("Verilated::threadContextp()->errorCount()");
   endfunction
 
-  // Raise the error limit for a known issue that trips a design assertion, and restore it after
-  // the case. The simulator stops the run at its first error otherwise.
-  function automatic void expect_design_errors(bit expected);
-    if (expected) begin
-      error_limit = $c("Verilated::threadContextp()->errorLimit()");
-      $c("Verilated::threadContextp()->errorLimit(1000000000);");
-    end else begin
-      $c("Verilated::threadContextp()->errorLimit(", error_limit, ");");
-    end
+  // Raise the error limit so that a design assertion failure is counted against its case and the
+  // later cases still run. The simulator stops the run at its first error otherwise.
+  function automatic void count_design_errors();
+    $c("Verilated::threadContextp()->errorLimit(1000000000);");
   endfunction
 
   // A test listed as a known issue reports its failure without failing the run
@@ -940,9 +1092,13 @@ module tb_sched;
       errors++;
       $display("[%0d] ERROR %s: %0d design assertion failures", cycle, test_name, design_failures);
     end
+    if (range_errors != 0) begin
+      $display("[%0d] %0d S or F range violations", cycle, range_errors);
+    end
     if (ok && errors == 0) begin
       passed++;
-      $display("[%0d] PASS %s (%0d ordering checks)", cycle, test_name, ordering_checks);
+      $display("[%0d] PASS %s (%0d ordering checks, %0d raised heads, %0d raised winners)", cycle,
+               test_name, ordering_checks, raise_checks, raised_wins);
     end else if (known) begin
       known_issues++;
       $display("[%0d] KNOWN ISSUE %s (%0d errors)", cycle, test_name, errors);
@@ -955,6 +1111,10 @@ module tb_sched;
   task automatic start_test(string name);
     test_name = name;
     ordering_checks = 0;
+    range_errors = 0;
+    raise_checks = 0;
+    raised_wins = 0;
+    d_checks = 0;
     errors_at_start = simulator_errors();
     $display("[%0d] start %s", cycle, name);
   endtask
@@ -1192,7 +1352,7 @@ module tb_sched;
     // 2 bytes per cycle committed, the minimum depth
     slice_cfg[0].commit.rate = RATE_W'(16 << RATE_FRAC_W);
     slice_cfg[0].commit.depth = '0;
-    slice_cfg[0].commit_inv_rate = INV_W'((1 << 23) / (16 << RATE_FRAC_W));
+    slice_cfg[0].commit_inv_rate = commit_inv_for(16 << RATE_FRAC_W);
     set_link_inv();
     gps_check = 1'b1;
     reset_all();
@@ -1223,7 +1383,7 @@ module tb_sched;
     for (int s = 0; s < 2; s++) begin
       slice_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
       slice_cfg[s].commit.depth = DEPTH_W'(65536);
-      slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate));
+      slice_cfg[s].commit_inv_rate = commit_inv_for(rate_field(rate));
       len_min[s] = 78;
       len_max[s] = MAX_PKT_BYTES;
     end
@@ -1273,6 +1433,7 @@ module tb_sched;
     longint quarter[N][$];
     longint last[N];
     start_test($sformatf("commit_floor_%0d", committed));
+    idle_start = 0;
     set_defaults();
     use_link();
     rate = (committed == 1) ? 12.5 : 31.25 / real'(committed);
@@ -1280,7 +1441,7 @@ module tb_sched;
       if (s < committed) begin
         slice_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
         slice_cfg[s].commit.depth = '0;
-        slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+        slice_cfg[s].commit_inv_rate = commit_inv_for(rate_field(rate));
         slice_cfg[s].inv_weight = inv_for_weight(1);
         len_min[s] = 78;
         len_max[s] = (committed == 1) ? 1518 : MAX_PKT_BYTES;
@@ -1295,6 +1456,7 @@ module tb_sched;
     reset_all();
     run_cycles(16384);
     for (int s = 0; s < N; s++) last[s] = served_bytes[s];
+    idle_start = link_idle;
     for (int k = 0; k < 12; k++) begin
       run_cycles(65536 / 4);
       for (int s = 0; s < committed; s++) begin
@@ -1302,6 +1464,7 @@ module tb_sched;
         last[s] = served_bytes[s];
       end
     end
+    $display("[%0d] link idle in %0d cycles of the measured windows", cycle, link_idle - idle_start);
     ok = 1'b1;
     for (int s = 0; s < committed; s++) begin
       longint least;
@@ -1319,30 +1482,34 @@ module tb_sched;
       end
     end
     drain();
-    // With committed rates that fill the link, the earliest-deadline order among committed slices
-    // can leave one of them short by up to about two maximum packets in a window, which is a known
-    // issue
-    finish_test(ok, committed > 1);
+
+    // With eight slices at the link rate, slice 0 at the small build gets 246,081 bytes in its
+    // least window against 246,784 at seed 1, with the link busy throughout and every decision
+    // as the Selection rules give it. The rules order committed slices by key alone, so a slice
+    // can wait behind a packet of each other slice whose key falls due at the same time. This
+    // is a known issue of the Selection rules.
+    finish_test(ok, committed == N);
   endtask
 
-  // Two committed slices whose rates fill the link, at a rate where COMMIT_INV_RATE rounds up
+  // Two committed slices whose rates fill the link for 1,518-byte packets
   task automatic test_commit_fit();
     bit ok;
     real rate;
     longint quarter[2][$];
     longint last[2];
     start_test("commit_fit_2");
+    idle_start = 0;
     set_defaults();
     use_link();
 
-    // Take 15.42 bytes per cycle, where 256 / rate is 16.6 and the register holds 17
+    // Take 15.42 bytes per cycle, where COMMIT_INV_RATE is 2,125.04 rounded to 2,125
     rate = real'(int'(15.42 * 8.0 * 4096.0)) / (8.0 * 4096.0);
     link_bytes_per_cycle = 2.0 * rate;
     for (int s = 0; s < N; s++) begin
       if (s < 2) begin
         slice_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
         slice_cfg[s].commit.depth = '0;
-        slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+        slice_cfg[s].commit_inv_rate = commit_inv_for(rate_field(rate));
         slice_cfg[s].inv_weight = inv_for_weight(1);
         len_min[s] = 1518;
         len_max[s] = MAX_PKT_BYTES;
@@ -1359,6 +1526,7 @@ module tb_sched;
     // Measure every slice in quarter windows after the buckets have settled
     run_cycles(16384);
     for (int s = 0; s < 2; s++) last[s] = served_bytes[s];
+    idle_start = link_idle;
     for (int k = 0; k < 12; k++) begin
       run_cycles(65536 / 4);
       for (int s = 0; s < 2; s++) begin
@@ -1366,6 +1534,8 @@ module tb_sched;
         last[s] = served_bytes[s];
       end
     end
+
+    $display("[%0d] link idle in %0d cycles of the measured windows", cycle, link_idle - idle_start);
 
     // Compare the least window with the committed bytes less one packet
     ok = 1'b1;
@@ -1385,10 +1555,137 @@ module tb_sched;
       end
     end
     drain();
+    finish_test(ok);
+  endtask
 
-    // The committed key does not follow the tokens once D is clamped to now, so a slice can fall
-    // short at rates that fill the link. This is a known issue of the Selection rules.
+  // Two slices committed at the link's packet-byte rate beside a slice at the lowest committed
+  // rate with the deepest bucket, whose 9,216-byte packets carry the largest committed cost Cc.
+  // The slow slice first sends from its bucket alone, so its D runs to now + 2 Cc and its key to
+  // now + 3 Cc, beyond the half range of any key narrower than 39 bits. Slices 0 and 1 then fill
+  // the link and must each get their committed bytes in every window.
+  task automatic test_commit_lowest();
+    localparam int unsigned LOW = 2;
+    bit ok;
+    int unsigned high_rate;
+    int unsigned rates[3];
+    longint quarter[2][$];
+    longint last[2], start_cycle, alone_bytes;
+    real allowed;
+    start_test("commit_lowest_deep");
+    idle_start = 0;
+    set_defaults();
+    use_link();
+
+    // Share the link for 1,518-byte packets between slices 0 and 1, less the lowest rate
+    high_rate = (rate_field(31.25 * 1518.0 / 1538.0) - LOWEST_COMMIT_RATE) / 2;
+    rates = '{high_rate, high_rate, LOWEST_COMMIT_RATE};
+    link_bytes_per_cycle = real'(2 * high_rate + LOWEST_COMMIT_RATE) / 32768.0;
+    for (int s = 0; s < N; s++) begin
+      if (s <= LOW) begin
+        slice_cfg[s].commit.rate = RATE_W'(rates[s]);
+        slice_cfg[s].commit.depth = (s == LOW) ? '1 : '0;
+        slice_cfg[s].commit_inv_rate = commit_inv_for(rates[s]);
+        slice_cfg[s].inv_weight = inv_for_weight(1);
+        len_min[s] = (s == LOW) ? MAX_PKT_BYTES : 1518;
+        len_max[s] = MAX_PKT_BYTES;
+      end else begin
+        len_min[s] = 256;
+        len_max[s] = MAX_PKT_BYTES;
+        backlog_target[s][2] = 4;
+      end
+    end
+    set_link_inv();
+    backlog_target[LOW][2+LOW%6] = 8;
+    reset_all();
+    start_cycle = cycle;
+
+    // Let the slow slice send from its bucket alone
+    run_cycles(16384);
+    alone_bytes = commit_bytes[LOW];
+    $display("[%0d] slice %0d alone: %0d committed bytes, D led now by up to %0d cycles", cycle,
+             LOW, alone_bytes, most_lead[LOW] >> TIME_FRAC);
+    if (alone_bytes == 0) fail($sformatf("slice %0d won no committed decision alone", LOW));
+
+    // Measure slices 0 and 1 in quarter windows after their buckets have settled
+    for (int s = 0; s < 2; s++) backlog_target[s][2+s%6] = 8;
+    run_cycles(16384);
+    for (int s = 0; s < 2; s++) last[s] = served_bytes[s];
+    idle_start = link_idle;
+    for (int k = 0; k < 12; k++) begin
+      run_cycles(65536 / 4);
+      for (int s = 0; s < 2; s++) begin
+        quarter[s].push_back(served_bytes[s] - last[s]);
+        last[s] = served_bytes[s];
+      end
+      $display("[%0d] quarter %0d: slice 0 %0d, slice 1 %0d, slice %0d %0d committed bytes so far",
+               cycle, k, quarter[0][k], quarter[1][k], LOW, commit_bytes[LOW]);
+    end
+
+    $display("[%0d] link idle in %0d cycles of the measured windows", cycle, link_idle - idle_start);
+
+    // Compare the least window of slices 0 and 1 with the committed bytes less one packet
+    ok = alone_bytes != 0;
+    for (int s = 0; s < 2; s++) begin
+      longint least;
+      real rate;
+      rate = real'(rates[s]) / 32768.0;
+      least = -1;
+      for (int k = 0; k + 4 <= quarter[s].size(); k++) begin
+        longint sum;
+        sum = quarter[s][k] + quarter[s][k+1] + quarter[s][k+2] + quarter[s][k+3];
+        if (least < 0 || sum < least) least = sum;
+      end
+      $display("[%0d] slice %0d committed %0.4f bytes per cycle, inverse %0d: least bytes in a 65,536-cycle window %0d, owed %0.0f",
+               cycle, s, rate, slice_cfg[s].commit_inv_rate, least, rate * 65536.0 - MAX_BYTES);
+      if (real'(least) < rate * 65536.0 - MAX_BYTES) begin
+        ok = 1'b0;
+        fail($sformatf("slice %0d short of its committed bytes", s));
+      end
+    end
+
+    // The slow slice never takes more than its bucket, its rate and one packet
+    allowed = real'(slice_cfg[LOW].commit.depth) + real'(rates[LOW]) / 32768.0 *
+        real'(cycle - start_cycle) + MAX_BYTES;
+    $display("[%0d] slice %0d at the lowest rate: %0d committed bytes, bucket allows %0.0f, D led now by up to %0d cycles",
+             cycle, LOW, commit_bytes[LOW], allowed, most_lead[LOW] >> TIME_FRAC);
+    if (real'(commit_bytes[LOW]) > allowed) begin
+      ok = 1'b0;
+      fail($sformatf("slice %0d took more committed bytes than its bucket holds", LOW));
+    end
+    drain();
+
+    // At the small build slice 1 gets 1,000,009 bytes in its least window against 1,001,340 at
+    // seed 1, with the link busy throughout, every decision as the Selection rules give it and
+    // no committed win by slice 2 after its first phase. This is a known issue of the Selection
+    // rules at the link rate, as in commit_floor.
     finish_test(ok, 1'b1);
+  endtask
+
+  // A committed rate with COMMIT_INV_RATE left at zero gives no committed tier, so the slice is
+  // served in the excess set by its weight alone
+  task automatic test_commit_no_inverse();
+    bit ok;
+    start_test("commit_no_inverse");
+    set_defaults();
+    use_link();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight(100);
+      len_min[s] = 78;
+      len_max[s] = 1518;
+      backlog_target[s][2] = 6;
+    end
+    slice_cfg[0].commit.rate = RATE_W'(rate_field(12.5));
+    slice_cfg[0].commit.depth = '1;
+    slice_cfg[0].commit_inv_rate = '0;
+    set_link_inv();
+    reset_all();
+    run_cycles(20000);
+    $display("[%0d] slice 0 with COMMIT_RATE %0d and no inverse: %0d bytes, %0d committed", cycle,
+             slice_cfg[0].commit.rate, served_bytes[0], commit_bytes[0]);
+    ok = served_bytes[0] != 0 && commit_bytes[0] == 0;
+    if (!ok) fail("slice 0 won a committed decision without COMMIT_INV_RATE, or none at all");
+    drain();
+    finish_test(ok);
   endtask
 
   // Class 0 under a rate cap while class 2 floods the same slice
@@ -1443,7 +1740,7 @@ module tb_sched;
         real rate;
         rate = real'($urandom_range(60, 5)) / 10.0;
         shadow_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
-        shadow_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+        shadow_cfg[s].commit_inv_rate = commit_inv_for(rate_field(rate));
       end else if (s < committed) begin
         shadow_cfg[s].commit.rate = '0;
         shadow_cfg[s].commit_inv_rate = '0;
@@ -1542,7 +1839,7 @@ module tb_sched;
     rate = 23.5;
     slice_cfg[0].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
     slice_cfg[0].commit.depth = '0;
-    slice_cfg[0].commit_inv_rate = INV_W'(int'(256.0 / rate + 0.5));
+    slice_cfg[0].commit_inv_rate = commit_inv_for(rate_field(rate));
     len_min[0] = 64;
     len_max[0] = 64;
     backlog_target[0][2] = 10;
@@ -1752,7 +2049,7 @@ module tb_sched;
     end
     rates = '{8.0, 2.0, 0.0, 12.5};
     slice_cfg[0].commit.rate = RATE_W'(int'(4.0 * 8.0 * 4096.0));
-    slice_cfg[0].commit_inv_rate = INV_W'(64);
+    slice_cfg[0].commit_inv_rate = commit_inv_for(rate_field(4.0));
     slice_cfg[0].inv_weight = inv_for_weight(1);
     set_link_inv();
     reset_all();
@@ -1762,7 +2059,7 @@ module tb_sched;
       longint start_bytes, start_cycle;
       real got, owed;
       shadow_cfg[0].commit.rate = RATE_W'(int'(rates[k] * 8.0 * 4096.0));
-      shadow_cfg[0].commit_inv_rate = (rates[k] == 0.0) ? '0 : INV_W'(int'(256.0 / rates[k] + 0.5));
+      shadow_cfg[0].commit_inv_rate = (rates[k] == 0.0) ? '0 : commit_inv_for(rate_field(rates[k]));
       do_commit();
       while (switch_due >= 0) @(negedge clk);
       // Leave out the bucket's own backlog and measure the new rate
@@ -1783,20 +2080,15 @@ module tb_sched;
     finish_test(ok);
   endtask
 
-  // Check every live S against [V - C, V + C] beside the design's own assertion
-  bit range_check;
-  longint range_errors;
-
+  // Check every S against V - C in every cycle beside the design's own assertion
   always @(posedge clk) begin
-    if (rst_n && range_check) begin
+    if (rst_n) begin
       for (int s = 0; s < N; s++) begin
-        if (u_sched.live[s] &&
-            vt(longint'(u_sched.leaf_s[s]) - longint'(u_sched.vtime_q) + longint'(MAX_COST)) >
-            2 * longint'(MAX_COST)) begin
+        if (vt_before(u_sched.leaf_s[s], u_sched.vtime_q - MAX_COST)) begin
           range_errors++;
           if (range_errors <= 3) begin
-            fail($sformatf("slice %0d S %0h outside [V - C, V + C] with V %0h", s,
-                           u_sched.leaf_s[s], u_sched.vtime_q));
+            fail($sformatf("slice %0d S %0h below V - C with V %0h", s, u_sched.leaf_s[s],
+                           u_sched.vtime_q));
           end
         end
       end
@@ -1837,17 +2129,11 @@ module tb_sched;
       if (commit_rate[s] > 0.0) begin
         slice_cfg[s].commit.rate = RATE_W'(int'(commit_rate[s] * 8.0 * 4096.0));
         slice_cfg[s].commit.depth = '0;
-        slice_cfg[s].commit_inv_rate = INV_W'(int'(256.0 / commit_rate[s] + 0.5));
+        slice_cfg[s].commit_inv_rate = commit_inv_for(rate_field(commit_rate[s]));
       end
     end
     set_link_inv();
 
-    // Let the design's assertion failures of the known issue run on, counted as case errors
-    if (held_behind) begin
-      expect_design_errors(1'b1);
-      range_errors = 0;
-      range_check = 1'b1;
-    end
     reset_all();
     start_cycle = cycle;
     for (int s = 0; s < SHAPED; s++) last[s] = 0;
@@ -1907,15 +2193,7 @@ module tb_sched;
       fail("slice 0 won a committed decision without a committed rate");
     end
     drain();
-    if (held_behind) begin
-      range_check = 1'b0;
-      $display("[%0d] %0d cycles with a live S outside [V - C, V + C]", cycle, range_errors);
-      expect_design_errors(1'b0);
-    end
-
-    // V runs more than C past the S of a slice held by its peak bucket, and the design's S range
-    // assertion fails. This is a known issue of the Selection rules.
-    finish_test(ok, held_behind);
+    finish_test(ok);
   endtask
 
   string only;
@@ -1931,8 +2209,17 @@ module tb_sched;
     enq_note = '0;
     deq_rsp_valid = 1'b0;
     deq_rsp = '0;
-    range_check = 1'b0;
     set_defaults();
+    count_design_errors();
+
+    // Check the formats the model takes from the specification against the design
+    if ($bits(slice_cfg[0].commit_inv_rate) != COMMIT_INV_BITS || $bits(u_sched.now_q) != TIME_BITS)
+    begin
+      $display("ERROR COMMIT_INV_RATE is %0d bits and now %0d bits, the model expects %0d and %0d",
+               $bits(slice_cfg[0].commit_inv_rate), $bits(u_sched.now_q), COMMIT_INV_BITS,
+               TIME_BITS);
+      failed++;
+    end
     $display("gk_sched unit test, %0d slices, head FIFO depth %0d", N, HEAD_DEPTH);
     trace_on = $test$plusargs("trace");
     if (!$value$plusargs("test=%s", only)) only = "";
@@ -1966,6 +2253,8 @@ module tb_sched;
     if (only == "" || only == "peak") test_peak_limited(1'b0);
     if (only == "" || only == "peak_held") test_peak_limited(1'b1);
     if (only == "" || only == "commit_fit") test_commit_fit();
+    if (only == "" || only == "commit_lowest") test_commit_lowest();
+    if (only == "" || only == "commit_no_inverse") test_commit_no_inverse();
     if (known_issues != 0) $display("%0d known issues", known_issues);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -293,14 +293,14 @@ The platform's list of unused cells bars every xp cell, among them ASAP7's hold 
 to HB4xp67). syn/config.mk allows those four, because with BUFx2 as the slowest buffer the hold
 repair after clock tree synthesis stalls on short port paths and runs into the flow's buffer limit.
 
-No unit layout has finished. The runs of this release reached detailed routing on gk_ingress and
-gk_admit with no negative slack after global routing, and both were stopped in detailed routing
-when the session that ran them ended.
+No unit layout has finished. The runs reached detailed routing on gk_ingress and gk_admit with no
+negative slack after global routing. gk_ingress was stopped there when the session that ran it
+ended, and the second run of gk_admit was killed for want of memory.
 
 | Unit | Cells after synthesis | Macros | Result | Make target |
 |---|---|---|---|---|
 | gk_ingress | 37,903 | 24 fakeregfile_32x46 | Clock tree step passed with 7,992 hold buffers, worst hold slack +20.0 ps. Global routing passed at 18.9% usage with no overflow, worst setup slack +169.6 ps and no hold violation after 64 more buffers. Stopped in the pin access of detailed routing, so there are no routed figures | `make pnr UNIT=gk_ingress` on commit ba167ca (the present constraints) |
-| gk_admit | 17,069 | 8 fakeregfile_128x64 | Clock tree step passed with 994 hold buffers, worst hold slack +20.0 ps. Global routing passed with no overflow, worst setup slack +382.8 ps and worst hold slack +20.0 ps. Detailed routing ended its first pass after 59 minutes with 4,030 violations and was stopped at 60% of the second with 2,227. The run used the earlier virtual-clock constraints | `make pnr UNIT=gk_admit` on commit a515f9f |
+| gk_admit | 17,069 | 8 fakeregfile_128x64 | Present constraints. Clock tree step passed with 919 hold buffers, worst setup slack +408.0 ps and hold slack +20.0 ps. Global routing passed at 12.0% usage with no overflow and worst setup slack +382.8 ps after 6 more hold buffers. Detailed routing was killed by the kernel for want of memory after 61 minutes (6.9 GB), at 90% of its first pass with 2,289 violations, while two syntheses and several bench builds ran beside it, so there are no routed figures. An earlier run on the virtual-clock constraints (commit a515f9f) reached the second pass with 2,227 violations and was stopped when its session ended | `make pnr UNIT=gk_admit SYN_CORES=4` on commit 257d8f1 |
 | gk_bufmgr | 10,443 | 32 fakeram7_256x256, 8 fakeregfile_128x64 | Two-cycle packet buffer read. After detailed placement the worst setup slack is +141.35 ps (row select register through the read mux to the output register), and the read data outputs have +789.7 ps, where they had −179 ps before. In clock tree synthesis 13 endpoints missed setup by up to 246.6 ps before repair and 8 by up to 97.7 ps after it, the worst at `link_rd_next_o`, and hold repair stopped at the buffer limit (9,399 buffers) with −820.4 ps left at the buffer macros' write data. The run used the earlier virtual-clock constraints | `make pnr UNIT=gk_bufmgr` on commit ee1c97a |
 | gk_qmgr | 13,694 | 32 fakeregfile_128x64 | Clock tree step passed with 2,177 hold buffers, worst hold slack +20.0 ps. Global routing passed with worst setup slack +485.4 ps. Stopped in detailed routing at 80% of its first pass with 2,657 violations and 10.0 GB of memory. gk_admit showed 2,351 violations at the same point of its first pass, almost all on M2 and M3 near cell pins at 12% global usage, so that count reads as normal for a first pass | `make pnr UNIT=gk_qmgr` on commit e0ae02a, over the placement of commit 0b34801 |
 
@@ -429,14 +429,13 @@ doc/design_review.rst.
 | Item | Reason |
 |---|---|
 | `tb-uc3_share` fails | With weights 1 to 4,095 the weight-21 slice 23 falls 20,129 bytes behind fluid GPS against a bound of 18,432 (5 of 27,749 checks over, `make tb-uc3_share`, seed 1). The reference model's Selection rules alone, run on the same released packets, fall 21,541 to 25,912 bytes behind, so the bound does not follow from the specification's own rules: V advances by LINK_INV, which counts the weights of every slice, while fluid GPS shares the work among the slices that hold packets only. Advancing V by the weights of the slices that hold a packet keeps the model within 14,626 to 17,541 bytes. Neither the specification nor the design has that rule yet. At seed 2 the test passes (15,385 bytes). At seed 3 the first phase is 21,039 bytes behind, where the rules alone stay within 15,328, and the second phase (weight 63 with 78-byte packets against weight 1 with 9,216-byte packets) is 22,701 bytes behind (1,780 of 117,137 checks over). A likely reading of the second phase, not proved, is that the slice keeps an S from the first phase, where it had weight 1, while the fluid reference catches it up while the link drains. A revision of the Selection rules was specified, reviewed and built, in which V advances over the effective weights of the slices in the excess set, inverse weights have 22 bits and the committed cost 13 fraction bits. On it uc3_share passed at seeds 1 and 2 at the default build (17,541 and 17,563 bytes). It is not in this release, because on it guarantee_fit_2 missed by 109 bytes at seed 2, uc3_share still missed at seed 3 (22,701 bytes) and at the small build (21,404 bytes), and the scheduler unit testbench, rewritten to the revised rules, and three of four new top-level cases did not yet pass against it |
-| `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,730 bytes against 1,014,784 and 243,847 against 246,784 in a 65,536-cycle window. Their rates add up to 100 Gb/s of packet bytes, more than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The specification now requires committed rates that fit the link in packet bytes (see Shaper in doc/interface.rst), so these two runs lie outside it and stay in the suite as listed failures. At that limit `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass. The scheduler unit testbench's case commit_floor_8 (eight slices whose committed rates fill the link) reports the same shortfall as a known issue of the bench (1 error, `make unit-sched`) |
-| `tb-guarantee_fit_2` and `tb-guarantee_fit_8` fail at other seeds | At seed 1, which CI runs, two 49.35 Gb/s slices get at least 1,001,637 bytes in a 65,536-cycle window against 1,001,468, a margin of 169 bytes, and eight 12.34 Gb/s slices 243,847 against 243,456. guarantee_fit_2 fails at seeds 2 to 7 (least 1,000,245, 1,000,914, 999,079, 999,789, 999,010 and 998,468 bytes) and guarantee_fit_8 at seed 2 (242,594), with `make tb-guarantee_fit_2 TB_SEED=2` and so on. The shortfall comes from the Selection rules, not from the design. A probe of the scheduler leaves at seeds 2 and 3 of guarantee_fit_2 and seed 2 of guarantee_fit_8 found every decision with a committed candidate (about 1,630 per run), every D and every committed bucket level as the Selection and Shaper rules give them from the design's own state, and no decision lost for want of a fetched head. In the short windows the committed slices hold thousands of bytes of tokens throughout, so they share the link by key alone, and the key does not follow their tokens. At a win D is clamped to now whenever it leads now, and it leads now often because COMMIT_INV_RATE rounds 16.6 up to 17 at 49.35 Gb/s. In slice 2's least window at seed 2 the clamp dropped 2,854 cycles of lead from slice 1 and 1,628 from slice 2, which is worth about 19 kB to slice 1. The reference model's rules alone, on the same released packets, fall short too at seeds 4, 5 and 7 (least 1,000,982, 995,257 and 1,001,210). The same model with an exact committed inverse (2^23 / COMMIT_RATE without rounding) meets the bound at seeds 1 to 5 but not at seed 7 (1,000,221), and with committed slices ordered by (head length − tokens) × COMMIT_INV_RATE it also misses at seed 7 (1,001,210). Both were run on private copies of the model and are not in the repository. So the bound does not follow from the rules at the packet-byte limit, and neither candidate closes it. The scheduler unit testbench's case commit_fit_2 (two slices at 15.42 bytes per cycle on a link of twice that, COMMIT_INV_RATE 17), which fell short at the small and mid builds, now passes at the small build (least windows 1,002,672 and 1,002,879 against 1,001,350) and the mid build (1,003,595 and 1,006,302), `make unit-sched`, seed 1. The shaper change of this release, which fills a bucket from its first refill cycle and forms each refill from the settings of that cycle, shifted the run. It does not change the Selection rules, so the shortfall that the case showed is not known to be gone. The failing seeds of the top-level tests are listed in dv/tests/known_issues.txt |
-| Specification gaps (R19, R22 to R24) | The S and F bound around the V − C raise, the arrival time of a packet in the fluid reference, the skip rule of the fluid reference under shaping, and the order of classes and flows inside a slice after a quantum change |
-| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. The best figure on record is at the mid build (16 slices), where the unit now meets 400 MHz: `make synth UNIT=gk_sched BUILD=mid` on commit 7bb2f10 gives 545,200 cells, 60,087 flops, 41,290 buffers added and a worst setup slack of +134.0 ps, between registers, from the sweep's cost switch to a head FIFO slot (63 levels), with 0 failing endpoints. The same run on commit 4f206ba gave −40.1 ps (+78.8 ps between registers), where all six failing endpoints were cap bucket tokens reached from the rate field of the configuration port through the 35-bit refill adder (42 levels). The refill now adds a registered copy of the rate. Before this release's scheduler changes the mid figure was −55.2 ps. The default build has eight argmin groups where the mid build has two, and the cost switch drives four times the load, so the mid figure does not carry over. At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, and two flat runs with the area script (`SYN_ABC_AREA=1`) were stopped there too. A hierarchical run (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) keeps about 470 modules, because the slang front end elaborates every instance as its own module (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees), and ABC maps them one by one. The first such run was stopped after 69 minutes in Yosys's clean-up after technology mapping (peak 6.0 GB). The second spent 29 of its 31 minutes in state machine extraction, because the last-grant register looked like a state machine of 64 request inputs. That register is now one-hot. The third, on commit c21f370, was stopped after ABC had mapped 64 modules in about 20 minutes. The fourth, on commit f0e474a, reached ABC after about 35 minutes, mapped the argmin trees and class pickers at about 20 s each, and then took about one minute per head FIFO, so ABC alone needs more than two hours. It was stopped after 106 minutes, with 136 of the about 470 modules mapped, because it could not end within this release, so it is a failed run and no figure. With the head FIFOs in RAM, two flat default runs of this release (`make synth UNIT=gk_sched BUILD=default`) gave no figure either: the first was killed for memory at 7.4 GB after 33 minutes in Yosys's optimization after flip-flop mapping, before ABC, beside two layouts and several benches, and the second was stopped after 12 minutes at 7.1 GB, because it could not have ended within the release |
+| `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,730 bytes against 1,014,784 and 243,847 against 246,784 in a 65,536-cycle window. Their rates add up to 100 Gb/s of packet bytes, more than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The specification now requires committed rates that fit the link in packet bytes (see Shaper in doc/interface.rst), so these two runs lie outside it and stay in the suite as listed failures. At that limit `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass at seed 1 (see the next row) |
+| Committed guarantee at the link's packet-byte rate | The committed tier now carries 15 fraction bits in COMMIT_INV_RATE (at most 0.048% slow), 39-bit deadlines, a lowest committed rate, and a deadline that is no longer cut back to now at a win but may lead now by one maximum committed cost of the slice. The specification gives the guarantee for every set of rates up to and including the link's packet-byte rate, but the rules do not yet meet it there. On the committed-tier revision merged with the register model (before the head FIFO change, which `make unit-sched` shows to change no decision), `make tb-guarantee_fit_2` passes at seeds 1 and 2 and fails at seeds 3 to 8 (least windows 999,204 to 1,000,708 bytes against 1,001,468), and `make tb-guarantee_fit_8` passes at seeds 1, 4, 6 and 7 and fails at seeds 2, 3, 5 and 8 (241,954 to 243,397 against 243,456). Before the revision guarantee_fit_2 failed at seeds 2 to 7 and guarantee_fit_8 at seed 2, so seed 8 of guarantee_fit_2 and seeds 3, 5 and 8 of guarantee_fit_8 passed then and fail now. The new `make tb-guarantee_fit_low` (two slices at the packet-byte rate beside a slice at the lowest rate with a full 1,048,575-byte bucket) fails at seed 1 with 998,463 bytes against 1,001,340 in 11 of 1,201 windows, and the unit cases commit_floor_8 and commit_lowest_deep fall 703 and 1,331 bytes short at the small build (`make unit-sched BUILD=small`). The model's rules alone fall short at seeds 3, 5, 6 and 7 of guarantee_fit_2 and on guarantee_fit_low, so part of the miss follows from the rules: the key order is not preemptive, so a slice can wait one packet of every other committed slice past its deadline (review case V3), and a lead of one maximum cost is more than some mixes allow (V2). At seed 4 and 8 of guarantee_fit_2 and at every failing seed of guarantee_fit_8 the rules alone meet the figure, so that part is the design's and is not yet traced. This is the second attempt at this figure, and it stays listed with these figures |
+| Timing not closed for every unit | gk_sched with gk_shaper has no figure at the default build. The best figure on record is at the mid build (16 slices), where the unit now meets 400 MHz: `make synth UNIT=gk_sched BUILD=mid` on commit 7bb2f10 gives 545,200 cells, 60,087 flops, 41,290 buffers added and a worst setup slack of +134.0 ps, between registers, from the sweep's cost switch to a head FIFO slot (63 levels), with 0 failing endpoints. The same run on commit 4f206ba gave −40.1 ps (+78.8 ps between registers), where all six failing endpoints were cap bucket tokens reached from the rate field of the configuration port through the 35-bit refill adder (42 levels). The refill now adds a registered copy of the rate. Before this release's scheduler changes the mid figure was −55.2 ps. The default build has eight argmin groups where the mid build has two, and the cost switch drives four times the load, so the mid figure does not carry over. At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC, and two flat runs with the area script (`SYN_ABC_AREA=1`) were stopped there too. A hierarchical run (`make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`) keeps about 470 modules, because the slang front end elaborates every instance as its own module (64 head FIFOs, leaves and class pickers, 256 buckets, 18 argmin trees), and ABC maps them one by one. The first such run was stopped after 69 minutes in Yosys's clean-up after technology mapping (peak 6.0 GB). The second spent 29 of its 31 minutes in state machine extraction, because the last-grant register looked like a state machine of 64 request inputs. That register is now one-hot. The third, on commit c21f370, was stopped after ABC had mapped 64 modules in about 20 minutes. The fourth, on commit f0e474a, reached ABC after about 35 minutes, mapped the argmin trees and class pickers at about 20 s each, and then took about one minute per head FIFO, so ABC alone needs more than two hours. It was stopped after 106 minutes, with 136 of the about 470 modules mapped, because it could not end within this release, so it is a failed run and no figure. With the head FIFOs in RAM, two flat default runs of this release (`make synth UNIT=gk_sched BUILD=default`) gave no figure either: the first was killed for memory at 7.4 GB after 33 minutes in Yosys's optimization after flip-flop mapping, before ABC, beside two layouts and several benches, and the second was stopped after 12 minutes at 7.1 GB, because it could not have ended within the release. Two more flat runs with the area script on commit 257d8f1 were killed by the kernel for want of memory on the shared machine, after 44 and 27 minutes, both in ABC (Yosys 7.4 GB, ABC up to 1.4 GB, the machine at 23.2 GB in all). They got past the step where the earlier run died, and Yosys holds about 6.4 GB through ABC, so a run needs about 8 GB free for its whole length. How long ABC takes on this netlist is still not known. This is past the second attempt at this figure, and it stays listed |
 | No layout finished | gk_tm at the small build is 524,942 cells, so the layout is made unit by unit. gk_ingress (on the present constraints) and gk_admit passed clock tree synthesis and global routing with no negative slack and were stopped in detailed routing. gk_bufmgr stopped in clock tree hold repair at the buffer limit with −820.4 ps at the buffer macros' write data under the earlier constraints, and `link_rd_next_o` missed setup by 97.7 ps after the tree. Hold repair on gk_ingress took 7,992 buffers, near the flow's limit of about 8,224, because the fake macro libraries give 50 ps of hold at every corner and the 50 ps clock uncertainty also applies to hold. gk_reorder with gk_rtimer, gk_sched with gk_shaper, gk_egress and gk_csr have not been laid out (see Layout) |
 | Gate-level checks on an older netlist | The gate-level checks ran on the synthesized gk_tm small netlist of commit 3960dfa, not on the current RTL, and no routed netlist exists. A fresh synthesis of gk_tm was not run, because the synthesis slots were taken and the checks on its netlist would not have finished in the time left. `make gate-test` takes about an hour on 2 cores of a busy machine (see Layout), most of it in the test at about 130 cycles a second and in Verilator's conversion, and the flat copy that it runs on is not proved equivalent to the netlist as one design (see Layout) |
-| Scheduler case peak_held_behind fails (R19) | Three slices of weight 4,095 are held by their peak buckets against weight-1 slices, so V runs a whole C past a held slice within a few decisions. The case runs with the design's assertions on. The scheduler's S range assertion fails 1,980 times and the bench finds a live S outside [V − C, V + C] in 1,927 cycles (`make unit-sched BUILD=small`, seed 1). The bench counts the assertion failures as errors of the case, which is reported as a known issue of the bench |
-| Scheduler flip-flops above the target | Only four head entries per slice are now kept in flip-flops, each with both cost sets, and the other six are held in a RAM without costs. gk_sched with gk_shaper still counts 108,507 flip-flops at the default build against a target of about 85,000 (Yosys `stat` after `proc` and `memory_map`, before optimization, a count that gives 62,596 for the earlier mid build against its synthesized 59,991). The four costed entries per slice take about 50,400 of them, the leaves about 21,000 and the class pickers about 14,300. The class picker deficits and counts stay in flip-flops, because enqueue notes and picks need more than one read-modify-write per cycle |
+| Scheduler flip-flops above the target | gk_sched with gk_shaper counts 92,141 flip-flops at the default build against a target of about 85,000 (Yosys `proc; memory_map; stat -width` on gk_sched_block, bits of every flip-flop cell summed, RAM macro models left out, on commit 3e291fd; the same count gave 108,508 on commit 257d8f1). Costs are now kept by front place: the head and the next packet hold all three costs under both sets, the third packet its weight and committed costs, and the fourth its length only, and one pipeline shared by all slices costs the packets that a pop moves up. The leaves take 20,928 bits, the class pickers 14,272 and the front costs 30,720. The third packet keeps its costs because the winner's leaf reads them one cycle after the pop, too early for the shared pipeline. The class picker counts stay in flip-flops, because a note and a pick can change two counters in one cycle. The committed tier revision widened D and the key after this count, which was not repeated. This is the second attempt at the target |
+| Unit figures on unbuffered port nets | In the default-build synthesis of gk_bufmgr and gk_qmgr the worst path starts at an input port that drives 64 macro pins with no buffer (`buf_wr_data_i`, 1,024 nets, and `pinfo_wr_i` with `pinfo_wr_head_i`, 63 nets), at 2,272 ps of slew against the library's 320 ps limit, because `repair_design -pre_placement` leaves port nets alone. Their +624.1 ps is computed outside the library's range. The check was a probe run by hand on the two netlists, not a make target, and the timing step does not yet buffer port nets |
 | Formal proofs are bounded | Cell conservation is proved to 23 steps and release order to 18, both with a 4-number window, classification to 8 steps and the buffer manager's cell count to 17. Of release order, only the release queue's part is proved for every depth (k-induction). The k-induction of the decision stage's part found seven counterexamples to induction, each closed by an invariant, and then did not return (undecided, `make formal-long`). No packet returns from gk_qmgr through the egress within 23 steps, so that part of the cell invariant is checked only in simulation. `make -j2 formal` took 1,215 s at a load average of 12 to 23, above the 15-minute aim, of which the classification proof took 1,084 s |
 | Counter wraps reached from a preloaded count | Drop counter high words and the CREDIT_OVERFLOWS wrap at 2^32 are reached only from a preloaded count, because 2^32 overflowing credit returns take about 2.4 hours in the gk_csr unit testbench. `make unit-csr` loads CREDIT_OVERFLOWS with 2^32 − 6 and with 2^32 − 2, and checks every count, the CREDIT_OVERFLOW bit and `irq_o` across the wrap at the three builds. The carry into a transmit counter's high word and the capture of a non-zero high word are checked in `make unit-csr` at the three builds, and CAP_BUSY at setups a + 1 to a + 5 in `make tb-reg_access` |
 | First hole-timer period checked in parts (R20) | `make unit-ingress` asserts that `open_o` of gk_ingress rises exactly in the cycle before `s_axis_tready_o` first rises. `make unit-reorder` checks that gk_rtimer starts tick k exactly 256 × k cycles after the first cycle of `run_i`, on a second wheel beside the bench's own, so that the case "64 ahead at the timeout" keeps its timing and still hits its cover point. The connection of `open_o` to `run_i` in gk_tm is checked only by the gap-fill sweep of `make tb-reorder_burst_release`. That test fails when the wheel starts four cycles early but passes when it starts one cycle late, so a start one cycle late at the top level would go unnoticed |

@@ -229,7 +229,8 @@ conservative. gk_sched with gk_shaper is not in this table (see Known issues).
 
 Every figure below was measured on commit 257d8f1, one unit at a time or two side by side, with
 `SYN_CORES=2` and the present constraints and cell list. No path has negative slack in any of
-these runs.
+these runs. Of these units only gk_csr has changed since that commit (the committed-rate
+refusals and the 24-bit COMMIT_INV_RATE field), and its figure was not rerun.
 
 | Unit | Make target | Cells | Flops | Buffers added | Macros | Mocked memory bits | Worst setup slack | Register to register |
 |---|---|---|---|---|---|---|---|---|

@@ -229,8 +229,9 @@ conservative. gk_sched with gk_shaper is not in this table (see Known issues).
 
 Every figure below was measured on commit 257d8f1, one unit at a time or two side by side, with
 `SYN_CORES=2` and the present constraints and cell list. No path has negative slack in any of
-these runs. Of these units only gk_csr has changed since that commit (the committed-rate
-refusals and the 24-bit COMMIT_INV_RATE field), and its figure was not rerun.
+these runs. Since that commit the COMMIT_INV_RATE field of the slice configuration in
+rtl/common has grown to 24 bits, which only gk_csr and gk_sched read, and gk_csr has gained the
+committed-rate refusals. The gk_csr figure was not rerun.
 
 | Unit | Make target | Cells | Flops | Buffers added | Macros | Mocked memory bits | Worst setup slack | Register to register |
 |---|---|---|---|---|---|---|---|---|

@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
@@ -20,6 +21,7 @@ RESULTS = HERE / "results.tsv"
 # Wall-clock limits in seconds
 BUILD_LIMIT = int(os.environ.get("MUTANT_BUILD_LIMIT", "1200"))
 RUN_LIMIT = int(os.environ.get("MUTANT_RUN_LIMIT", "900"))
+LOG_LINES = 20000
 PROOF_LIMIT = int(os.environ.get("MUTANT_PROOF_LIMIT", "1500"))
 
 # Lines that name the failing check, most specific first
@@ -158,22 +160,37 @@ def build_and_run(work, unit, build, jobs):
     log = out / build / "unit" / unit / "run.log"
     command = [str(out / build / "unit" / unit / "Vtb"), "+verilator+rand+reset+2",
                "+verilator+seed+1"]
-    try:
-        result = subprocess.run(command, cwd=work, capture_output=True, text=True,
-                                timeout=RUN_LIMIT)
-    except subprocess.TimeoutExpired:
+    # Read the output as it comes and keep only its head in the log, because a mutant can make
+    # a bench report an error in every cycle, which held in memory stopped a CI run
+    summary = []
+    failure = None
+    kept = 0
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, errors="replace")
+        timer = threading.Timer(RUN_LIMIT, process.kill)
+        timer.start()
+        for line in process.stdout:
+            if kept < LOG_LINES:
+                handle.write(line)
+                kept += 1
+            if re.search(r"\d+ passed, \d+ failed", line):
+                summary.append(line.strip())
+            elif failure is None and FAILURE.search(line):
+                failure = line.strip()
+        returncode = process.wait()
+        timed_out = not timer.is_alive()
+        timer.cancel()
+        if kept >= LOG_LINES:
+            handle.write(f"(log cut after {LOG_LINES} lines)\n")
+    if timed_out:
         return "run time-out", f"run ran past {RUN_LIMIT} s"
-    text = result.stdout + result.stderr
-    log.write_text(text)
-    summary = [l for l in text.splitlines() if re.search(r"\d+ passed, \d+ failed", l)]
-    clean = (result.returncode == 0 and summary and " 0 failed" in summary[-1])
+    clean = (returncode == 0 and summary and " 0 failed" in summary[-1])
     if clean:
-        return "pass", summary[-1].strip()
-    failures = [l.strip() for l in text.splitlines()
-                if FAILURE.search(l) and not re.search(r"\d+ passed, \d+ failed", l)]
-    if failures:
-        return "fail", failures[0][:160]
-    return "fail", (summary[-1].strip() if summary else f"exit code {result.returncode}")[:160]
+        return "pass", summary[-1]
+    if failure:
+        return "fail", failure[:160]
+    return "fail", (summary[-1] if summary else f"exit code {returncode}")[:160]
 
 
 def run_baseline(unit, build, jobs, base):

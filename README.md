@@ -148,6 +148,14 @@ minutes), again beside one synthesis: 53 top-level runs with 50 passed and 3 lis
 failures, 5 proofs, 28 mutants killed and 2 waived, and coverage at 99.8% of lines and 99.6% of
 branches with 32 of 32 cover points.
 
+`.ci/run` on a clean clone of commit 7d46d8a with an empty HOME ran for 2,285 s (38.1 minutes,
+201 CPU minutes) while one synthesis ran beside it. Lint, elaboration, the 5 proofs, every unit
+testbench, the 54 top-level runs (50 passed and 4 listed known failures) and coverage passed,
+but the mutant runner was killed by the kernel for want of memory at 13 GB, with 26 rows judged
+(24 killed, 2 waived) and the three sched rows running, because it held each bench's whole
+output in memory. The runner now streams each run's
+output and keeps only the first 20,000 lines in the row's log.
+
 ## Measured results
 
 All figures were measured at the default build unless a build is named. Targets are those of
@@ -401,8 +409,8 @@ Only the code between `` `ifndef SYNTHESIS `` and its `` `else `` or `` `endif `
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL over 10 unit testbenches and 20 top-level tests at the small build, CI run on commit c87ffaa | 90% per unit | 99.8% overall (2,544 of 2,550), lowest unit gk_ingress at 99.5% | `make coverage` |
-| Branch coverage, same runs | 90% per unit | 99.6% overall (948 of 952), lowest unit gk_sched at 98.8% | `make coverage` |
+| Line coverage of the RTL over 10 unit testbenches and 26 top-level tests at the small build, CI run on commit 7d46d8a | 90% per unit | 99.6% overall (2,769 of 2,780), lowest unit gk_sched at 99.2% | `make coverage` |
+| Branch coverage, same runs | 90% per unit | 99.2% overall (1,006 of 1,014), lowest unit gk_sched at 97.4% | `make coverage` |
 | Cover points hit, same runs | all | 32 of 32 | `make coverage` |
 
 The mutant table (dv/mutants/mutants.tsv) holds 30 deliberate test bugs. `make mutants` applies

@@ -1078,9 +1078,11 @@ module tb_sched;
   endfunction
 
   // Raise the error limit so that a design assertion failure is counted against its case and the
-  // later cases still run. The simulator stops the run at its first error otherwise.
+  // later cases still run. The simulator stops the run at its first error otherwise. The limit
+  // stays finite, because an assertion that fails in every cycle would otherwise print through
+  // every later case.
   function automatic void count_design_errors();
-    $c("Verilated::threadContextp()->errorLimit(1000000000);");
+    $c("Verilated::threadContextp()->errorLimit(1000);");
   endfunction
 
   // A test listed as a known issue reports its failure without failing the run

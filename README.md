@@ -154,7 +154,10 @@ testbench, the 54 top-level runs (50 passed and 4 listed known failures) and cov
 but the mutant runner was killed by the kernel for want of memory at 13 GB, with 26 rows judged
 (24 killed, 2 waived) and the three sched rows running, because it held each bench's whole
 output in memory. The runner now streams each run's
-output and keeps only the first 20,000 lines in the row's log.
+output and keeps only the first 20,000 lines in the row's log, and the scheduler testbench stops
+at 1,000 simulator errors. `make mutants` on that tree with both changes (the code of commit
+9abdf31) then passed in 298 s with the C++ cache of the run: 28 rows killed and 2 waived. The
+whole `.ci/run` was not repeated after these two changes.
 
 ## Measured results
 
@@ -427,7 +430,7 @@ table only when it does not build or its text is gone. At most two rows are waiv
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Mutants killed or waived | 30, at most 2 waived | 28 killed, 2 waived: row 8 proved equivalent by eqy (temporal induction on every partition of gk_ingress, small build), row 28 by its written reason | `make mutants` |
+| Mutants killed or waived, run on the code of commit 9abdf31 | 30, at most 2 waived | 28 killed, 2 waived: row 8 proved equivalent by eqy (temporal induction on every partition of gk_ingress, small build), row 28 by its written reason | `make mutants` |
 
 ## Known issues
 

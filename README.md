@@ -436,8 +436,12 @@ table only when it does not build or its text is gone. At most two rows are waiv
 
 These stand open. Each failing top-level test stays in the suite and is listed in
 `dv/tests/known_issues.txt`, so it is reported but does not fail `make test`. The findings of the
-review of the settings boundaries and the scheduler changes (R17 to R24) are in
-doc/design_review.rst.
+review of the settings boundaries and the scheduler changes (R17 to R24) and of the committed tier
+at the link rate (S3 and V1 to V11) are in doc/design_review.rst, where V1 to V3 stay open. The
+scheduler's S range now holds in every cycle (review case R19): every S below V − C is raised in
+the cycle V moves, the S and F range assertions are bound into every top-level bench, and the
+scheduler unit testbench's case peak_held_behind passes with every assertion on at the small, mid
+and default builds.
 
 | Item | Reason |
 |---|---|

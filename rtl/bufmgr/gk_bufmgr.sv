@@ -122,13 +122,17 @@ module gk_bufmgr
   assign init_done_o = init_done_q;
 
   // Packet buffer
-  assign buf_req = wr_slot_q ? buf_wr_valid_i : buf_rd_valid_i;
+  // The request is held low in reset, because the buffer's macro enables take no reset and are
+  // cleared from it at the first falling edge.
+  assign buf_req = rst_ni && (wr_slot_q ? buf_wr_valid_i : buf_rd_valid_i);
   assign buf_addr = wr_slot_q ? buf_wr_row_i : buf_rd_row_i;
 
   gk_ram_1rw #(
-      .DEPTH       (NUM_ROWS),
-      .WIDTH       (ROW_DATA_W),
-      .READ_LATENCY(BUF_READ_LATENCY)
+      .DEPTH              (NUM_ROWS),
+      .WIDTH              (ROW_DATA_W),
+      .READ_LATENCY       (BUF_READ_LATENCY),
+      .DEEP_TILES         (1'b1),
+      .FALLING_EDGE_INPUTS(1'b1)
   ) u_buffer (
       .clk_i  (clk_i),
       .req_i  (buf_req),

@@ -1,9 +1,11 @@
 // Single-port RAM wrapper
 module gk_ram_1rw #(
-    parameter  int unsigned DEPTH        = 1024,
-    parameter  int unsigned WIDTH        = 32,
-    parameter  int unsigned READ_LATENCY = 1,
-    localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH               = 1024,
+    parameter  int unsigned WIDTH               = 32,
+    parameter  int unsigned READ_LATENCY        = 1,
+    parameter  bit          DEEP_TILES          = 1'b0,
+    parameter  bit          FALLING_EDGE_INPUTS = 1'b0,
+    localparam int unsigned ADDR_W              = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              req_i,
@@ -39,7 +41,9 @@ module gk_ram_1rw #(
     endfunction
 `endif
   end else begin : g_array
-    localparam int unsigned SHAPE = gk_ram_pkg::ram_pick(DEPTH, WIDTH);
+    localparam int unsigned AREA_SHAPE = gk_ram_pkg::ram_pick(DEPTH, WIDTH);
+    localparam int unsigned DEEP_SHAPE = gk_ram_pkg::ram_pick_deep(DEPTH, WIDTH);
+    localparam int unsigned SHAPE = DEEP_TILES ? DEEP_SHAPE : AREA_SHAPE;
     localparam int unsigned TILE_DEPTH = gk_ram_pkg::RAM_DEPTH[SHAPE];
     localparam int unsigned TILE_WIDTH = gk_ram_pkg::RAM_WIDTH[SHAPE];
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
@@ -51,9 +55,14 @@ module gk_ram_1rw #(
     logic [TILE_ADDR_W-1:0] offset;
     logic [      ROW_W-1:0] row;
     logic [      PAD_W-1:0] wdata_pad;
+    logic [       ROWS-1:0] row_ce;
+    logic [       ROWS-1:0] macro_ce;
+    logic                   macro_we;
+    logic [TILE_ADDR_W-1:0] macro_offset;
+    logic [      PAD_W-1:0] macro_wdata;
     // The padding columns of the last tile are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [      PAD_W-1:0] row_data  [ROWS];
+    logic [      PAD_W-1:0] row_data     [ROWS];
     /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -87,21 +96,55 @@ module gk_ram_1rw #(
 
     assign wdata_pad = PAD_W'(wdata_i);
 
+    // Decode the tile row enables
+    always_comb begin
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        row_ce[r] = req_i && (row == ROW_W'(r));
+      end
+    end
+
+    if (FALLING_EDGE_INPUTS) begin : g_launch
+      logic [       ROWS-1:0] ce_q;
+      logic                   we_q;
+      logic [TILE_ADDR_W-1:0] offset_q;
+      logic [      PAD_W-1:0] wdata_q;
+
+      // Launch the macro inputs on the falling edge.
+      // A rising-edge flop clears the macros' 50 ps hold by only a few picoseconds at BC, so
+      // clock tree synthesis buffers nearly every macro pin. From the falling edge the inputs
+      // have about 1.2 ns of hold and 1.1 ns of setup, and the macros still take the operation
+      // at the rising edge that ends its cycle.
+      // The enables have no reset of their own. They follow req_i at every falling edge, so
+      // the user must hold req_i low in reset, which clears them in the first cycle of reset.
+      always_ff @(negedge clk_i) begin
+        ce_q     <= row_ce;
+        we_q     <= we_i;
+        offset_q <= offset;
+        wdata_q  <= wdata_pad;
+      end
+
+      assign macro_ce     = ce_q;
+      assign macro_we     = we_q;
+      assign macro_offset = offset_q;
+      assign macro_wdata  = wdata_q;
+    end else begin : g_launch
+      assign macro_ce     = row_ce;
+      assign macro_we     = we_i;
+      assign macro_offset = offset;
+      assign macro_wdata  = wdata_pad;
+    end
+
     // Tile the array in depth and width
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      logic row_ce;
-
-      assign row_ce = req_i && (row == ROW_W'(r));
-
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         gk_ram_tile_1rw #(
             .SHAPE(SHAPE)
         ) u_tile (
             .clk_i  (clk_i),
-            .ce_i   (row_ce),
-            .we_i   (we_i),
-            .addr_i (offset),
-            .wdata_i(wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+            .ce_i   (macro_ce[r]),
+            .we_i   (macro_we),
+            .addr_i (macro_offset),
+            .wdata_i(macro_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
             .rdata_o(row_data[r][c*TILE_WIDTH+:TILE_WIDTH])
         );
 
@@ -133,7 +176,7 @@ module gk_ram_1rw #(
       // An encoded select shared by the mux of every tile row missed setup in layout.
       always_ff @(posedge clk_i) begin
         for (int unsigned r = 0; r < ROWS; r++) begin
-          rd_select_q[r] <= req_i && !we_i && (row == ROW_W'(r));
+          rd_select_q[r] <= macro_ce[r] && !macro_we;
         end
       end
 
@@ -174,6 +217,7 @@ module gk_ram_1rw #(
   end
 
   `GK_ASSERT_STATIC(ReadLatencyOneOrTwo, (READ_LATENCY == 1) || (READ_LATENCY == 2))
+  `GK_ASSERT_STATIC(FallingEdgeTwoCycleRead, !FALLING_EDGE_INPUTS || (READ_LATENCY == 2))
 
 `ifndef SYNTHESIS
   // Load a row directly, for tests that preset contents

@@ -44,6 +44,28 @@ package gk_ram_pkg;
     return best;
   endfunction
 
+  // Pick the one-port shape of fewest tile rows, then of least total area
+  function automatic int unsigned ram_pick_deep(int unsigned depth, int unsigned width);
+    int unsigned best;
+    int unsigned best_rows;
+    int unsigned best_area;
+    int unsigned rows;
+    int unsigned area;
+    best = 0;
+    best_rows = '1;
+    best_area = '1;
+    for (int unsigned k = 0; k < NUM_RAMS; k++) begin
+      rows = (depth + RAM_DEPTH[k] - 1) / RAM_DEPTH[k];
+      area = tile_count(depth, width, RAM_DEPTH[k], RAM_WIDTH[k]) * RAM_AREA[k];
+      if ((rows < best_rows) || ((rows == best_rows) && (area < best_area))) begin
+        best = k;
+        best_rows = rows;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
   // Pick the 1R1W shape of least total area
   function automatic int unsigned regfile_pick(int unsigned depth, int unsigned width);
     int unsigned best;

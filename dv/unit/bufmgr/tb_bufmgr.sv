@@ -239,7 +239,8 @@ module tb_bufmgr;
 
   // Reset and check the init sweep length
   task automatic reset_dut();
-    @(negedge clk_i);
+    @(posedge clk_i);
+    #1;
     rst_ni = 1'b0;
     idle_inputs();
     free_list.delete();
@@ -254,11 +255,12 @@ module tb_bufmgr;
     for (int port = 0; port < 3; port++) begin
       presented[port].delete();
     end
-    repeat (3) @(negedge clk_i);
+    repeat (3) @(posedge clk_i);
+    #1;
     rst_ni = 1'b1;
     #1;
     while (!init_done) begin
-      @(negedge clk_i);
+      @(posedge clk_i);
       #1;
       if (cycle > N + 10) begin
         error("init sweep did not end");
@@ -274,7 +276,7 @@ module tb_bufmgr;
     if (alloc_valid) begin
       error("alloc_valid_o before the first prefetch");
     end
-    @(negedge clk_i);
+    @(posedge clk_i);
     #1;
     if (!alloc_valid || (int'(alloc_cell) != 0)) begin
       error($sformatf("first cell not offered in cycle %0d", cycle));
@@ -307,8 +309,11 @@ module tb_bufmgr;
   endfunction
 
   // Drive one cycle of traffic with the current knobs
+  // Inputs change just after the rising edge, because the buffer takes its row inputs at the
+  // falling edge.
   task automatic traffic_cycle();
-    @(negedge clk_i);
+    @(posedge clk_i);
+    #1;
     alloc_pop = 1'b0;
     link_wr_valid = 1'b0;
     buf_wr_valid = 1'b0;
@@ -411,13 +416,15 @@ module tb_bufmgr;
     traffic_cycle();
     pop_rate = saved_pop;
     splice_rate = saved_splice;
-    @(negedge clk_i);
+    @(posedge clk_i);
+    #1;
     alloc_pop = 1'b0;
     link_wr_valid = 1'b0;
     buf_wr_valid = 1'b0;
     buf_rd_valid = 1'b0;
     link_rd_valid = 1'b0;
-    repeat (8) @(negedge clk_i);
+    repeat (8) @(posedge clk_i);
+    #1;
     if ((free_list.size() != N) || (int'(free_cells) != N)) begin
       error($sformatf(
             "after return, model %0d and design %0d free cells", free_list.size(), free_cells));

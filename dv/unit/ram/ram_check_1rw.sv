@@ -1,9 +1,13 @@
 // Random check of one single-port wrapper against an array
+`timescale 1ns / 1ps
+
 module ram_check_1rw #(
   parameter int unsigned DEPTH = 1024,
   parameter int unsigned WIDTH = 32,
   parameter int unsigned OPS = 4000,
   parameter int unsigned READ_LATENCY = 1,
+  parameter bit DEEP_TILES = 1'b0,
+  parameter bit FALLING_EDGE_INPUTS = 1'b0,
   localparam int unsigned LOADS = 16,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -20,9 +24,11 @@ module ram_check_1rw #(
   logic [ WIDTH-1:0] rdata;
 
   gk_ram_1rw #(
-      .DEPTH       (DEPTH),
-      .WIDTH       (WIDTH),
-      .READ_LATENCY(READ_LATENCY)
+      .DEPTH              (DEPTH),
+      .WIDTH              (WIDTH),
+      .READ_LATENCY       (READ_LATENCY),
+      .DEEP_TILES         (DEEP_TILES),
+      .FALLING_EDGE_INPUTS(FALLING_EDGE_INPUTS)
   ) u_ram (
       .clk_i  (clk_i),
       .req_i  (req),
@@ -31,6 +37,11 @@ module ram_check_1rw #(
       .wdata_i(wdata),
       .rdata_o(rdata)
   );
+
+  logic              op_req;
+  logic              op_we;
+  logic [ADDR_W-1:0] op_addr;
+  logic [ WIDTH-1:0] op_wdata;
 
   logic        [WIDTH-1:0] model  [DEPTH];
   bit                      written[DEPTH];
@@ -45,6 +56,33 @@ module ram_check_1rw #(
     end
     return row;
   endfunction
+
+  // Wait for the next cycle, a little after its rising edge
+  task automatic step();
+    @(posedge clk_i);
+    #0.25;
+  endtask
+
+  // Apply the chosen operation early in each cycle
+  always @(posedge clk_i) begin
+    #0.5;
+    req   = op_req;
+    we    = op_we;
+    addr  = op_addr;
+    wdata = op_wdata;
+  end
+
+  // Scramble the inputs after each falling edge. A wrapper that launches its macro inputs on the
+  // falling edge must ignore them from there on, and any other path to the macros fails here.
+  if (FALLING_EDGE_INPUTS) begin : g_scramble
+    always @(negedge clk_i) begin
+      #0.25;
+      req   = 1'($urandom());
+      we    = 1'($urandom());
+      addr  = ADDR_W'($urandom_range(0, DEPTH - 1));
+      wdata = random_row();
+    end
+  end
 
   // Compare the data of a read issued READ_LATENCY cycles before
   task automatic compare(input logic [WIDTH-1:0] expected, input int unsigned address,
@@ -67,6 +105,10 @@ module ram_check_1rw #(
     done_o = 1'b0;
     errors_o = 0;
     reads = 0;
+    op_req = 1'b0;
+    op_we = 1'b0;
+    op_addr = '0;
+    op_wdata = '0;
     req = 1'b0;
     we = 1'b0;
     addr = '0;
@@ -80,7 +122,7 @@ module ram_check_1rw #(
       address[k] = 0;
     end
     for (int unsigned op = 0; op < OPS + READ_LATENCY; op++) begin
-      @(negedge clk_i);
+      step();
       if (check[READ_LATENCY-1]) begin
         compare(expected[READ_LATENCY-1], address[READ_LATENCY-1], "random");
         reads++;
@@ -91,20 +133,20 @@ module ram_check_1rw #(
         address[k] = address[k-1];
       end
       if (op >= OPS) begin
-        req = 1'b0;
+        op_req = 1'b0;
         check[0] = 1'b0;
         continue;
       end
-      req = ($urandom_range(0, 4) != 0);
-      we = ($urandom_range(0, 1) != 0);
-      addr = ADDR_W'($urandom_range(0, DEPTH - 1));
-      wdata = random_row();
-      check[0] = req && !we && written[addr];
-      expected[0] = model[addr];
-      address[0] = int'(addr);
-      if (req && we) begin
-        model[addr]   = wdata;
-        written[addr] = 1'b1;
+      op_req = ($urandom_range(0, 4) != 0);
+      op_we = ($urandom_range(0, 1) != 0);
+      op_addr = ADDR_W'($urandom_range(0, DEPTH - 1));
+      op_wdata = random_row();
+      check[0] = op_req && !op_we && written[op_addr];
+      expected[0] = model[op_addr];
+      address[0] = int'(op_addr);
+      if (op_req && op_we) begin
+        model[op_addr]   = op_wdata;
+        written[op_addr] = 1'b1;
       end
     end
 
@@ -115,29 +157,29 @@ module ram_check_1rw #(
       if (!written[target]) begin
         continue;
       end
-      @(negedge clk_i);
-      req  = 1'b1;
-      we   = 1'b0;
-      addr = ADDR_W'(target);
-      repeat (READ_LATENCY) @(negedge clk_i);
+      step();
+      op_req  = 1'b1;
+      op_we   = 1'b0;
+      op_addr = ADDR_W'(target);
+      repeat (READ_LATENCY) step();
       compare(model[target], target, "read-modify-write");
       row = rdata;
       field = row[WIDTH-1-:8] + 8'd1;
       row[WIDTH-1-:8] = field;
-      we = 1'b1;
-      wdata = row;
+      op_we = 1'b1;
+      op_wdata = row;
       model[target][WIDTH-1-:8] = field;
-      @(negedge clk_i);
-      we = 1'b0;
-      @(negedge clk_i);
-      req = 1'b0;
-      repeat (READ_LATENCY - 1) @(negedge clk_i);
+      step();
+      op_we = 1'b0;
+      step();
+      op_req = 1'b0;
+      repeat (READ_LATENCY - 1) step();
       compare(model[target], target, "read after read-modify-write");
       reads += 2;
     end
 
     // Preset rows in one time step through the simulation load, then read them back
-    @(negedge clk_i);
+    step();
     for (int unsigned k = 0; k < LOADS; k++) begin
       loaded[k] = $urandom_range(0, DEPTH - 1);
       row = random_row();
@@ -145,13 +187,13 @@ module ram_check_1rw #(
       model[loaded[k]] = row;
     end
     for (int unsigned k = 0; k < LOADS; k++) begin
-      @(negedge clk_i);
-      req  = 1'b1;
-      we   = 1'b0;
-      addr = ADDR_W'(loaded[k]);
-      @(negedge clk_i);
-      req = 1'b0;
-      repeat (READ_LATENCY - 1) @(negedge clk_i);
+      step();
+      op_req  = 1'b1;
+      op_we   = 1'b0;
+      op_addr = ADDR_W'(loaded[k]);
+      step();
+      op_req = 1'b0;
+      repeat (READ_LATENCY - 1) step();
       compare(model[loaded[k]], loaded[k], "load");
       reads++;
     end

@@ -3,7 +3,7 @@
 
 module tb_ram;
 
-  localparam int unsigned NUM_CHECKS = 12;
+  localparam int unsigned NUM_CHECKS = 14;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
 
   logic                         clk;
@@ -145,6 +145,33 @@ module tb_ram;
       .errors_o(errors[11])
   );
 
+  // Deep tiles with falling-edge macro inputs, as the packet buffer uses them
+  ram_check_1rw #(
+      .DEPTH              (2048),
+      .WIDTH              (1024),
+      .READ_LATENCY       (2),
+      .DEEP_TILES         (1'b1),
+      .FALLING_EDGE_INPUTS(1'b1)
+  ) u_ram_buffer_deep (
+      .clk_i   (clk),
+      .start_i (start),
+      .done_o  (done[12]),
+      .errors_o(errors[12])
+  );
+
+  ram_check_1rw #(
+      .DEPTH              (5000),
+      .WIDTH              (80),
+      .READ_LATENCY       (2),
+      .DEEP_TILES         (1'b1),
+      .FALLING_EDGE_INPUTS(1'b1)
+  ) u_ram_deep_partial (
+      .clk_i   (clk),
+      .start_i (start),
+      .done_o  (done[13]),
+      .errors_o(errors[13])
+  );
+
   // Name the checks
   initial begin
     names = '{
@@ -159,7 +186,9 @@ module tb_ram;
         "regfile 128x52 of a split array",
         "regfile 16x40 of a split array",
         "fakeram 2048x1024, two-cycle read",
-        "flops 128x32, two-cycle read"
+        "flops 128x32, two-cycle read",
+        "fakeram 2048x1024, deep tiles, falling-edge inputs",
+        "fakeram 5000x80, deep tiles, falling-edge inputs"
     };
   end
 
@@ -186,6 +215,17 @@ module tb_ram;
         u_regfile_split_short.u_ram.g_array.ROWS != 1 ||
         u_regfile_split_short.u_ram.g_array.COLUMNS != 1)
       count++;
+    if (u_ram_buffer_deep.u_ram.g_array.SHAPE != 3 || u_ram_buffer_deep.u_ram.g_array.ROWS != 1 ||
+        u_ram_buffer_deep.u_ram.g_array.COLUMNS != 27)
+      count++;
+    if (u_ram_deep_partial.u_ram.g_array.SHAPE != 3 ||
+        u_ram_deep_partial.u_ram.g_array.ROWS != 3 || u_ram_deep_partial.u_ram.g_array.COLUMNS != 3)
+      count++;
+
+    // Check the packet buffer at the mid and default builds and the shadow copy of gk_csr
+    if (gk_ram_pkg::ram_pick_deep(8192, 1024) != 3) count++;
+    if (gk_ram_pkg::ram_pick_deep(16384, 1024) != 3) count++;
+    if (gk_ram_pkg::ram_pick(2048, 25) != 2) count++;
     return count;
   endfunction
 

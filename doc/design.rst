@@ -155,6 +155,19 @@ cycle. A read returns its row two cycles later from a register behind the tile r
 select of 1,024-bit rows from all tile rows does not fit in the cycle of the macro read (see RAM
 macros).
 
+The buffer is tiled from fakeram7_2048x39, the deepest one-port macro, in 27 columns. That gives
+one tile row at the small build, four at the mid build and eight at the default build, so each
+bit of the write data reaches one macro pin per tile row. The tiling has about 2% more macro area
+than the 256 × 256 tiling it replaced, which took eight tile rows at the small build.
+
+Every macro input is driven from a flip-flop of the wrapper that is clocked on the falling edge
+of ``clk_i`` (see Hold at the macros). The row ports of gk_bufmgr (``buf_wr_*``, ``buf_rd_*``)
+are therefore sampled at the falling edge in the middle of the slot, and a neighbour must drive
+them from the rising edge that starts it. The macros still take the operation at the rising edge
+that ends the slot, so the slots and the read latency are the same as with rising-edge inputs.
+The enables of the macros are not reset, and gk_bufmgr holds the request low while ``rst_ni`` is
+low, which clears them at the first falling edge of a reset.
+
 The link RAM (1R1W, NUM_CELLS × 13 bits at the default build) holds the next cell of every cell.
 The free list is a linked list through it, with a head, a tail and a count. A 4-entry prefetch
 FIFO in front of the list serves allocation and is refilled at one cell per cycle. Taking a cell
@@ -954,13 +967,41 @@ fakeregfile macros is tied high. Where a unit changes one field of a row, it rea
 the field and writes the whole row back (read-modify-write). The admission flow words, the context
 rows, the flow table and the counters of gk_csr are updated this way.
 ``make unit-ram`` checks each tiling shape, partial last tiles in depth and width, the flip-flop
-form, the two-cycle read in both forms and such a read-modify-write against a plain array.
+form, the two-cycle read in both forms, the deep tiling with falling-edge inputs and such a
+read-modify-write against a plain array. In the falling-edge checks the testbench drives random
+values on every input from just after each falling edge to the next rising edge, so any path from
+a port to a macro that bypasses the falling-edge flip-flops corrupts the data.
 
 A test can preset a row in either form with the wrapper's ``load`` function (for example
 ``u_ram.load(address, data)``), which reaches the flip-flops or the macro models. At the small
-build the design contains 142 macros: 32 fakeram7_256x256 in the packet buffer, one
+build the design contains 137 macros: 27 fakeram7_2048x39 in the packet buffer, one
 fakeram7_256x32 for the shadow slice registers of gk_csr, 49 fakeregfile_128x64, 36
 fakeregfile_64x64 and 24 fakeregfile_32x46.
+
+Two parameters of ``gk_ram_1rw`` change a macro array. Both are off by default, and only the
+packet buffer sets them. The shadow slice registers of gk_csr keep the least-area tiling and
+rising-edge inputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Parameter
+     - Effect on a macro array
+   * - ``DEEP_TILES``
+     - Picks the shape with the fewest tile rows, and the least area among those
+       (``gk_ram_pkg::ram_pick_deep``)
+   * - ``FALLING_EDGE_INPUTS``
+     - Registers the tile row enables, write enable, address and write data on the falling edge
+       of ``clk_i`` and drives the macros from these flip-flops only. Requires
+       ``READ_LATENCY`` = 2. The enable flip-flops have no reset, so the user must hold
+       ``req_i`` low during reset
+
+With ``FALLING_EDGE_INPUTS`` the inputs must be valid at the falling edge, and a change after it
+reaches the macros only in the next cycle. The two-cycle read select is then loaded from the
+falling-edge flip-flops. A flip-flop array ignores both parameters, because it has no hold
+problem at its inputs, so the proofs, which read every array as flip-flops, see the same cycle
+behaviour.
 
 Layout
 ------
@@ -1041,8 +1082,29 @@ The clock tree step puts the macro clock pins on a branch of their own, which is
 exactly with the flip-flop branch. The macro libraries give a setup and hold time of 50 ps at
 every corner. A flip-flop that drives a macro's write data without logic in between therefore
 needs up to 90 ps of hold buffering at BC (gk_ingress, where the flip-flop was clocked at
-254 ps and the macro at 304 ps). ``syn/config.mk`` allows the PDK's hold buffers (HB1xp67 to
-HB4xp67), which such paths need, although the platform bars every xp cell.
+254 ps and the macro at 304 ps). ``syn/config.mk`` keeps the platform's list of barred cells, so
+hold repair inserts BUFx2 and never the PDK's hold buffers (HB1xp67 to HB4xp67).
+
+The packet buffer launches every macro input from a flip-flop on the falling edge. A rising-edge
+flip-flop next to the macro is not enough, because a DFFHQNx1 drives a 5 fF macro pin in about
+50 to 53 ps at BC, so a macro clock that arrives 4 ps after its flip-flop's clock needs a hold
+buffer again (review case Y5). The packet buffer has about 1,400 macro input pins at the small
+build, and the layout before this change could not place 471 of the 6,737 hold buffers that
+clock tree synthesis inserted among its macros. From the falling edge a macro input
+has about 1.2 ns of hold margin and 1.1 ns of setup margin, so it needs no hold buffer at any
+skew the tree produces. Placing a delay at each flip-flop instead would have kept one buffer per
+input flip-flop (1,037 at the small build), and the flow's hold repair decides where they go.
+
+The cost is half a cycle from the row ports of gk_bufmgr to the falling-edge flip-flops. At the
+unit ports, with the 750 ps input delay of Port constraints, ``make synth UNIT=gk_bufmgr
+BUILD=small`` gives a worst slack of +315.3 ps, on the path from ``buf_rd_valid_i`` through the
+slot select to a tile row enable. At the top level the write data comes from the read data of the
+gk_ingress staging RAM (218 ps from the clock in the macro library) through one AND gate, and the
+read row from the flip-flops of ``gk_egress_read``.
+
+The cell-link RAM of gk_bufmgr (8 fakeregfile_128x64 at the small build) sits behind
+``gk_ram_1r1w``, whose inputs come from rising-edge logic, so its pins can still take hold
+buffers.
 
 Hold repair on gk_ingress inserted 7,992 buffers after the clock tree step and ended at
 +20.0 ps. That is close to the flow's buffer limit, which the earlier run reached at 8,224

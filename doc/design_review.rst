@@ -625,3 +625,32 @@ the review.
      - Minor
      - Fixed with W3.
      - Review only
+
+Review of the scheduler size, decision lead and last layouts
+------------------------------------------------------------
+
+The plan's section on the scheduler size, the decision lead and the last layouts was read by one
+reviewer who had no part in it, against the requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y5
+     - Macro inputs driven from rising-edge flip-flops of the wrapper still leave almost no hold
+       margin. A DFFHQNx1 drives a 5 fF macro pin in about 50 to 53 ps at BC against the
+       macro's 50 ps hold, so any macro clock 4 ps later than its flip-flop's needs a hold
+       buffer again, up to about 1,400 pins of the packet buffer at the small build.
+     - Serious
+     - Fixed. The packet buffer launches every macro input (tile row enables, write enable,
+       address and write data) from flip-flops on the falling edge, which leaves about 1.2 ns
+       of hold and 1.1 ns of setup (Hold at the macros in the design notes). It is tiled from
+       fakeram7_2048x39, one tile row at the small build instead of eight.
+     - ``make unit-ram`` (falling-edge checks with inputs scrambled after the falling edge),
+       ``make synth UNIT=gk_bufmgr BUILD=small`` (+315.3 ps). ``make pnr UNIT=gk_bufmgr`` at
+       the small build has not been run on this RTL

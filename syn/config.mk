@@ -47,10 +47,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # CORE_UTILIZATION counts the macros. Most of the area of gk_qmgr and gk_bufmgr is macros, so at
 # 40 their rows would stay nearly empty, and the detailed router's memory grows with the row area
 # (gk_qmgr reached 10 GB in its first pass). gk_qmgr at 50 gives its standard cells 30% of the
-# rows, as gk_admit has at 40. gk_bufmgr has no floorplan that passes yet. At 75% with the 2 um
-# halo its power grid could not fill the narrow channels between its packed macros, at 75% with the
-# 4 um halo below its macros no longer fitted, and at 60% and at 40% the hold buffers that clock
-# tree synthesis puts at the macro pins (942 and 6,737) could not all be legally placed.
+# rows, as gk_admit has at 40. gk_bufmgr stays at 40. Its earlier RTL drove the packet buffer's
+# 256 x 256 macros from rising-edge logic, and at 60% and at 40% the hold buffers that clock tree
+# synthesis put at the macro pins (942 and 6,737) could not all be legally placed, while at 75%
+# the power grid or the macros no longer fitted. The buffer now takes 27 fakeram7_2048x39 in one
+# tile row, launched from falling-edge flip-flops, so those pins need no hold buffers, and 40%
+# leaves its few thousand standard cells rows beside the macros.
 GK_UTILIZATION_gk_qmgr = 50
 export CORE_UTILIZATION = $(or $(GK_UTILIZATION_$(GK_UNIT)),40)
 export PLACE_DENSITY = 0.55
@@ -59,7 +61,7 @@ export PLACE_DENSITY = 0.55
 # placer packs gk_qmgr's 32 register files into blocks whose inner channels hold no rows, so the
 # clock tree's leaf buffers for them were legalized up to 72 um away. Their clocks then came up to
 # 170 ps after the flip-flops' at BC, and after routing one write address missed hold. A 4 um
-# vertical halo leaves rows between the macro rows, next to the clock pins. gk_bufmgr, whose 40
+# vertical halo leaves rows between the macro rows, next to the clock pins. gk_bufmgr, whose 35
 # macros are packed the same way, takes the same halo.
 GK_HALO_gk_qmgr = 2 4
 GK_HALO_gk_bufmgr = 2 4

@@ -309,6 +309,7 @@ module gk_bufmgr
   `GK_ASSERT(BufWriteInWriteSlot, !buf_wr_valid_i || wr_slot_q)
   `GK_ASSERT(BufReadInReadSlot, !buf_rd_valid_i || !wr_slot_q)
   `GK_ASSERT(LinkReadInReadSlot, !link_rd_valid_i || !wr_slot_q)
+  `GK_ASSERT_KNOWN(BufRequestKnown, buf_req)
 
   // Check handshakes
   `GK_ASSERT(AllocPopWhenValid, !alloc_pop_i || alloc_valid_o)

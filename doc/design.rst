@@ -1091,16 +1091,17 @@ flip-flop next to the macro is not enough, because a DFFHQNx1 drives a 5 fF macr
 buffer again (review case Y5). The packet buffer has about 1,400 macro input pins at the small
 build, and the layout before this change could not place 471 of the 6,737 hold buffers that
 clock tree synthesis inserted among its macros. From the falling edge a macro input
-has about 1.2 ns of hold margin and 1.1 ns of setup margin, so it needs no hold buffer at any
-skew the tree produces. Placing a delay at each flip-flop instead would have kept one buffer per
+has about 1.2 ns of hold margin and 1.1 ns of setup margin, far more than the largest skew
+between a macro and its flip-flops seen in these layouts (170 ps on gk_qmgr). Placing a delay at each flip-flop instead would have kept one buffer per
 input flip-flop (1,037 at the small build), and the flow's hold repair decides where they go.
 
 The cost is half a cycle from the row ports of gk_bufmgr to the falling-edge flip-flops. At the
 unit ports, with the 750 ps input delay of Port constraints, ``make synth UNIT=gk_bufmgr
 BUILD=small`` gives a worst slack of +315.3 ps, on the path from ``buf_rd_valid_i`` through the
 slot select to a tile row enable. At the top level the write data comes from the read data of the
-gk_ingress staging RAM (218 ps from the clock in the macro library) through one AND gate, and the
-read row from the flip-flops of ``gk_egress_read``.
+gk_ingress staging RAM (218 ps from the clock in the macro library) through one AND gate. The
+read request comes from ``gk_egress_read``, a few gates after its descriptor, row and room
+flip-flops. Both paths cross units, so only a synthesis of gk_tm times them.
 
 The cell-link RAM of gk_bufmgr (8 fakeregfile_128x64 at the small build) sits behind
 ``gk_ram_1r1w``, whose inputs come from rising-edge logic, so its pins can still take hold

@@ -51,8 +51,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # 256 x 256 macros from rising-edge logic, and at 60% and at 40% the hold buffers that clock tree
 # synthesis put at the macro pins (942 and 6,737) could not all be legally placed, while at 75%
 # the power grid or the macros no longer fitted. The buffer now takes 27 fakeram7_2048x39 in one
-# tile row, launched from falling-edge flip-flops, so those pins need no hold buffers, and 40%
-# leaves its few thousand standard cells rows beside the macros.
+# tile row, driven from falling-edge flip-flops with about 1.2 ns of hold margin at those pins, and
+# 40% leaves its few thousand standard cells rows beside the macros.
 GK_UTILIZATION_gk_qmgr = 50
 export CORE_UTILIZATION = $(or $(GK_UTILIZATION_$(GK_UNIT)),40)
 export PLACE_DENSITY = 0.55

@@ -170,6 +170,8 @@ module tb_sched;
   int unsigned note_len[$];
   int unsigned backlog_target[N][NUM_CLASSES];
   int unsigned len_min[N], len_max[N];
+  bit new_len[N];
+  int unsigned last_len[N];
   int unsigned most_pending[N];
   int unsigned pending[N];
   int unsigned decided[N];
@@ -221,6 +223,7 @@ module tb_sched;
   bit had_head[N], held_before[N];
   longint unsigned raise_floor[N];
   longint range_errors, raise_checks, raised_wins, d_checks, fetch_checks;
+  longint f_checks[N], key_checks[N], win_checks;
   bit outside_before[N];
   longint unsigned most_lead[N];
 
@@ -346,6 +349,7 @@ module tb_sched;
       end
       len_min[s] = 78;
       len_max[s] = 1518;
+      new_len[s] = 1'b0;
       most_pending[s] = 0;
     end
     global_cfg = '0;
@@ -374,6 +378,7 @@ module tb_sched;
       gps_member[s] = 1'b0;
       pending[s] = 0;
       decided[s] = 0;
+      last_len[s] = 0;
     end
     rsp_pipe.delete();
     rsp_due.delete();
@@ -434,6 +439,12 @@ module tb_sched;
     p.slice = s;
     p.cls   = c;
     p.len   = (len_min[s] == len_max[s]) ? len_min[s] : $urandom_range(len_max[s], len_min[s]);
+
+    // Draw again where the slice must change its length on every packet
+    while (new_len[s] && len_min[s] != len_max[s] && p.len == last_len[s]) begin
+      p.len = $urandom_range(len_max[s], len_min[s]);
+    end
+    last_len[s] = p.len;
     return p;
   endfunction
 
@@ -862,6 +873,7 @@ module tb_sched;
       if (check_leaf_pending) begin
         leaf_view_t w;
         w = read_leaf(check_slice);
+        win_checks++;
         if (vt(
                 w.s
             ) != vt(
@@ -969,6 +981,8 @@ module tb_sched;
           fail($sformatf("slice %0d has a head the model does not", s));
           view[s].head = 1'b0;
         end
+        if (view[s].head && view[s].ready_f) f_checks[s]++;
+        if (view[s].head && view[s].ready_k) key_checks[s]++;
         if (view[s].head && view[s].ready_f && vt(
                 view[s].f
             ) != vt(
@@ -1623,6 +1637,11 @@ module tb_sched;
     buckets_left_out = 0;
     holds_applied = 0;
     fetch_checks = 0;
+    win_checks = 0;
+    for (int s = 0; s < N; s++) begin
+      f_checks[s] = 0;
+      key_checks[s] = 0;
+    end
     errors_at_start = simulator_errors();
     $display("[%0d] start %s", cycle, name);
   endtask
@@ -3049,6 +3068,82 @@ module tb_sched;
     finish_test(ok);
   endtask
 
+  // One slice alone wins every decision back to back, each packet with a new length, while
+  // commits change its weight and committed inverse rate. The model checks F and the committed
+  // key of its head in every decision and S, F and D after every win, so a cost written one place
+  // off or split over two packets by a switch is seen at the packet that takes it.
+  task automatic test_single_slice_costs();
+    localparam int unsigned COMMITS = 96;
+    bit ok;
+    int unsigned target;
+    longint start_cycle, start_decisions, start_switches, made, span;
+    real rate;
+    start_test("single_slice_costs");
+    set_defaults();
+    target = 7;
+    len_min[target] = 64;
+    len_max[target] = 1518;
+    new_len[target] = 1'b1;
+    slice_cfg[target].inv_weight = inv_for_weight(4095);
+    slice_cfg[target].commit.rate = RATE_W'(rate_field(6.0));
+    slice_cfg[target].commit.depth = '0;
+    slice_cfg[target].commit_inv_rate = commit_inv_for(rate_field(6.0));
+    backlog_target[target][2] = 16;
+    reset_all();
+    run_cycles(400);
+
+    // Commit new costs at spacings from 3 cycles to four recomputes
+    start_cycle = cycle;
+    start_decisions = decisions;
+    start_switches = switches;
+    for (int k = 0; k < COMMITS; k++) begin
+      real committed;
+      committed = real'($urandom_range(310, 20)) / 10.0;
+      shadow_cfg[target].inv_weight = inv_for_weight(k % 2 == 0 ? $urandom_range(64, 1) :
+                                                      $urandom_range(4095, 2048));
+      shadow_cfg[target].commit.rate = RATE_W'(rate_field(committed));
+      shadow_cfg[target].commit_inv_rate = commit_inv_for(rate_field(committed));
+      do_commit();
+      run_cycles($urandom_range(4 * SWITCH_DELAY, 3));
+      if (k % 16 == 15) begin
+        $display("[%0d] %0d commits, %0d switches, %0d decisions of slice %0d", cycle, k + 1,
+                 switches - start_switches, decisions - start_decisions, target);
+      end
+    end
+    while (switch_due >= 0) @(negedge clk);
+    run_cycles(400);
+    made = decisions - start_decisions;
+    span = cycle - start_cycle;
+    rate = real'(made) / real'(span);
+
+    // Report what the model checked
+    $display("[%0d] %0d commits, %0d switches (%0d queued behind a recompute), %0d decisions in %0d cycles (%0.4f per cycle, target 0.5)",
+             cycle, COMMITS, switches - start_switches, queued, made, span, rate);
+    $display("[%0d] slice %0d: %0d committed and %0d excess bytes, %0d F checks, %0d key checks, %0d states after a win checked",
+             cycle, target, commit_bytes[target], served_bytes[target] - commit_bytes[target],
+             f_checks[target], key_checks[target], win_checks);
+    ok = 1'b1;
+    if (rate < 0.499) begin
+      ok = 1'b0;
+      fail("slice did not win every decision slot back to back");
+    end
+    if (served_bytes[target] != total_served()) begin
+      ok = 1'b0;
+      fail("another slice won a decision");
+    end
+    if (commit_bytes[target] == 0 || commit_bytes[target] == served_bytes[target]) begin
+      ok = 1'b0;
+      fail("the slice did not win in both tiers");
+    end
+    if (switches - start_switches < COMMITS / 4 || f_checks[target] < made ||
+        key_checks[target] == 0 || win_checks < made) begin
+      ok = 1'b0;
+      fail("too few switches or cost checks for the case");
+    end
+    drain();
+    finish_test(ok);
+  endtask
+
   string only;
 
   initial begin
@@ -3118,6 +3213,7 @@ module tb_sched;
     if (only == "" || only == "weight_rejoin") test_weight_rejoin();
     if (only == "" || only == "churn") test_excess_churn();
     if (only == "" || only == "weight_raise") test_weight_raise();
+    if (only == "" || only == "single_costs") test_single_slice_costs();
     if (known_issues != 0) $display("%0d known issues", known_issues);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -27,6 +27,7 @@ TB_TESTS += weight_join weight_rejoin
 TB_TESTS += admit_alpha irq_credit reg_access peak_bound init_status cap_timing
 TB_TESTS += class_priority tick_start
 TB_TESTS += weight_raise weight_random16
+TB_TESTS += cost_order mac_jumbo_short
 TB_LONG_TESTS := uc1_imix uc1_dup
 TB_REDUCED_TESTS := regs drops regress reorder_burst_release admit_alpha irq_credit reg_access peak_bound init_status cap_timing \
                     class_priority tick_start

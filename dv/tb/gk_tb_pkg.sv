@@ -837,7 +837,8 @@ package gk_tb_pkg;
   class gk_credit_model;
     typedef enum {
       DRAIN_LINE,
-      DRAIN_FAST
+      DRAIN_FAST,
+      DRAIN_PACKET
     } drain_e;
 
     gk_vif vif;
@@ -852,6 +853,9 @@ package gk_tb_pkg;
     int unsigned gap_pct;
 
     int unsigned mac_queue[$];
+    bit mac_last[$];
+    int unsigned wire_units;
+    longint unsigned packet_returns;
     int unsigned budget;
     int unsigned pending;
     int unsigned driven;
@@ -866,6 +870,8 @@ package gk_tb_pkg;
 
     function void reset_state();
       mac_queue.delete();
+      mac_last.delete();
+      wire_units = 0;
       budget = 0;
       pending = pool;
       driven = 0;
@@ -905,19 +911,35 @@ package gk_tb_pkg;
       // Queue each egress beat for the MAC, with the wire overhead on the first
       if (vif.rst_n && vif.m_tvalid && vif.m_tready) begin
         mac_queue.push_back(4 * ($countones(vif.m_tkeep) + (in_packet ? 0 : WIRE_OVERHEAD_BYTES)));
+        mac_last.push_back(vif.m_tlast);
         in_packet = !vif.m_tlast;
       end
 
-      // Drain at line rate, one unit per beat sent
+      // Drain at line rate, one unit per beat sent, or all of a packet's units once its last
+      // byte has left the wire
       if (drain == DRAIN_FAST) begin
         pending += mac_queue.size();
         mac_queue.delete();
+        mac_last.delete();
+      end else if (drain == DRAIN_PACKET) begin
+        if (mac_queue.size() == 0) budget = 0;
+        else budget += LINE_QBYTES_PER_CYCLE;
+        while (mac_queue.size() != 0 && budget >= mac_queue[0]) begin
+          budget -= mac_queue.pop_front();
+          wire_units++;
+          if (mac_last.pop_front()) begin
+            pending += wire_units;
+            wire_units = 0;
+            packet_returns++;
+          end
+        end
       end else if (mac_queue.size() == 0) begin
         budget = 0;
       end else begin
         budget += LINE_QBYTES_PER_CYCLE;
         while (mac_queue.size() != 0 && budget >= mac_queue[0]) begin
           budget -= mac_queue.pop_front();
+          void'(mac_last.pop_front());
           pending++;
         end
       end

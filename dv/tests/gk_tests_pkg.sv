@@ -1123,6 +1123,7 @@ package gk_tests_pkg;
   `include "gk_arrival_tests.svh"
   `include "gk_class_tests.svh"
   `include "gk_timer_tests.svh"
+  `include "gk_credit_tests.svh"
 
   // Test selection and result
   class gk_test_runner;
@@ -1233,6 +1234,7 @@ package gk_tests_pkg;
           if (t == null) t = arrival_test(name);
           if (t == null) t = class_test(name);
           if (t == null) t = timer_test(name);
+          if (t == null) t = credit_test(name);
           return t;
         end
       endcase

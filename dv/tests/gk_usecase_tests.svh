@@ -1538,6 +1538,53 @@
       return n;
     endfunction
 
+    // Longest wait from a COMMIT access in [from, upto) to the switch to its set, -1 for a
+    // commit that never switched. A commit's settings apply at the first switch whose recompute
+    // starts after it.
+    function longint longest_wait(longint from, longint upto, output int unsigned count);
+      longint longest;
+      int j;
+      longest = 0;
+      count = 0;
+      j = 0;
+      foreach (commit_access[i]) begin
+        while (j < sb.switches.size() && sb.switches[j].start < commit_access[i] + 1) j++;
+        if (commit_access[i] < from || commit_access[i] >= upto) continue;
+        if (j == sb.switches.size()) begin
+          gk_log::error($sformatf("the commit in cycle %0d never switched", commit_access[i]));
+          return -1;
+        end
+        count++;
+        if (sb.switches[j].cycle - commit_access[i] > longest)
+          longest = sb.switches[j].cycle - commit_access[i];
+      end
+      return longest;
+    endfunction
+
+    function void wait_figure(string phase, longint from, longint upto);
+      longint longest;
+      int unsigned count;
+      longest = longest_wait(from, upto, count);
+      figure($sformatf("%s: longest wait from a COMMIT access to the switch to its set = %0d cycles over %0d commits, bound a + 2 x NUM_SLICES + 9 = %0d",
+                       phase, longest, count, 2 * NUM_SLICES + 9));
+      if (count == 0) gk_log::error($sformatf("%s: no commit to measure", phase));
+      if (longest > 2 * NUM_SLICES + 9)
+        gk_log::error($sformatf("%s: a commit waited %0d cycles for its switch", phase, longest));
+    endfunction
+
+    // Idle egress beats of one phase against the commit pauses the specification allows
+    function void idle_figure(string phase, longint from, longint upto);
+      longint idle;
+      longint allowed;
+      idle = idle_between(from, upto);
+      allowed = allowance(from, upto);
+      figure($sformatf("%s: idle egress beats while credits allow = %0d, commit pause cycles the specification allows = %0d",
+                       phase, idle, allowed));
+      if (idle > allowed)
+        gk_log::error($sformatf("%s: link idle for %0d beats while credits allowed, beyond the %0d cycles of commit pause",
+                                phase, idle, allowed));
+    endfunction
+
     // Least committed bytes of the windows that lie inside one phase
     function void phase_figures(string phase, longint from, longint upto);
       longint unsigned least;
@@ -1545,8 +1592,6 @@
       longint at;
       int unsigned count;
       int unsigned short;
-      longint idle;
-      longint allowed;
       count = 0;
       short = 0;
       least = 0;
@@ -1571,13 +1616,7 @@
       else
         figure($sformatf("%s: least bytes of the 23.5 B/cycle committed slice in a 65,536-cycle window = %0d at cycle %0d, committed less one packet = %0.0f, %0d windows, %0d short (target 0)",
                          phase, least, at, need, count, short));
-      idle = idle_between(from, upto);
-      allowed = allowance(from, upto);
-      figure($sformatf("%s: idle egress beats while credits allow = %0d, commit pause cycles the specification allows = %0d",
-                       phase, idle, allowed));
-      if (idle > allowed)
-        gk_log::error($sformatf("%s: link idle for %0d beats while credits allowed, beyond the %0d cycles of commit pause",
-                                phase, idle, allowed));
+      idle_figure(phase, from, upto);
     endfunction
 
     virtual task body();
@@ -1585,7 +1624,9 @@
       longint first_end;
       longint second_end;
       longint third_end;
-      max_cycles = 1200000;
+      longint fourth_end;
+      longint fifth_end;
+      max_cycles = 1400000;
       expect_all_delivered = 0;
       env.source.rate = 1.2;
       start_test();
@@ -1632,15 +1673,41 @@
         feed_until(third_end);
         commit_every(40, third_end);
       join
+
+      // Flood every other slice with 78-byte packets, so that every slice refills its heads at
+      // the decision rate while the recompute runs, and commit again
+      mix.clear();
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        if (s != COMMITTED) mix.add(s, 1.0 / real'(NUM_SLICES - 1), 78, 78, 1);
+      fourth_end = env.vif.cycle + 40000;
+      progress($sformatf("78-byte overload on %0d slices, commits every 300 cycles",
+                         NUM_SLICES - 1));
+      fork
+        feed_until(fourth_end);
+        commit_every(300, fourth_end);
+      join
+      fifth_end = env.vif.cycle + 30000;
+      progress("78-byte overload, commits every 40 cycles");
+      fork
+        feed_until(fifth_end);
+        commit_every(40, fifth_end);
+      join
       env.meter.stop_window();
       quiet_drain();
 
-      // Take the guarantee and idle figures of each phase
+      // Take the guarantee, idle and wait figures of each phase
       env.meter.evaluate();
       sb.guarantee.final_check();
       phase_figures("commits every 640 cycles", warm_end, first_end);
       phase_figures("commits every 100 cycles", first_end, second_end);
       phase_figures("commits every 40 cycles", second_end, third_end);
+      idle_figure("78-byte overload, commits every 300 cycles", third_end, fourth_end);
+      idle_figure("78-byte overload, commits every 40 cycles", fourth_end, fifth_end);
+      wait_figure("commits every 640 cycles", warm_end, first_end);
+      wait_figure("commits every 100 cycles", first_end, second_end);
+      wait_figure("commits every 40 cycles", second_end, third_end);
+      wait_figure("78-byte overload, commits every 300 cycles", third_end, fourth_end);
+      wait_figure("78-byte overload, commits every 40 cycles", fourth_end, fifth_end);
       figure($sformatf("whole run: %0d guarantee windows, %0d short (target 0), %0d skipped across a change, %0d commits",
                        sb.guarantee.windows, sb.guarantee.errors, sb.guarantee.skipped,
                        commit_access.size()));

@@ -51,6 +51,10 @@ Top-level tests
      - 0.5
      - 0.500 at each build
      - ``make unit-sched``
+   * - Decisions with a wrong F, committed key, S or D when one slice wins every decision slot with a new length on every packet, across 96 commits of new weights and committed inverse rates
+     - 0
+     - 0 at the mid build (2,082 decisions across 93 switches)
+     - ``make unit-sched``
    * - Least bytes of a 40 Gb/s committed slice with a 2,000-byte depth in a 65,536-cycle window
      - 809,984
      - 811,510
@@ -143,6 +147,18 @@ Top-level tests
      - 2 × NUM_SLICES + 9 = 137 cycles
      - 134 cycles
      - ``make tb-uc5_commit_spacing``
+   * - Longest wait from a COMMIT access to the switch to its set under 78-byte overload on 63 slices, commits every 300 and every 40 cycles
+     - 2 × NUM_SLICES + 9 = 137 cycles
+     - 70 and 134 cycles, with 0 idle egress beats while credits allow
+     - ``make tb-uc5_commit_spacing``
+   * - Decisions that do not go to the smaller committed key, two committed slices of one flow each with a new length on every packet, across 10 commits of new committed rates
+     - 0
+     - 0 of 5,405, of which 2,614 would turn with either head costed as the packet behind it
+     - ``make tb-cost_order``
+   * - Idle egress beats while credits allow, with a MAC that returns all of a packet's units when its last byte leaves the wire, 120 packets of 9,216 bytes each followed by 60 of 150 bytes
+     - 0
+     - 0 (7,320 returns of whole packets)
+     - ``make tb-mac_jumbo_short``
    * - Worst lag from fluid GPS across weight, rate and threshold commits
      - 18,432 bytes
      - 5,294 bytes
@@ -224,6 +240,11 @@ They were measured in the following runs.
    * - ``tb-class_priority`` and ``tb-tick_start``
      - Commit f3dfdaf at seeds 1 to 3, where both tests pass with the same figures at the small,
        mid and default builds
+   * - ``tb-cost_order``, ``tb-mac_jumbo_short``, the 78-byte overload rows of
+       ``tb-uc5_commit_spacing`` and the unit case single_slice_costs
+     - ``make tb-<test> BUILD=<build>`` and ``make unit-sched BUILD=<build>`` at seed 1, on the RTL
+       of commit 0c93a4e. The same run of ``tb-uc5_commit_spacing`` gave the figures of its other
+       rows again.
    * - Every other row
      - The CI run of commit c5e3a26
 
@@ -233,6 +254,15 @@ changes the decisions after a commit that changes a weight, as in ``tb-uc5_recon
 The CI run of commit 09791b4, on the RTL with the hold, passed every top-level test in this table
 that CI runs, apart from the listed known failures. Its figures were not compared with the table
 row by row, and the tests outside CI were not repeated.
+
+The order check of ``tb-cost_order`` sees only the ports. Both slices stay in the committed tier,
+because their committed rates add up to more than the link carries and their buckets stay full, so
+each decision must go to the smaller key D + committed cost of the head. The keys are not seen, so
+the test keeps the range of key differences that all decisions so far allow, and a decision that
+leaves the range empty is counted. It therefore checks committed costs only. Weight costs are
+checked decision by decision in the unit case single_slice_costs, and at the top level only through
+the fluid GPS bound of the other tests. The committed guarantee is not checked in this test, because
+the rates lie outside the condition under which the specification gives it.
 
 In ``tb-tick_start`` a timer period grid one cycle late or early moves the timeout by 256 cycles,
 and a copy of the test with its own grid moved by one cycle either way fails. In

@@ -153,11 +153,11 @@ Top-level tests
      - ``make tb-uc5_commit_spacing``
    * - Decisions that do not go to the smaller committed key, two committed slices of one flow each with a new length on every packet, across 10 commits of new committed rates
      - 0
-     - 0 of 5,405, of which 2,614 would turn with either head costed as the packet behind it
+     - 0 of 5,405, of which 2,614 would turn with either head costed as the packet behind it (0 of 5,349 at seed 2, 0 of 4,428 at the small build)
      - ``make tb-cost_order``
    * - Idle egress beats while credits allow, with a MAC that returns all of a packet's units when its last byte leaves the wire, 120 packets of 9,216 bytes each followed by 60 of 150 bytes
      - 0
-     - 0 (7,320 returns of whole packets)
+     - 0 at the default and small builds (7,320 and 7,016 returns of whole packets)
      - ``make tb-mac_jumbo_short``
    * - Worst lag from fluid GPS across weight, rate and threshold commits
      - 18,432 bytes

@@ -53,7 +53,7 @@ Top-level tests
      - ``make unit-sched``
    * - Decisions with a wrong F, committed key, S or D when one slice wins every decision slot with a new length on every packet, across 96 commits of new weights and committed inverse rates
      - 0
-     - 0 at the mid build (2,082 decisions across 93 switches)
+     - 0 at each build (1,483, 2,082 and 7,124 decisions across 96, 93 and 93 switches at the small, mid and default builds)
      - ``make unit-sched``
    * - Least bytes of a 40 Gb/s committed slice with a 2,000-byte depth in a 65,536-cycle window
      - 809,984
@@ -1255,7 +1255,8 @@ decision rate is 0.500 in every rate case at the three builds.
 On the RTL with the hold modular_wrap leads by 27,639 bytes at the small build (23 comparisons
 over the bound), and passes at the mid build with 18,416 bytes and at the default build with 9,214
 bytes (``make unit-sched BUILD=<build>``, seed 1). Every other case passes at the three builds (29,
-30 and 30 cases).
+30 and 30 cases). The later case single_slice_costs passes at the three builds, in the whole bench at
+the small and mid builds and alone (``+test=single_costs``) at the default build.
 
 Scheduler flip-flops above the target
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -40,7 +40,7 @@ module gk_sched_head
   logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] count_q;
   logic [NUM_SLICES-1:0][HEAD_PTR_W-1:0] rd_slot_q;
   logic [NUM_SLICES-1:0][FRONT_CNT_W-1:0] front_fill;
-  logic [NUM_SLICES-1:0][FRONT_PTR_W-1:0] front_slot;
+  logic [NUM_SLICES-1:0][FRONT_PTR_W-1:0] front_slot, front_rd_slot;
   gk_head_desc_t [NUM_SLICES-1:0] desc_q;
   logic [NUM_SLICES-1:0][LEN_W-1:0] last_len;
 
@@ -48,7 +48,7 @@ module gk_sched_head
   logic [HEAD_PTR_W-1:0] push_slot;
   logic push_front, push_empty;
   logic [NUM_SLICES-1:0] push_hit;
-  gk_front_t push_entry;
+  gk_cost_pair_t push_cost;
 
   // Pops and descriptor reloads
   logic pop_q, desc_read, desc_load_q;
@@ -67,7 +67,7 @@ module gk_sched_head
   logic [FRONT_PTR_W-1:0] refill_front, read_front_q, take_front_q, cost_front_q;
   logic [LEN_W-1:0] take_len_q, cost_len_q;
   gk_cost_part_t part_q, next_part_q;
-  gk_front_t refill_entry;
+  gk_cost_pair_t refill_cost;
   gk_inv_t take_force_inv, take_pend_inv;
 
   // Costs of packets that a pop moves up to the third place
@@ -143,11 +143,7 @@ module gk_sched_head
       && (front_fill[push_slice_i] < FRONT_CNT_W'(FRONT_DEPTH));
   assign push_addr = ram_addr(push_slice_i, push_slot);
   assign push_empty = count_q[push_slice_i] == '0;
-  assign push_entry = '{
-          len: push_data_i.head.pkt.info.len,
-          cost: push_data_i.head.cost,
-          cost_next: push_data_i.cost_next
-      };
+  assign push_cost = '{cost: push_data_i.head.cost, cost_next: push_data_i.cost_next};
 
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -293,11 +289,19 @@ module gk_sched_head
     end
   end
 
-  assign refill_entry = '{
-          len: cost_len_q,
-          cost: cost_total(part_q),
-          cost_next: cost_total(next_part_q)
-      };
+  assign refill_cost = '{cost: cost_total(part_q), cost_next: cost_total(next_part_q)};
+
+  // Turn the rewrites of the swept slice from slots into places, once for all fronts
+  logic [FRONT_PTR_W-1:0] fix_rd_slot;
+  gk_cost_t [FRONT_DEPTH-1:0] fix_place_cost;
+
+  assign fix_rd_slot = front_rd_slot[fix_slice_i];
+
+  always_comb begin
+    for (int k = 0; k < FRONT_DEPTH; k++) begin
+      fix_place_cost[k] = fix_cost_i[fix_rd_slot+FRONT_PTR_W'(k)];
+    end
+  end
 
   // Cost the packet that the last pop moved up to the third place, in the cycle after it. It needs
   // its costs by the time it is the next packet, which is two cycles after a pop at the earliest.
@@ -341,10 +345,12 @@ module gk_sched_head
         .rst_ni,
         .reserve_i   (pick[s] && refill),
         .push_i      (push_hit[s] && push_front),
-        .push_data_i (push_entry),
+        .push_len_i  (push_data_i.head.pkt.info.len),
+        .push_cost_i (push_cost),
         .land_i      (cost_valid_q && (cost_slice_q == SLICE_W'(s))),
         .land_slot_i (cost_front_q),
-        .land_data_i (refill_entry),
+        .land_len_i  (cost_len_q),
+        .land_cost_i (refill_cost),
         .pop_i       (pop_i[s]),
         .head_valid_o(head_valid_o[s]),
         .next_valid_o(next_valid_o[s]),
@@ -357,11 +363,12 @@ module gk_sched_head
         .raise_cost_i(raise_cost),
         .last_len_o  (last_len[s]),
         .fill_o      (front_fill[s]),
+        .rd_slot_o   (front_rd_slot[s]),
         .wr_slot_o   (front_slot[s]),
         .slot_len_o  (slot_len_o[s]),
         .fix_i       (fix_i && (fix_slice_i == SLICE_W'(s))),
         .fix_len_i,
-        .fix_cost_i,
+        .fix_cost_i  (fix_place_cost),
         .soon_i,
         .switch_i,
         .idle_i

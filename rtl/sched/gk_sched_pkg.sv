@@ -129,13 +129,6 @@ package gk_sched_pkg;
   } gk_commit_part_t;
 
 
-  // Head FIFO entry on its way into the front, a length with its costs under both sets
-  typedef struct packed {
-    logic [LEN_W-1:0] len;
-    gk_cost_t         cost;
-    gk_cost_t         cost_next;
-  } gk_front_t;
-
   // Costs of a packet held in the front, under both sets
   typedef struct packed {
     gk_cost_t cost;

@@ -13,16 +13,19 @@ SYN_HIERARCHICAL ?= 0
 SYN_ABC_AREA ?= 0
 PNR_MOCK_MEMORIES ?= 0
 SYN_WORK = $(abspath $(or $(OUT),build))/syn
-SYN_UNITS := gk_ingress gk_admit gk_bufmgr gk_reorder gk_qmgr gk_sched gk_egress gk_csr gk_tm
+SYN_UNITS := gk_ingress gk_admit gk_bufmgr gk_reorder gk_qmgr gk_sched gk_shaper gk_egress gk_csr \
+             gk_tm
 
 # Unit sources
-syn_folder = $(if $(filter gk_tm,$(1)),top/tm,$(patsubst gk_%,%,$(1))/$(patsubst gk_%,%,$(1)))
+# The shaper is listed with the scheduler sources
+syn_folder = $(if $(filter gk_tm,$(1)),top/tm,$(if $(filter gk_shaper,$(1)),sched/sched,$(patsubst \
+  gk_%,%,$(1))/$(patsubst gk_%,%,$(1))))
 SYN_LISTS = $(if $(filter gk_tm,$(UNIT)),,$(SYN_ROOT)/rtl/common/common.f) \
             $(SYN_ROOT)/rtl/$(call syn_folder,$(UNIT)).f
 
-# The scheduler is timed together with its shaper, because the selection loop runs through both,
-# and the reorder engine together with the timer wheel that the top level gives it.
-SYN_BLOCKS := gk_sched gk_reorder
+# The reorder engine is timed together with the timer wheel that the top level gives it. The
+# scheduler and its shaper are separate units, each timed with the port delays of the constraints.
+SYN_BLOCKS := gk_reorder
 SYN_TOP = $(if $(filter $(SYN_BLOCKS),$(UNIT)),$(UNIT)_block,$(UNIT))
 SYN_EXTRA = $(if $(filter $(SYN_BLOCKS),$(UNIT)),$(SYN_HOME)/$(UNIT)_block.sv)
 

@@ -72,6 +72,10 @@ module gk_sched
 
   // Cost recompute after a commit, and the inverses in force
   logic [NUM_SLICES-1:0][FRONT_DEPTH-1:0][LEN_W-1:0] slot_len;
+  logic [1:0] write_valid;
+  logic [1:0][SLICE_W-1:0] write_slice;
+  logic [1:0][FRONT_PTR_W-1:0] write_slot;
+  logic [1:0][LEN_W-1:0] write_len;
   logic [FRONT_DEPTH-1:0][LEN_W-1:0] fix_len;
   logic fix_valid, soon, switch_set, pend_load, set_idle;
   logic [SLICE_W-1:0] fix_slice;
@@ -86,7 +90,8 @@ module gk_sched
   // Effective weights in force and the link cost of the decision in its V update cycle
   logic scan;
   logic [SLICE_W-1:0] scan_slice;
-  logic [NUM_SLICES-1:0][INV_W-1:0] active_weight_inv, pend_weight_inv;
+  logic [NUM_SLICES-1:0][INV_W-1:0] follow_weight_inv, pend_weight_inv;
+  logic started_q;
   logic [NUM_SLICES-1:0][WEIGHT_W-1:0] weight;
   logic weights_ready;
   logic [COST_W-1:0] lcost;
@@ -214,6 +219,10 @@ module gk_sched
       .phase_b_i   (phase_b_q),
       .pend_inv_i  (pend_inv_q),
       .slot_len_i  (slot_len),
+      .write_valid_i(write_valid),
+      .write_slice_i(write_slice),
+      .write_slot_i(write_slot),
+      .write_len_i (write_len),
       .fix_valid_o (fix_valid),
       .fix_slice_o (fix_slice),
       .fix_len_o   (fix_len),
@@ -258,13 +267,23 @@ module gk_sched
     end
   end
 
-  // Put them in force in the cycle before the switch, and follow the active set while no
-  // recompute is pending
+  // Put them in force in the cycle before the switch, and follow the recomputed set while no
+  // recompute is pending. The commit pulse is registered, so the active set of a commit cycle
+  // must not be followed; the recomputed set lags it by a cycle. In the first cycle after reset
+  // that set is still empty and the active set is taken instead.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       force_inv_q  <= '0;
       force_tier_q <= '0;
-    end else if (soon) begin
+    end else if (soon || (set_idle && started_q)) begin
       force_inv_q  <= pend_inv_q;
       force_tier_q <= pend_tier_q;
     end else if (set_idle) begin
@@ -289,12 +308,16 @@ module gk_sched
     end
   end
 
-  // Derive the effective weights on the recompute walk, and from the active set while no
-  // recompute is pending. They switch with the other settings.
+  // Derive the effective weights on the recompute walk, and from the recomputed set while no
+  // recompute is pending. They switch with the other settings. The walk reads the set as it is
+  // loaded, because a recompute that starts after a switch loads it in its first cycle.
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
-      active_weight_inv[s] = active_inv[s].inv_weight;
-      pend_weight_inv[s]   = pend_inv_q[s].inv_weight;
+      follow_weight_inv[s] = pend_inv_q[s].inv_weight;
+      pend_weight_inv[s]   = pend_inv_d[s].inv_weight;
+    end
+    if (!started_q) begin
+      follow_weight_inv[0] = active_inv[0].inv_weight;
     end
   end
 
@@ -304,7 +327,7 @@ module gk_sched
       .scan_i      (scan),
       .scan_slice_i(scan_slice),
       .pend_inv_i  (pend_weight_inv),
-      .active_inv_i(active_weight_inv),
+      .follow_inv_i(follow_weight_inv),
       .idle_i      (set_idle),
       .soon_i      (soon),
       .weight_o    (weight),
@@ -332,6 +355,10 @@ module gk_sched
       .popped_o    (popped),
       .count_o     (head_count),
       .slot_len_o  (slot_len),
+      .write_valid_o(write_valid),
+      .write_slice_o(write_slice),
+      .write_slot_o(write_slot),
+      .write_len_o (write_len),
       .fix_i       (fix_valid),
       .fix_slice_i (fix_slice),
       .fix_len_i   (fix_len),

@@ -22,6 +22,10 @@ module gk_sched_head
     output gk_pkt_t  [ NUM_SLICES-1:0]                             popped_o,
     output logic     [ NUM_SLICES-1:0][ HEAD_CNT_W-1:0]            count_o,
     output logic     [ NUM_SLICES-1:0][FRONT_DEPTH-1:0][LEN_W-1:0] slot_len_o,
+    output logic     [            1:0]                             write_valid_o,
+    output logic     [            1:0][    SLICE_W-1:0]            write_slice_o,
+    output logic     [            1:0][FRONT_PTR_W-1:0]            write_slot_o,
+    output logic     [            1:0][      LEN_W-1:0]            write_len_o,
     input  logic                                                   fix_i,
     input  logic     [    SLICE_W-1:0]                             fix_slice_i,
     input  logic     [FRONT_DEPTH-1:0][      LEN_W-1:0]            fix_len_i,
@@ -290,6 +294,12 @@ module gk_sched_head
   end
 
   assign refill_cost = '{cost: cost_total(part_q), cost_next: cost_total(next_part_q)};
+
+  // Show the lengths that the fronts take in this cycle to the recompute walk
+  assign write_valid_o = {cost_valid_q, push_valid_i && push_front};
+  assign write_slice_o = {cost_slice_q, push_slice_i};
+  assign write_slot_o  = {cost_front_q, front_slot[push_slice_i]};
+  assign write_len_o   = {cost_len_q, push_data_i.head.pkt.info.len};
 
   // Turn the rewrites of the swept slice from slots into places, once for all fronts
   logic [FRONT_PTR_W-1:0] fix_rd_slot;

@@ -9,6 +9,10 @@ module gk_sched_sweep
     input  logic                                                   phase_b_i,
     input  gk_inv_t  [ NUM_SLICES-1:0]                             pend_inv_i,
     input  logic     [ NUM_SLICES-1:0][FRONT_DEPTH-1:0][LEN_W-1:0] slot_len_i,
+    input  logic     [            1:0]                             write_valid_i,
+    input  logic     [            1:0][    SLICE_W-1:0]            write_slice_i,
+    input  logic     [            1:0][FRONT_PTR_W-1:0]            write_slot_i,
+    input  logic     [            1:0][      LEN_W-1:0]            write_len_i,
     output logic                                                   fix_valid_o,
     output logic     [    SLICE_W-1:0]                             fix_slice_o,
     output logic     [FRONT_DEPTH-1:0][      LEN_W-1:0]            fix_len_o,
@@ -23,9 +27,10 @@ module gk_sched_sweep
 
   `include "gk_assert.svh"
 
-  logic start, busy, again_q;
-  logic scan_q, last;
-  logic [SLICE_W-1:0] slice_q;
+  logic commit_q, after_q, start, busy, again_q;
+  logic scan_q, scanning, last;
+  logic [SLICE_W-1:0] slice_q, read_slice;
+  logic [FRONT_DEPTH-1:0][LEN_W-1:0] slot_len;
 
   logic read_valid_q, read_last_q;
   logic [SLICE_W-1:0] read_slice_q;
@@ -38,17 +43,30 @@ module gk_sched_sweep
 
   logic done_q, soon_q;
 
-  // Start a recompute on a commit, or in the switch cycle when commits came during the last one.
-  // A commit never cancels a recompute, so every switch comes at most two recomputes after it.
+  // Register the commit pulse and mark the cycle after a switch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= 1'b0;
+      after_q  <= 1'b0;
+    end else begin
+      commit_q <= commit_i;
+      after_q  <= switch_o;
+    end
+  end
+
+  // Start a recompute a cycle after a commit, or in the cycle after the switch when commits came
+  // during the last one. The first slice is read in the start cycle, so the switch falls where it
+  // would for a recompute started by the pulse itself. A commit never cancels a recompute, so
+  // every switch comes at most two recomputes after it.
   assign busy  = scan_q || read_valid_q || mul_valid_q || done_q || soon_q;
-  assign start = (commit_i && !busy) || (switch_o && (again_q || commit_i));
+  assign start = (commit_q && !busy) || (after_q && again_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       again_q <= 1'b0;
     end else if (start) begin
       again_q <= 1'b0;
-    end else if (commit_i) begin
+    end else if (commit_q) begin
       again_q <= 1'b1;
     end
   end
@@ -56,24 +74,37 @@ module gk_sched_sweep
   // Walk the slices, every front slot of one slice per cycle. Slots do not move when a packet
   // leaves, so a walk by slot sees every packet held throughout. Entries behind the front are
   // costed with both sets on their way in from the RAM and need no walk.
-  assign last = slice_q == SLICE_W'(NUM_SLICES - 1);
+  assign scanning = start || scan_q;
+  assign read_slice = scan_q ? slice_q : '0;
+  assign last = read_slice == SLICE_W'(NUM_SLICES - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_q  <= 1'b0;
       slice_q <= '0;
-    end else if (start) begin
-      scan_q  <= 1'b1;
-      slice_q <= '0;
-    end else if (scan_q) begin
+    end else if (scanning) begin
       scan_q  <= !last;
-      slice_q <= slice_q + 1'b1;
+      slice_q <= read_slice + 1'b1;
     end
   end
 
   // The effective weights of the recomputed set follow the same walk
-  assign scan_o = scan_q;
-  assign scan_slice_o = slice_q;
+  assign scan_o = scanning;
+  assign scan_slice_o = read_slice;
+
+  // Take the lengths written in this cycle as well. A packet costed in the switch cycle when a
+  // commit comes in that cycle carries the old pending set, and this is the read that sees it.
+  always_comb begin
+    slot_len = slot_len_i[read_slice];
+    for (int p = 0; p < FRONT_DEPTH; p++) begin
+      for (int w = 0; w < 2; w++) begin
+        if (write_valid_i[w] && (write_slice_i[w] == read_slice)
+            && (write_slot_i[w] == FRONT_PTR_W'(p))) begin
+          slot_len[p] = write_len_i[w];
+        end
+      end
+    end
+  end
 
   // Read the lengths held in the slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,10 +114,10 @@ module gk_sched_sweep
       read_slice_q <= '0;
       read_len_q   <= '0;
     end else begin
-      read_valid_q <= scan_q;
-      read_last_q  <= last;
-      read_slice_q <= slice_q;
-      read_len_q   <= slot_len_i[slice_q];
+      read_valid_q <= scanning;
+      read_last_q  <= scanning && last;
+      read_slice_q <= read_slice;
+      read_len_q   <= slot_len;
     end
   end
 
@@ -140,9 +171,10 @@ module gk_sched_sweep
   assign switch_o = soon_q;
 
   // The recomputed set follows the active set until a recompute starts, and the set in force
-  // follows it while none is pending
-  assign idle_o = !(commit_i || busy);
-  assign pend_load_o = !busy || start;
+  // follows the recomputed set while none is pending. A commit in the switch cycle is seen here
+  // a cycle late, which the read of the written lengths above covers.
+  assign idle_o = !(commit_q || busy);
+  assign pend_load_o = !busy || start || (switch_o && (again_q || commit_q));
 
   // The walk ends exactly once per start, and the switch falls in a second cycle
   `GK_ASSERT(done_after_walk_a, mul_valid_q && mul_last_q |=> done_q)

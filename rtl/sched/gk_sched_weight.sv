@@ -9,7 +9,7 @@ module gk_sched_weight
     input  logic                                scan_i,
     input  logic [   SLICE_W-1:0]               scan_slice_i,
     input  logic [NUM_SLICES-1:0][   INV_W-1:0] pend_inv_i,
-    input  logic [NUM_SLICES-1:0][   INV_W-1:0] active_inv_i,
+    input  logic [NUM_SLICES-1:0][   INV_W-1:0] follow_inv_i,
     input  logic                                idle_i,
     input  logic                                soon_i,
     output logic [NUM_SLICES-1:0][WEIGHT_W-1:0] weight_o,
@@ -76,12 +76,12 @@ module gk_sched_weight
     return position;
   endfunction
 
-  // Take the slice of a recompute walk, or else the next slice of the active set while no
+  // Take the slice of a recompute walk, or else the next slice of the followed set while no
   // recompute is pending. A pass counts once it covers every slice without a break.
   assign follow = !scan_i && idle_i;
   assign take = scan_i || follow;
   assign slice = scan_i ? scan_slice_i : walk_q;
-  assign inv = scan_i ? pend_inv_i[scan_slice_i] : active_inv_i[walk_q];
+  assign inv = scan_i ? pend_inv_i[scan_slice_i] : follow_inv_i[walk_q];
   assign pass = follow && ((walk_q == '0) || pass_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -216,23 +216,26 @@ module gk_sched
       .clk_i,
       .rst_ni,
       .commit_i,
-      .phase_b_i   (phase_b_q),
-      .pend_inv_i  (pend_inv_q),
-      .slot_len_i  (slot_len),
+      .phase_b_i    (phase_b_q),
+      .pend_inv_i   (pend_inv_q),
+      .force_inv_i  (force_inv_q),
+      .slot_len_i   (slot_len),
       .write_valid_i(write_valid),
       .write_slice_i(write_slice),
-      .write_slot_i(write_slot),
-      .write_len_i (write_len),
-      .fix_valid_o (fix_valid),
-      .fix_slice_o (fix_slice),
-      .fix_len_o   (fix_len),
-      .fix_cost_o  (fix_cost),
-      .scan_o      (scan),
-      .scan_slice_o(scan_slice),
-      .soon_o      (soon),
-      .switch_o    (switch_set),
-      .pend_load_o (pend_load),
-      .idle_o      (set_idle)
+      .write_slot_i (write_slot),
+      .write_len_i  (write_len),
+      .fix_valid_o  (fix_valid),
+      .fix_slice_o  (fix_slice),
+      .fix_len_o    (fix_len),
+      .fix_cost_o   (fix_cost),
+      .scan_o       (scan),
+      .scan_slice_o (scan_slice),
+      .soon_o       (soon),
+      .switch_o     (switch_set),
+      .pend_load_o  (pend_load),
+      .idle_o       (set_idle),
+      .reweigh_o    (reweigh_q),
+      .hold_span_o  (hold_span_q)
   );
 
   // Departure settings of the active set
@@ -294,20 +297,6 @@ module gk_sched
 
   assign shp_tier_cfg_o = force_tier_q;
 
-  // Note a change of weight in the cycle before the switch, while the old inverse is in force.
-  // The span is registered here so that the switch cycle holds no multiply.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reweigh_q   <= '0;
-      hold_span_q <= '0;
-    end else if (soon) begin
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        reweigh_q[s]   <= pend_inv_q[s].inv_weight != force_inv_q[s].inv_weight;
-        hold_span_q[s] <= hold_span(pend_inv_q[s].inv_weight);
-      end
-    end
-  end
-
   // Derive the effective weights on the recompute walk, and from the recomputed set while no
   // recompute is pending. They switch with the other settings. The walk reads the set as it is
   // loaded, because a recompute that starts after a switch loads it in its first cycle.
@@ -338,34 +327,34 @@ module gk_sched
   gk_sched_head u_head (
       .clk_i,
       .rst_ni,
-      .push_valid_i(push_valid),
-      .push_slice_i(push_slice),
-      .push_data_i (push_data),
-      .pop_i       (leaf_win),
-      .pop_valid_i (decide),
-      .pop_slice_i (win_slice),
-      .force_inv_i (force_inv_q),
-      .pend_inv_i  (pend_inv_q),
-      .active_inv_i(active_inv),
-      .pend_load_i (pend_load),
-      .head_valid_o(head_valid),
-      .next_valid_o(next_valid),
-      .head_o      (head),
-      .next_cost_o (next_cost),
-      .popped_o    (popped),
-      .count_o     (head_count),
-      .slot_len_o  (slot_len),
+      .push_valid_i (push_valid),
+      .push_slice_i (push_slice),
+      .push_data_i  (push_data),
+      .pop_i        (leaf_win),
+      .pop_valid_i  (decide),
+      .pop_slice_i  (win_slice),
+      .force_inv_i  (force_inv_q),
+      .pend_inv_i   (pend_inv_q),
+      .active_inv_i (active_inv),
+      .pend_load_i  (pend_load),
+      .head_valid_o (head_valid),
+      .next_valid_o (next_valid),
+      .head_o       (head),
+      .next_cost_o  (next_cost),
+      .popped_o     (popped),
+      .count_o      (head_count),
+      .slot_len_o   (slot_len),
       .write_valid_o(write_valid),
       .write_slice_o(write_slice),
-      .write_slot_o(write_slot),
-      .write_len_o (write_len),
-      .fix_i       (fix_valid),
-      .fix_slice_i (fix_slice),
-      .fix_len_i   (fix_len),
-      .fix_cost_i  (fix_cost),
-      .soon_i      (soon),
-      .switch_i    (switch_set),
-      .idle_i      (set_idle)
+      .write_slot_o (write_slot),
+      .write_len_o  (write_len),
+      .fix_i        (fix_valid),
+      .fix_slice_i  (fix_slice),
+      .fix_len_i    (fix_len),
+      .fix_cost_i   (fix_cost),
+      .soon_i       (soon),
+      .switch_i     (switch_set),
+      .idle_i       (set_idle)
   );
 
   // Keep the leaf state per slice

@@ -3,37 +3,37 @@ module gk_sched_front
   import gk_pkg::*;
   import gk_sched_pkg::*;
 (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            reserve_i,
-    input  logic                                            push_i,
-    input  logic          [     LEN_W-1:0]                  push_len_i,
-    input  gk_cost_pair_t                                   push_cost_i,
-    input  logic                                            land_i,
-    input  logic          [FRONT_PTR_W-1:0]                 land_slot_i,
-    input  logic          [     LEN_W-1:0]                  land_len_i,
-    input  gk_cost_pair_t                                   land_cost_i,
-    input  logic                                            pop_i,
-    output logic                                            head_valid_o,
-    output logic                                            next_valid_o,
-    output logic          [     LEN_W-1:0]                  head_len_o,
-    output gk_cost_t                                        head_cost_o,
-    output gk_cost_t                                        next_cost_o,
-    output logic                                            third_held_o,
-    output logic          [     LEN_W-1:0]                  third_len_o,
-    input  logic                                            raise_i,
-    input  gk_cost_pair_t                                   raise_cost_i,
-    output logic          [     LEN_W-1:0]                  last_len_o,
-    output logic          [FRONT_CNT_W-1:0]                 fill_o,
-    output logic          [FRONT_PTR_W-1:0]                 rd_slot_o,
-    output logic          [FRONT_PTR_W-1:0]                 wr_slot_o,
-    output logic          [FRONT_DEPTH-1:0][     LEN_W-1:0] slot_len_o,
-    input  logic                                            fix_i,
-    input  logic          [FRONT_DEPTH-1:0][     LEN_W-1:0] fix_len_i,
-    input  gk_cost_t      [FRONT_DEPTH-1:0]                 fix_cost_i,
-    input  logic                                            soon_i,
-    input  logic                                            switch_i,
-    input  logic                                            idle_i
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       reserve_i,
+    input  logic                                       push_i,
+    input  logic          [      LEN_W-1:0]            push_len_i,
+    input  gk_cost_pair_t                              push_cost_i,
+    input  logic                                       land_i,
+    input  logic          [FRONT_PTR_W-1:0]            land_slot_i,
+    input  logic          [      LEN_W-1:0]            land_len_i,
+    input  gk_cost_pair_t                              land_cost_i,
+    input  logic                                       pop_i,
+    output logic                                       head_valid_o,
+    output logic                                       next_valid_o,
+    output logic          [      LEN_W-1:0]            head_len_o,
+    output gk_cost_t                                   head_cost_o,
+    output gk_cost_t                                   next_cost_o,
+    output logic                                       third_held_o,
+    output logic          [      LEN_W-1:0]            third_len_o,
+    input  logic                                       raise_i,
+    input  gk_cost_pair_t                              raise_cost_i,
+    output logic          [      LEN_W-1:0]            last_len_o,
+    output logic          [FRONT_CNT_W-1:0]            fill_o,
+    output logic          [FRONT_PTR_W-1:0]            rd_slot_o,
+    output logic          [FRONT_PTR_W-1:0]            wr_slot_o,
+    output logic          [FRONT_DEPTH-1:0][LEN_W-1:0] slot_len_o,
+    input  logic                                       fix_i,
+    input  logic          [FRONT_DEPTH-1:0][LEN_W-1:0] fix_len_i,
+    input  gk_cost_t      [FRONT_DEPTH-1:0]            fix_cost_i,
+    input  logic                                       soon_i,
+    input  logic                                       switch_i,
+    input  logic                                       idle_i
 );
 
   `include "gk_assert.svh"
@@ -89,7 +89,7 @@ module gk_sched_front
   always_comb begin
     for (int k = 0; k < FRONT_DEPTH; k++) begin
       gk_cost_pair_t pair;
-      pair = place_q[(k < HELD) ? k : AT_THIRD];
+      pair = place_q[(k<HELD)?k : AT_THIRD];
       if (land_place[k]) begin
         pair = land_cost_i;
       end else if (push_place[k]) begin
@@ -193,13 +193,11 @@ module gk_sched_front
     end
   end
 
-  `GK_ASSERT(head_agree_a,
-             idle_i && valid_q[rd_ptr_q] |-> place_q[0].cost == place_q[0].cost_next)
+  `GK_ASSERT(head_agree_a, idle_i && valid_q[rd_ptr_q] |-> place_q[0].cost == place_q[0].cost_next)
   `GK_ASSERT(next_agree_a,
              idle_i && next_valid_o && (popped_q == '0) |-> place_q[1].cost == place_q[1].cost_next)
-  `GK_ASSERT(
-      third_agree_a,
-      idle_i && third_held_o && (popped_q == '0) |-> place_q[2].cost == place_q[2].cost_next)
+  `GK_ASSERT(third_agree_a,
+             idle_i && third_held_o && (popped_q == '0) |-> place_q[2].cost == place_q[2].cost_next)
 `endif
 
   `GK_ASSERT_STATIC(front_depth_pow2_a, (1 << FRONT_PTR_W) == FRONT_DEPTH)

@@ -41,8 +41,8 @@ module gk_sched_head
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
 
   // Slice state
-  logic [NUM_SLICES-1:0][HEAD_CNT_W-1:0] count_q;
-  logic [NUM_SLICES-1:0][HEAD_PTR_W-1:0] rd_slot_q;
+  logic [NUM_SLICES-1:0][ HEAD_CNT_W-1:0] count_q;
+  logic [NUM_SLICES-1:0][ HEAD_PTR_W-1:0] rd_slot_q;
   logic [NUM_SLICES-1:0][FRONT_CNT_W-1:0] front_fill;
   logic [NUM_SLICES-1:0][FRONT_PTR_W-1:0] front_slot, front_rd_slot;
   gk_head_desc_t [NUM_SLICES-1:0] desc_q;
@@ -293,7 +293,7 @@ module gk_sched_head
     end
   end
 
-  assign refill_cost = '{cost: cost_total(part_q), cost_next: cost_total(next_part_q)};
+  assign refill_cost   = '{cost: cost_total(part_q), cost_next: cost_total(next_part_q)};
 
   // Show the lengths that the fronts take in this cycle to the recompute walk
   assign write_valid_o = {cost_valid_q, push_valid_i && push_front};

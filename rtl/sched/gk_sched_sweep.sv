@@ -8,6 +8,7 @@ module gk_sched_sweep
     input  logic                                                   commit_i,
     input  logic                                                   phase_b_i,
     input  gk_inv_t  [ NUM_SLICES-1:0]                             pend_inv_i,
+    input  gk_inv_t  [ NUM_SLICES-1:0]                             force_inv_i,
     input  logic     [ NUM_SLICES-1:0][FRONT_DEPTH-1:0][LEN_W-1:0] slot_len_i,
     input  logic     [            1:0]                             write_valid_i,
     input  logic     [            1:0][    SLICE_W-1:0]            write_slice_i,
@@ -22,7 +23,9 @@ module gk_sched_sweep
     output logic                                                   soon_o,
     output logic                                                   switch_o,
     output logic                                                   pend_load_o,
-    output logic                                                   idle_o
+    output logic                                                   idle_o,
+    output logic     [ NUM_SLICES-1:0]                             reweigh_o,
+    output logic     [ NUM_SLICES-1:0][     COST_W-1:0]            hold_span_o
 );
 
   `include "gk_assert.svh"
@@ -140,6 +143,26 @@ module gk_sched_sweep
     end
   end
 
+  // Note on the walk whether the weight of the slice changes at the switch, and one maximum cost
+  // under its new weight. Both are read in the switch cycle only, and the set in force holds
+  // still during a walk.
+  logic [NUM_SLICES-1:0] reweigh_q;
+  logic [NUM_SLICES-1:0][COST_W-1:0] hold_span_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reweigh_q   <= '0;
+      hold_span_q <= '0;
+    end else if (read_valid_q) begin
+      reweigh_q[read_slice_q] <=
+          pend_inv_i[read_slice_q].inv_weight != force_inv_i[read_slice_q].inv_weight;
+      hold_span_q[read_slice_q] <= hold_span(pend_inv_i[read_slice_q].inv_weight);
+    end
+  end
+
+  assign reweigh_o   = reweigh_q;
+  assign hold_span_o = hold_span_q;
+
   // Write the new costs into the second field of every slot of the slice
   assign fix_valid_o = mul_valid_q;
   assign fix_slice_o = mul_slice_q;
@@ -171,10 +194,13 @@ module gk_sched_sweep
   assign switch_o = soon_q;
 
   // The recomputed set follows the active set until a recompute starts, and the set in force
-  // follows the recomputed set while none is pending. A commit in the switch cycle is seen here
-  // a cycle late, which the read of the written lengths above covers.
-  assign idle_o = !(commit_q || busy);
-  assign pend_load_o = !busy || start || (switch_o && (again_q || commit_q));
+  // follows the recomputed set while none is pending. The set is loaded for a recompute in the
+  // cycle of its commit, or in the switch cycle when commits came during the last recompute. A
+  // commit in the switch cycle itself is seen a cycle late, so its set is loaded in the start
+  // cycle, and the read of the written lengths above covers what was costed in between.
+  assign idle_o = !(commit_q || busy || start);
+  assign pend_load_o = (!busy && !start) || (start && after_q && commit_q)
+      || (switch_o && (again_q || commit_q));
 
   // The walk ends exactly once per start, and the switch falls in a second cycle
   `GK_ASSERT(done_after_walk_a, mul_valid_q && mul_last_q |=> done_q)

@@ -433,10 +433,39 @@ t + 5, the first cycle of the decision that needs it as the next packet, so the 
 holds with no margin. Assertion ``front_keep_a`` checks that a slice with two or more entries
 always has a next packet in its front.
 
-An arrival (a push or a refill) writes its costs into the place its slot takes after the pop
-of that cycle, and a packet that lands in the fourth place drops them. A pop moves the costs up
-one place, and the packet that moved up to the third place is costed again by one pipeline shared
-by all slices, because only one slice pops per decision:
+The places are fixed: the head, the next and the third packet each have their own cost pair, and
+a pop shifts every pair up by one place. A write names the FIFO slot of its packet, which does not
+move, and is applied to the place that holds that slot before the pop of its cycle. The pop then
+shifts the result, so a write for a slot that the same cycle pops leaves with it and a write for
+the fourth slot reaches the third place exactly when the slice pops. The pop comes late from the
+selection tree and only selects between two neighbouring places. No front forms both outcomes of a
+pop. Each place takes, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Source
+     - Written
+   * - Refill landing
+     - Both costs of the slot it lands in
+   * - Push
+     - Both costs of the slot behind the last entry
+   * - Recompute walk
+     - The second cost of a slot that still holds the length it read
+   * - Raised costs
+     - Both costs of the third place
+   * - Switch
+     - The second cost copied into the first, in every place
+
+The walk delivers its costs by slot, and ``gk_sched_head`` turns them into places once, by the
+read slot of the swept slice, before they reach the fronts. A push and a refill can land in the
+same cycle in different slices, or in different slots of one slice, so both keep their own port.
+Sharing one costing lane between them, with refills first, would delay some pushes by a cycle and
+move decisions.
+
+The packet that a pop moves up to the third place is costed again by one pipeline shared by all
+slices, because only one slice pops per decision:
 
 .. list-table::
    :header-rows: 1
@@ -450,7 +479,8 @@ by all slices, because only one slice pops per decision:
      - The new third packet's length is multiplied for its weight and committed costs, with the
        set in force and the set being recomputed
    * - t + 2
-     - The halves are added and written into the place the packet holds after the pop of t + 2
+     - The halves are added and written into the third place, which a pop in t + 2 moves up to the
+       next
 
 The third packet's costs are first read when it is the next, in t + 3 at the earliest. The third
 place keeps its costs, because the leaf of a slice that wins in t reads the new next packet's
@@ -458,8 +488,7 @@ costs in t + 1, one cycle too early for the shared pipeline. Costing it there in
 four multipliers per slice.
 
 A write that lands in the switch cycle stores its costs under the recomputed set in both fields,
-as every other write does. The recompute walk writes the second field of the head, next and third
-places of a slot that still holds the length it read, and drops the fourth.
+as every other write does.
 
 Each slice also keeps the descriptor of its head in a register, without its length and slice.
 The length is the front's and the slice is the FIFO's own, and both are put back on the outputs.
@@ -484,8 +513,8 @@ its slice and every read is of a slot in front of it. The FIFO checks are:
      - No push into a full FIFO and no pop of an empty one
    * - ``front_overflow_a``, ``front_underflow_a``
      - The same for the four front slots of a slice
-   * - ``land_taken_a``
-     - A refill never lands in a slot that holds an entry
+   * - ``land_taken_a``, ``push_on_land_a``
+     - A refill never lands in a slot that holds an entry or that a push takes in the same cycle
    * - ``head_agree_a``, ``next_agree_a``, ``third_agree_a``
      - Both cost fields of the head, next and third places agree while no recompute is pending,
        for the next and third places outside the two cycles after a pop (simulation only)
@@ -722,29 +751,49 @@ The costs of a fetched packet are kept by its front place, in two fields: the co
 set in force, which the leaves read, and the costs under the set being recomputed. A response is
 multiplied with both sets on its way in (four half multiplies instead of two), so a packet
 fetched during a recompute needs no rewrite. gk_sched keeps both sets of departure settings in
-flops. The set being recomputed (``pend_inv_q``, ``pend_tier_q``) follows
-the active set until a recompute starts and then holds. A response costed in the start cycle
-takes the new set, because the walk reads slice 0 in the next cycle, before that response is in
-its FIFO. ``gk_sched_req`` reads the slice's entry of both sets and then selects with
-``pend_load``, so the commit pulse only drives the last step before the multipliers. The set in
-force (``force_inv_q``, ``force_tier_q``) follows the active set while no
-recompute is pending.
-Both are reset to zero and load the active set at the end of cycle 0. gk_shaper takes the tier
-settings in force through ``tier_cfg_i``.
+flops. The set being recomputed (``pend_inv_q``, ``pend_tier_q``) follows the active set until a
+recompute starts and then holds. ``gk_sched_req`` reads the slice's entry of both sets and then
+selects with ``pend_load``, which is formed from registers only. The set in force
+(``force_inv_q``, ``force_tier_q``) follows the set being recomputed while no recompute is pending,
+so it lags the active set by one more cycle. Both are reset to zero. In the first cycle after
+reset the set in force takes the active set directly, because the set being recomputed is still
+zero. gk_shaper takes the tier settings in force through ``tier_cfg_i``.
 
-``gk_sched_sweep`` starts a recompute on a commit pulse when none runs, and walks the slices, the
-4 front slots of one slice per cycle. It reads the lengths, multiplies them in the same two
-half-multiply stages as a response (8 costs side by side), and writes the second fields two
-cycles later. Entries behind the front need no walk. A refill is multiplied with both sets on its
-way in from the RAM, exactly as a response is, and a refill multiplied in the start cycle or later
-takes the new set. One multiplied earlier is in the front by the time the walk reads its slice.
-A commit that cuts a weight therefore reaches the entries waiting in the RAM at the same decision
-as those in the front. Decisions go on during the walk, so a slot can be popped and refilled
-between the read and the write. The write is therefore made only when the slot still holds a
-packet of the length that was read, because a packet of the same length has the same costs. A
-walk by physical slot sees every packet that stays in its front, because slots do not move when
-the head leaves. A commit during a walk only sets ``again_q``, and the next walk starts in the
-switch cycle with the newest set, so a commit never cancels or delays a switch.
+``commit_i`` is registered in ``gk_sched_sweep`` (``commit_q``) before it reaches any control
+state, so no path runs from the port to the slices. The active set changes in the commit cycle
+itself, which the registered pulse cannot see. That is why the set in force and the effective
+weights follow the set being recomputed, which still holds the old set in that cycle, and never
+the active set.
+
+``gk_sched_sweep`` starts a recompute in the cycle after a commit pulse when none runs, and walks
+the slices, the 4 front slots of one slice per cycle. Slice 0 is read in the start cycle itself,
+so the walk covers the same cycles as it would for a recompute started by the pulse. It reads the
+lengths, multiplies them in the same two half-multiply stages as a response (8 costs side by
+side), and writes the second fields two cycles later. Entries behind the front need no walk. A
+refill is multiplied with both sets on its way in from the RAM, exactly as a response is. A
+commit that cuts a weight therefore reaches the entries waiting in the RAM at the same decision as
+those in the front. Decisions go on during the walk, so a slot can be popped and refilled between
+the read and the write. The write is therefore made only when the slot still holds a packet of the
+length that was read, because a packet of the same length has the same costs. A walk by physical
+slot sees every packet that stays in its front, because slots do not move when the head leaves.
+A commit during a walk only sets ``again_q``, and the next walk starts in the cycle after the
+switch with the newest set, so a commit never cancels or delays a switch.
+
+The set is loaded for a recompute in the cycle of its commit, while no walk runs, or in the switch
+cycle when commits came during the last walk. A commit pulse in the switch cycle itself is seen a
+cycle late, so its set is loaded in the start cycle, and a response, refill or raise costed in the
+switch cycle carries the older set. Every such packet is in its front slot by the time the walk
+reads its slice, except in slice 0, which is read in the start cycle. The walk therefore reads the
+lengths written in the same cycle (``write_*_i``) along with those held. Two commit pulses in
+consecutive cycles, one of them in the switch cycle, would give the first recompute the set of the
+second. The walk that the second starts then gives its own set at the next switch. This cannot
+happen at the top level, because gk_csr takes the next commit two cycles after the last access at
+the earliest.
+
+Whether a slice's weight changes at the switch (``reweigh_q``) and one maximum cost under its new
+weight (``hold_span_q``) depend on the settings alone. The walk forms both for the slice in its
+multiply stage, with one compare and one product for all slices, and they are read in the switch
+cycle only.
 
 After the last write the sweep waits for a first cycle (``soon``). In that cycle the set in force
 loads the recomputed set, and the fronts show the new costs of the next packet, so that the
@@ -754,9 +803,10 @@ and its key through ``reload_i``, and every costed front place copies its second
 first. The fourth place holds no costs and needs no switch, because a packet is costed with the
 set in force and the set being recomputed when it moves up to the third place.
 
-The walk covers NUM_SLICES slices from the cycle after its start, and the last write lands 2
+The walk covers NUM_SLICES slices from the cycle after the commit pulse, and the last write lands 2
 cycles after its read. The switch is therefore in the first odd cycle at or after
-s + NUM_SLICES + 4 for a start in cycle s, as the interface specification states.
+s + NUM_SLICES + 4 for a pulse in cycle s, as the interface specification states, the same cycle
+as before the pulse was registered.
 ``decisions_q`` counts decisions, and ``commit_decisions_q`` takes the count including the
 decision of the switch cycle, which gk_csr shows as COMMIT_DECISIONS.
 

@@ -625,3 +625,43 @@ the review.
      - Minor
      - Fixed with W3.
      - Review only
+
+Review of the scheduler size
+----------------------------
+
+The plan's section on the scheduler size moved the costs of the head FIFO front into fixed places
+and registered the commit pulse. Its review found two faults in the first form of that plan, and
+both were fixed before the RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y1
+     - One shared costing lane that writes one place per cycle must also write the 64 × 3 pending
+       costs of a commit. Under a 78-byte overload refills take every other cycle, so the switch
+       comes about 390 cycles after COMMIT against the limit of 2 × 64 + 9 = 137, and about 774
+       for two commits in a row.
+     - Serious
+     - Fixed. The recompute walk keeps its own read, multiply and write lanes and rewrites every
+       front place of one slice per cycle, so the switch cycle is the one the interface
+       specification gives. Refills and pushes never share a lane with it.
+     - ``make tb-uc5_commit_spacing BUILD=default`` (78-byte overload, wait at most 137 cycles)
+   * - Y2
+     - A cost write addressed by place lands one place off when the slice wins two decisions in a
+       row. With slice 7 alone and a pop in cycle 101, a write to "place 2" at the end of cycle
+       103 meets the pop of the decision that ends in 103, so the packet's cost lands one place
+       late and the packet is served at a stale cost. Walk writes overtaken by a pop split a
+       commit over two packets.
+     - Serious
+     - Fixed. Every cost write names the FIFO slot of its packet, which does not move, and is
+       applied to the place that holds the slot before the pop of its cycle. The pop then shifts
+       the result, so a write for a packet that leaves in that cycle leaves with it.
+     - ``make unit-sched`` at the small, mid and default builds, whose decisions are the same as
+       before the change (see Results). The case of one slice that wins every decision with a
+       new length every packet, across a commit, is not yet in the bench.

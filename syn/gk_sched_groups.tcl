@@ -19,11 +19,11 @@ proc module_form {text} {
 }
 
 # Share one module among the instances of a family
-# The front end elaborates every instance as its own module, so the head fronts, leaves, class
-# pickers and buckets were each mapped 64 or 256 times, and a run that grouped them reached 10 GB
-# in techmap, most of it in the fronts. A copy is replaced by the first module of its family only
+# The front end elaborates every instance as its own module, so the head fronts, leaves and class
+# pickers were each mapped 64 times, and a run that grouped them reached 10 GB in techmap, most of
+# it in the fronts. A copy is replaced by the first module of its family only
 # if both read the same once source positions and private name numbers are set aside.
-set families {gk_sched_front gk_sched_leaf gk_sched_class gk_sched_argmin gk_shaper_bucket}
+set families {gk_sched_front gk_sched_leaf gk_sched_class gk_sched_argmin}
 set dump [file join $::env(OBJECTS_DIR) gk_sched_modules.rtlil]
 yosys write_rtlil $dump
 set input [open $dump r]

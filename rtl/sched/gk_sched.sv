@@ -298,13 +298,15 @@ module gk_sched
   assign shp_tier_cfg_o = force_tier_q;
 
   // Derive the effective weights on the recompute walk, and from the recomputed set while no
-  // recompute is pending. They switch with the other settings. The walk reads the set as it is
-  // loaded, because a recompute that starts after a switch loads it in its first cycle.
+  // recompute is pending. They switch with the other settings. A recompute that starts in the
+  // cycle after a switch can load its set in its first cycle, which reads slice 0, so slice 0 is
+  // read as it is loaded.
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
       follow_weight_inv[s] = pend_inv_q[s].inv_weight;
-      pend_weight_inv[s]   = pend_inv_d[s].inv_weight;
+      pend_weight_inv[s]   = pend_inv_q[s].inv_weight;
     end
+    pend_weight_inv[0] = pend_inv_d[0].inv_weight;
     if (!started_q) begin
       follow_weight_inv[0] = active_inv[0].inv_weight;
     end

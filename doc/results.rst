@@ -447,6 +447,63 @@ hand on the two netlists, with the same steps as the timing run. Of those two un
 added by ``make synth`` rose from 10,343 to 48,413 for gk_bufmgr and from 20,875 to 24,487 for
 gk_qmgr with the port buffers.
 
+Scheduler head FIFO front
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The costs of the head FIFO front sit in fixed places that shift on a pop (see the design notes,
+section Head FIFO storage), and ``commit_i`` is registered in the recompute sweep. Yosys's coarse
+count of gk_sched alone at the small build (``read_slang; proc; flatten; opt; memory -nomap;
+wreduce; alumacc; stat -width``, run by hand) gives the wide multiplexers below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - 146-bit multiplexers
+     - 73-bit multiplexers
+     - Cells
+     - Flip-flop bits
+   * - Before (commit 0c93a4e)
+     - 289
+     - 1,024
+     - 8,513
+     - 13,080
+   * - Fixed places (commit 3562c10)
+     - 64
+     - 144
+     - 7,298
+     - 13,163
+
+Every front has one write port per place for each of refills, pushes, recompute writes and raised
+costs, and the pop selects only between neighbouring places. The fronts still form a write into
+each place from a push and from a refill apart, because both can land in one cycle. One lane shared
+by both would delay a push by a cycle whenever a refill lands, which moves decisions. The flip-flops
+are not fewer, because every place keeps its costs under both sets.
+
+The decisions are unchanged. The unit testbench was built from the tree before the change and from
+this one and run with ``+trace`` (``make unit-sched BUILD=<build>`` with ``RUN_FLAGS`` adding
+``+trace``, seed 1). Every decision line, with its cycle, winning slice, tier and V, is the same in
+both runs, and so is every other line of the log, known issues and case results included. The only
+differences are in the S and F printed for leaves that have no head packet or whose F is not ready,
+which show random initial values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Commit
+     - Decisions compared
+     - Cases
+   * - small
+     - ba27a11
+     - 158,956
+     - 29 passed, 0 failed, 2 known issues
+   * - mid
+     - 3562c10
+     - 158,397
+     - 30 passed, 0 failed, 1 known issue
+
+
 Layout
 ------
 
@@ -1114,6 +1171,20 @@ registers. The fix is a registered copy of the commit pulse inside the unit, clo
 its loads, which moves the switch a cycle later and must keep the COMMIT wait within its limit
 (134 cycles now against 137). It has not been made. This is past the second attempt at this
 figure, and it stays listed with −573.4 ps.
+
+The commit pulse is now registered in ``gk_sched_sweep`` before it reaches any control state, and
+the switch stays in the cycle that the interface specification gives (see the design notes,
+section Commit switch). The front costs sit in fixed places (see Scheduler head FIFO front).
+``make synth UNIT=gk_sched`` now synthesizes gk_sched alone, with the shaper ports as unit ports,
+and gk_shaper is its own unit for ``make synth`` and ``make pnr``, so the budget of gk_sched with
+gk_shaper is the sum of the two rows. On this RTL a run of ``make synth UNIT=gk_sched BUILD=default
+SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`` was started on a machine at a load of about 50 and had not left
+Yosys's technology mapping after 40 minutes, so there is no cell, flip-flop or slack figure for
+either unit yet. A flat small-build run with ABC's speed script was stopped after 42 minutes in ABC,
+and a hierarchical one after 8 minutes in ABC, to leave the machine to the default run. gk_shaper
+still takes ``commit_i`` straight to the hold of its refill. Registering it there would move a refill
+that is due in the commit cycle ahead of the hold that the interface specification gives, because
+the active settings change in that cycle.
 
 Layouts not finished for every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

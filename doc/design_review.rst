@@ -651,7 +651,9 @@ both were fixed before the RTL was changed.
      - Fixed. The recompute walk keeps its own read, multiply and write lanes and rewrites every
        front place of one slice per cycle, so the switch cycle is the one the interface
        specification gives. Refills and pushes never share a lane with it.
-     - ``make tb-uc5_commit_spacing BUILD=default`` (78-byte overload, wait at most 137 cycles)
+     - ``make tb-uc5_commit_spacing BUILD=default`` (78-byte overload, wait at most 137 cycles),
+       not yet run on this RTL. ``make unit-sched`` at the small and mid builds switches in the
+       same cycles as before the change.
    * - Y2
      - A cost write addressed by place lands one place off when the slice wins two decisions in a
        row. With slice 7 alone and a pop in cycle 101, a write to "place 2" at the end of cycle
@@ -662,6 +664,6 @@ both were fixed before the RTL was changed.
      - Fixed. Every cost write names the FIFO slot of its packet, which does not move, and is
        applied to the place that holds the slot before the pop of its cycle. The pop then shifts
        the result, so a write for a packet that leaves in that cycle leaves with it.
-     - ``make unit-sched`` at the small, mid and default builds, whose decisions are the same as
-       before the change (see Results). The case of one slice that wins every decision with a
-       new length every packet, across a commit, is not yet in the bench.
+     - ``make unit-sched`` at the small and mid builds, whose decisions are the same as before
+       the change (see Results). The case of one slice that wins every decision with a new length
+       every packet, across a commit, is not yet in the bench.

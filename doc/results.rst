@@ -495,13 +495,18 @@ which show random initial values.
      - Decisions compared
      - Cases
    * - small
-     - ba27a11
+     - 3562c10
      - 158,956
      - 29 passed, 0 failed, 2 known issues
    * - mid
      - 3562c10
      - 158,397
      - 30 passed, 0 failed, 1 known issue
+
+The default build was not compared. Its bench takes about two hours a run on this machine at its
+present load, and neither run had finished. Commit ba27a11, after these runs, changes only the
+source of slice 0's inverse weight on the recompute walk, which differs from the held set only in
+the start cycle of a recompute begun by a commit in a switch cycle. Its runs had not finished either.
 
 
 Layout

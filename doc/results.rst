@@ -1183,9 +1183,9 @@ section Commit switch). The front costs sit in fixed places (see Scheduler head 
 ``make synth UNIT=gk_sched`` now synthesizes gk_sched alone, with the shaper ports as unit ports,
 and gk_shaper is its own unit for ``make synth`` and ``make pnr``, so the budget of gk_sched with
 gk_shaper is the sum of the two rows. On this RTL a run of ``make synth UNIT=gk_sched BUILD=default
-SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`` was started on a machine at a load of about 50 and had not left
-Yosys's technology mapping after 40 minutes, so there is no cell, flip-flop or slack figure for
-either unit yet. A flat small-build run with ABC's speed script was stopped after 42 minutes in ABC,
+SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`` ran on a machine at a load of about 50 and was still in ABC,
+on the top module, when it was stopped after 73 minutes, so there is no cell, flip-flop or slack
+figure for either unit yet, and gk_shaper was not run. A flat small-build run with ABC's speed script was stopped after 42 minutes in ABC,
 and a hierarchical one after 8 minutes in ABC, to leave the machine to the default run. gk_shaper
 still takes ``commit_i`` straight to the hold of its refill. Registering it there would move a refill
 that is due in the commit cycle ahead of the hold that the interface specification gives, because

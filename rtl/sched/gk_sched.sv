@@ -72,6 +72,10 @@ module gk_sched
 
   // Cost recompute after a commit, and the inverses in force
   logic [NUM_SLICES-1:0][FRONT_DEPTH-1:0][LEN_W-1:0] slot_len;
+  logic [1:0] write_valid;
+  logic [1:0][SLICE_W-1:0] write_slice;
+  logic [1:0][FRONT_PTR_W-1:0] write_slot;
+  logic [1:0][LEN_W-1:0] write_len;
   logic [FRONT_DEPTH-1:0][LEN_W-1:0] fix_len;
   logic fix_valid, soon, switch_set, pend_load, set_idle;
   logic [SLICE_W-1:0] fix_slice;
@@ -86,7 +90,8 @@ module gk_sched
   // Effective weights in force and the link cost of the decision in its V update cycle
   logic scan;
   logic [SLICE_W-1:0] scan_slice;
-  logic [NUM_SLICES-1:0][INV_W-1:0] active_weight_inv, pend_weight_inv;
+  logic [NUM_SLICES-1:0][INV_W-1:0] follow_weight_inv, pend_weight_inv;
+  logic started_q;
   logic [NUM_SLICES-1:0][WEIGHT_W-1:0] weight;
   logic weights_ready;
   logic [COST_W-1:0] lcost;
@@ -211,19 +216,26 @@ module gk_sched
       .clk_i,
       .rst_ni,
       .commit_i,
-      .phase_b_i   (phase_b_q),
-      .pend_inv_i  (pend_inv_q),
-      .slot_len_i  (slot_len),
-      .fix_valid_o (fix_valid),
-      .fix_slice_o (fix_slice),
-      .fix_len_o   (fix_len),
-      .fix_cost_o  (fix_cost),
-      .scan_o      (scan),
-      .scan_slice_o(scan_slice),
-      .soon_o      (soon),
-      .switch_o    (switch_set),
-      .pend_load_o (pend_load),
-      .idle_o      (set_idle)
+      .phase_b_i    (phase_b_q),
+      .pend_inv_i   (pend_inv_q),
+      .force_inv_i  (force_inv_q),
+      .slot_len_i   (slot_len),
+      .write_valid_i(write_valid),
+      .write_slice_i(write_slice),
+      .write_slot_i (write_slot),
+      .write_len_i  (write_len),
+      .fix_valid_o  (fix_valid),
+      .fix_slice_o  (fix_slice),
+      .fix_len_o    (fix_len),
+      .fix_cost_o   (fix_cost),
+      .scan_o       (scan),
+      .scan_slice_o (scan_slice),
+      .soon_o       (soon),
+      .switch_o     (switch_set),
+      .pend_load_o  (pend_load),
+      .idle_o       (set_idle),
+      .reweigh_o    (reweigh_q),
+      .hold_span_o  (hold_span_q)
   );
 
   // Departure settings of the active set
@@ -258,13 +270,23 @@ module gk_sched
     end
   end
 
-  // Put them in force in the cycle before the switch, and follow the active set while no
-  // recompute is pending
+  // Put them in force in the cycle before the switch, and follow the recomputed set while no
+  // recompute is pending. The commit pulse is registered, so the active set of a commit cycle
+  // must not be followed; the recomputed set lags it by a cycle. In the first cycle after reset
+  // that set is still empty and the active set is taken instead.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       force_inv_q  <= '0;
       force_tier_q <= '0;
-    end else if (soon) begin
+    end else if (soon || (set_idle && started_q)) begin
       force_inv_q  <= pend_inv_q;
       force_tier_q <= pend_tier_q;
     end else if (set_idle) begin
@@ -275,26 +297,18 @@ module gk_sched
 
   assign shp_tier_cfg_o = force_tier_q;
 
-  // Note a change of weight in the cycle before the switch, while the old inverse is in force.
-  // The span is registered here so that the switch cycle holds no multiply.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reweigh_q   <= '0;
-      hold_span_q <= '0;
-    end else if (soon) begin
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        reweigh_q[s]   <= pend_inv_q[s].inv_weight != force_inv_q[s].inv_weight;
-        hold_span_q[s] <= hold_span(pend_inv_q[s].inv_weight);
-      end
-    end
-  end
-
-  // Derive the effective weights on the recompute walk, and from the active set while no
-  // recompute is pending. They switch with the other settings.
+  // Derive the effective weights on the recompute walk, and from the recomputed set while no
+  // recompute is pending. They switch with the other settings. A recompute that starts in the
+  // cycle after a switch can load its set in its first cycle, which reads slice 0, so slice 0 is
+  // read as it is loaded.
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
-      active_weight_inv[s] = active_inv[s].inv_weight;
+      follow_weight_inv[s] = pend_inv_q[s].inv_weight;
       pend_weight_inv[s]   = pend_inv_q[s].inv_weight;
+    end
+    pend_weight_inv[0] = pend_inv_d[0].inv_weight;
+    if (!started_q) begin
+      follow_weight_inv[0] = active_inv[0].inv_weight;
     end
   end
 
@@ -304,7 +318,7 @@ module gk_sched
       .scan_i      (scan),
       .scan_slice_i(scan_slice),
       .pend_inv_i  (pend_weight_inv),
-      .active_inv_i(active_weight_inv),
+      .follow_inv_i(follow_weight_inv),
       .idle_i      (set_idle),
       .soon_i      (soon),
       .weight_o    (weight),
@@ -315,30 +329,34 @@ module gk_sched
   gk_sched_head u_head (
       .clk_i,
       .rst_ni,
-      .push_valid_i(push_valid),
-      .push_slice_i(push_slice),
-      .push_data_i (push_data),
-      .pop_i       (leaf_win),
-      .pop_valid_i (decide),
-      .pop_slice_i (win_slice),
-      .force_inv_i (force_inv_q),
-      .pend_inv_i  (pend_inv_q),
-      .active_inv_i(active_inv),
-      .pend_load_i (pend_load),
-      .head_valid_o(head_valid),
-      .next_valid_o(next_valid),
-      .head_o      (head),
-      .next_cost_o (next_cost),
-      .popped_o    (popped),
-      .count_o     (head_count),
-      .slot_len_o  (slot_len),
-      .fix_i       (fix_valid),
-      .fix_slice_i (fix_slice),
-      .fix_len_i   (fix_len),
-      .fix_cost_i  (fix_cost),
-      .soon_i      (soon),
-      .switch_i    (switch_set),
-      .idle_i      (set_idle)
+      .push_valid_i (push_valid),
+      .push_slice_i (push_slice),
+      .push_data_i  (push_data),
+      .pop_i        (leaf_win),
+      .pop_valid_i  (decide),
+      .pop_slice_i  (win_slice),
+      .force_inv_i  (force_inv_q),
+      .pend_inv_i   (pend_inv_q),
+      .active_inv_i (active_inv),
+      .pend_load_i  (pend_load),
+      .head_valid_o (head_valid),
+      .next_valid_o (next_valid),
+      .head_o       (head),
+      .next_cost_o  (next_cost),
+      .popped_o     (popped),
+      .count_o      (head_count),
+      .slot_len_o   (slot_len),
+      .write_valid_o(write_valid),
+      .write_slice_o(write_slice),
+      .write_slot_o (write_slot),
+      .write_len_o  (write_len),
+      .fix_i        (fix_valid),
+      .fix_slice_i  (fix_slice),
+      .fix_len_i    (fix_len),
+      .fix_cost_i   (fix_cost),
+      .soon_i       (soon),
+      .switch_i     (switch_set),
+      .idle_i       (set_idle)
   );
 
   // Keep the leaf state per slice

@@ -60,6 +60,8 @@ units are connected without registers in gk_tm.
      - 6 or 7 cycles
    * - Last ``m_axis`` beat to release and transmit event (gk_egress)
      - 1 cycle
+   * - Last ``m_axis`` beat of a cell to its cell report (gk_egress)
+     - 1 cycle
    * - Release presented to the cycle in which a request sees it (gk_admit)
      - 1 cycle
 
@@ -534,12 +536,16 @@ committed cost is 14 × 24 bits, split into two 14 × 12 products a register apa
 like the weight cost, and kept to 37 bits because the registers refuse a COMMIT_INV_RATE above
 2^23.
 
-A decision is started only when the 2-entry output FIFO will have room for it and fewer than 72
-cells are decided ahead of the link. ``ahead_q`` adds the cells of each decision and subtracts
-those of each release that the egress reports at a packet's last beat (``sent_valid_i``, the
-same pulse that releases the admission charge). Without this limit the egress could hold up to 8
-maximum packets of decisions made while a committed slice was briefly out of tokens, and the
-slice would fall that far behind its rate.
+A decision is started only when the 2-entry output FIFO will have room for it and fewer than
+``AHEAD_LIMIT_CELLS`` (32) cells are decided ahead of the link. ``ahead_q`` adds the cells of each
+decision in the cycle after it and takes off the cells that the egress reports on
+``sent_valid_i`` and ``sent_cells_i``. gk_egress reports one cell in the cycle after the last beat
+of each 256-byte cell is accepted on ``m_axis``, so gk_tm ties ``sent_cells_i`` to one. The unit
+testbench reports several cells at once where its link model sends them in one cycle. The start
+condition reads ``ahead_d``, the count after this cycle's report, so a released cell lets the next
+decision start one cycle earlier than ``ahead_q`` would. The limit and the lag it adds to WF2Q+
+are derived in the interface specification (Decided work), and ``ahead_bound_a`` checks that the
+count never passes 31 + 36 = 67 cells.
 
 Assertions check that every S stays at or above V − C in every cycle, that every slice in the
 excess set (``live``) has S at most V + 3C and F at most V + 4C in every cycle, that the F values
@@ -802,6 +808,10 @@ only 0.75 useful beats per cycle. After a long packet credits build up and are s
 and the data FIFO covers such a burst for a MAC credit pool of up to 256 units.
 
 A packet starts when the credit counter covers its beats and its first beat is in the data FIFO.
+Each beat carries a flag, set as it is issued, that marks the last beat of a 256-byte cell (beat
+4k + 3, or the packet's last beat). ``sent_cell_o`` is raised in the cycle after such a beat is
+accepted on ``m_axis``, and the assertion ``CellsPerPacket`` checks that every packet reports
+exactly ceil(length / 256) cells.
 Its chain enters an 8-entry splice queue after its last beat, and a packet starts only while the
 splice queue plus the started packets hold fewer than 8 chains, so a slow free list pauses the
 egress between packets and never loses a chain.

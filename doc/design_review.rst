@@ -625,3 +625,36 @@ the review.
      - Minor
      - Fixed with W3.
      - Review only
+
+Review of the scheduler size and the decision lead
+--------------------------------------------------
+
+The plan's section on the scheduler size, the decision lead and the last layouts was read by one
+reviewer who had no part in it, against the requirements and the plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y3
+     - A limit set by the decision-to-first-beat latency alone removes the read-ahead that carries
+       a credit lump. Reads supply 0.75 beats per cycle for 3-beat packets, so with 18 cells and a
+       latency of 34 cycles the data FIFO runs dry after about 114 beats of the 144 units returned
+       after a jumbo, about 10 idle beats per jumbo while credits allow.
+     - Serious
+     - Fixed. Decided work is counted cell by cell and limited to 32 cells, which covers a loop of
+       13 cycles (one more cycle of buffer read latency than today) and a returned maximum packet
+       while the MAC sends 150-byte packets at the line rate, a burst of 321 beats. The lag this
+       adds to WF2Q+ is at most 7,936 bytes, 17,152 bytes in all. The interface specification
+       (Decided work) gives the derivation and the returns that are not covered (3-beat packets
+       below 141 bytes after a returned maximum packet, returns above 144 units, one-beat
+       packets).
+     - The top-level run of a jumbo then 150-byte packets with a MAC that returns each packet's
+       units when it leaves the wire, not yet run on this design. ``make tb-long_short``,
+       ``make tb-backpressure``, ``make tb-credit_single`` and ``make unit-egress`` (cell reports
+       checked on every beat)

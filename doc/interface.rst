@@ -684,10 +684,8 @@ Scheduler
 
 The scheduler makes at most one decision every two cycles. Each decision first picks a slice and
 then sends the head packet of that slice, which was fetched ahead of time by the class picker.
-No decision starts while the packets already decided hold 72 cells (two maximum packets) or
-more, where a packet counts ceil(length / 256) cells from its decision until the cycle after its
-last beat is accepted on ``m_axis``. This keeps the link time queued ahead of a new decision
-short.
+No decision starts while the decided work that has not yet left on ``m_axis`` holds 32 cells
+or more (see Decided work). This keeps the link time queued ahead of a new decision short.
 
 Formats
 ~~~~~~~
@@ -945,11 +943,12 @@ A peak or cap depth below rate + 9,216 bytes is treated as that minimum. A commi
 rate + 36,864 bytes (four maximum packets) is treated as that minimum, so that a refill never
 clips tokens that a backlogged committed slice is owed. The floor follows from the longest wait
 of a slice that holds committed tokens. Decisions never stop for a commit, so the slice waits
-only on the link time queued ahead of it. A decision starts only while fewer than 72 cells are
-decided ahead of the link, and a decision adds at most 36 cells. When the slice enters the
-committed tier, the cells queued ahead of it are those below the limit, the decision that passed
-it and the decision already started when the slice's tokens rose above zero, at most
-71 + 2 × 36 = 143 cells. That is 36,608 bytes, within four maximum packets. From then on the slice wins every decision slot,
+only on the link time queued ahead of it. A decision starts only while fewer than 32 cells are
+decided ahead of the link (see Decided work), and a decision adds at most 36 cells. When the slice
+enters the committed tier, the cells queued ahead of it are those below the limit, the decision
+that passed it and the decision already started when the slice's tokens rose above zero, at most
+31 + 2 × 36 = 103 cells. That is 26,368 bytes, within four maximum packets, and also within three
+(27,648 bytes), so the floor of four keeps one maximum packet more than this wait needs. From then on the slice wins every decision slot,
 or shares the slots by key with other committed slices. Because the committed rates add up to no
 more than the link rate, its tokens grow by at most the link time queued ahead of it, and they
 are never more than one maximum packet below zero.
@@ -1133,6 +1132,79 @@ the window, where R is COMMIT_RATE / 2^15 in bytes per cycle, or the same for PE
 peak rate is limited and lower. A window that holds a commit changing R is not checked, and the
 test prints how many there were.
 
+Decided work
+~~~~~~~~~~~~
+
+The scheduler counts decided work in cells. A decided packet adds ceil(length / 256) cells in the
+cycle after its decision ends. Each cell leaves the count in the cycle after its last beat is
+accepted on ``m_axis``, where the last beat of cell k of a packet is beat 4k + 3, or the packet's
+last beat for its last cell. A decision starts only while the count in its first cycle, less the
+cells that leave in that cycle, is below the limit of 32 cells. A decision adds at most 36
+cells, so the count never exceeds 31 + 36 = 67 cells.
+
+The limit is the smallest count that keeps every beat busy while credits allow, for the credit
+returns given below, with one more cycle of buffer read latency than the design has today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles
+   * - Last beat of a cell accepted on ``m_axis`` (cycle a) to the first cycle of a decision
+       that the cell lets start
+     - 1 or 2
+   * - First cycle of the decision to its second cycle
+     - 1
+   * - Second cycle of the decision to the first beat of its packet on ``m_axis``, with the
+       egress FIFOs empty and credit available
+     - 9
+   * - Loop latency L, from a cell's last beat to the first beat that replaces it
+     - 11 or 12
+
+The 9 cycles are one cycle to the decided packet, 2 cycles to ``dec_valid_o`` and 6 cycles in
+gk_egress (Gakyid-TM design notes, section Slots and unit latencies). They are also the shortest
+decision-to-first-beat time seen in ``make tb-uc1_78`` at the small build, for 352 packets, with a
+probe bound in by hand that is not a make target. One more cycle of buffer read latency makes
+L = 13.
+
+A credit return lets the egress send one beat per cycle while the reads of the packets behind
+supply less. A 3-beat packet takes two rows, so its reads supply 0.75 beats per cycle. Before the
+return the egress waited for credit, so the count had reached the limit T and the data FIFO held
+every decided packet, 3T beats when the packets have 3 beats and one cell each. During a burst of
+B beats the FIFO loses 0.25 beats per cycle, and the first packet decided in the burst adds beats
+only L cycles after the first cell leaves. The FIFO stays non-empty while::
+
+   3T ≥ 0.25 × B + 0.75 × L, that is T ≥ (B + 3L) / 12
+
+The largest return covered is one maximum packet of 144 units, as from a MAC that returns each
+packet's units when the packet leaves the wire, with a pool of at least 144 units. While the burst
+runs, the MAC keeps sending the 3-beat packets it holds and returns 3 units for every
+(length + 20) / 31.25 cycles of the wire at the line rate. For 150-byte packets that is 0.55 units
+per cycle, so the burst lasts B = 144 / (1 − 0.55) = 321 beats. T ≥ (321 + 3 × 12) / 12 = 29.8
+at L = 12 and T ≥ 30.0 at L = 13, so at least 31 cells are needed. The limit of 32 cells gives
+96 beats against the 90 needed at L = 13, which leaves 6 beats, or 8 more cycles of L, in hand. The data FIFO holds 128 beats and the
+packet info FIFO 64 packets, so both take the 32 cells of 3-beat packets.
+
+The following returns are not covered, and can leave idle beats while credits allow:
+
+* A returned maximum packet followed by 3-beat packets shorter than 141 bytes, because the MAC
+  returns their units faster and the burst grows longer. At 129 bytes B = 388 and T ≥ 36, so the
+  FIFO runs about 10 beats short.
+* A MAC that holds back its returns and gives more than 144 units at once, for the same reason.
+* One-beat packets (64 bytes or less), which the decision rate of one packet every two cycles
+  limits to half a beat per cycle with any count.
+
+The fluid reference counts the work of a packet at its first beat, so a slice that joins shares
+in the work of every packet decided before it can compete. Let P be the last packet decided before
+the joining slice competes. WF2Q+ allows one maximum packet for P, which the joining slice cannot
+take back, and 18,432 bytes allow a second one. Every decision, P included, started while the
+count was below the limit, so the packets decided before P and not yet started hold at most
+31 cells. The lead of the decided work therefore adds at most 31 × 256 = 7,936 bytes, and
+9,216 + 7,936 = 17,152 bytes, which is 1,280 bytes inside the bound of 18,432 bytes. The join error of the reference (up to about 70 cycles early, see
+Fluid reference) is not part of this sum. The same argument bounds a slice that leads its fluid
+service.
+
 Egress
 ------
 
@@ -1168,8 +1240,9 @@ sets the CREDIT_OVERFLOW interrupt bit, with the return's cycle as the event cyc
 overflowing return counts once.
 
 The MAC's credit pool must hold at least 144 units, because a 9,216-byte packet starts only when
-the counter covers all of its beats. The read-ahead of the egress covers a pool of up to 256
-units, so with such a pool no beat is idle while credits allow.
+the counter covers all of its beats. No beat is idle while credits allow for the returns that
+Decided work (under Scheduler) covers, and that subsection lists the returns that can leave idle
+beats.
 
 When the last beat of a packet is accepted in cycle t, the packet's admission charge is
 released in cycle t + 1 and its transmit counters are updated from cycle t + 1.

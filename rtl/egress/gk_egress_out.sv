@@ -21,6 +21,7 @@ module gk_egress_out
     output gk_occ_t                              rel_o,
     output logic                                 tx_valid_o,
     output gk_tx_t                               tx_o,
+    output logic                                 sent_cell_o,
     output logic                                 credit_overflow_o,
     output logic            [        DATA_W-1:0] m_axis_tdata_o,
     output logic            [        KEEP_W-1:0] m_axis_tkeep_o,
@@ -51,6 +52,7 @@ module gk_egress_out
   logic                       inflight_q;
   logic                       inflight_first_q;
   logic                       inflight_last_q;
+  logic                       inflight_cell_end_q;
   gk_pkt_t                    inflight_pkt_q;
 
   // Packets started and not yet queued for splicing
@@ -89,14 +91,15 @@ module gk_egress_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q         <= 1'b0;
-      current_q        <= '0;
-      current_beats_q  <= '0;
-      beat_q           <= '0;
-      inflight_q       <= 1'b0;
-      inflight_first_q <= 1'b0;
-      inflight_last_q  <= 1'b0;
-      inflight_pkt_q   <= '0;
+      active_q            <= 1'b0;
+      current_q           <= '0;
+      current_beats_q     <= '0;
+      beat_q              <= '0;
+      inflight_q          <= 1'b0;
+      inflight_first_q    <= 1'b0;
+      inflight_last_q     <= 1'b0;
+      inflight_cell_end_q <= 1'b0;
+      inflight_pkt_q      <= '0;
     end else begin
       if (start) begin
         current_q       <= info_i.pkt;
@@ -106,10 +109,11 @@ module gk_egress_out
         active_q <= !issue_last;
         beat_q   <= issue_beat + 1'b1;
       end
-      inflight_q       <= issue;
-      inflight_first_q <= (issue_beat == '0);
-      inflight_last_q  <= issue_last;
-      inflight_pkt_q   <= issue_pkt;
+      inflight_q          <= issue;
+      inflight_first_q    <= (issue_beat == '0);
+      inflight_last_q     <= issue_last;
+      inflight_cell_end_q <= issue_last || (issue_beat[CELL_BEAT_W-1:0] == '1);
+      inflight_pkt_q      <= issue_pkt;
     end
   end
 
@@ -140,16 +144,17 @@ module gk_egress_out
   assign last_byte = BYTE_IDX_W'(inflight_pkt_q.info.len - 1'b1);
 
   always_comb begin
-    user        = '0;
-    user.flow   = TU_FLOW_W'(inflight_pkt_q.info.flow);
-    user.slice  = TU_SLICE_W'(inflight_pkt_q.info.slice);
-    user.cls    = inflight_pkt_q.info.cls;
-    user.length = inflight_pkt_q.info.len;
-    beat.data   = data_i;
-    beat.keep   = inflight_last_q ? ({KEEP_W{1'b1}} >> (KEEP_W - 1 - int'(last_byte))) : '1;
-    beat.last   = inflight_last_q;
-    beat.user   = inflight_first_q ? user : '0;
-    beat.pkt    = inflight_pkt_q;
+    user          = '0;
+    user.flow     = TU_FLOW_W'(inflight_pkt_q.info.flow);
+    user.slice    = TU_SLICE_W'(inflight_pkt_q.info.slice);
+    user.cls      = inflight_pkt_q.info.cls;
+    user.length   = inflight_pkt_q.info.len;
+    beat.data     = data_i;
+    beat.keep     = inflight_last_q ? ({KEEP_W{1'b1}} >> (KEEP_W - 1 - int'(last_byte))) : '1;
+    beat.last     = inflight_last_q;
+    beat.cell_end = inflight_cell_end_q;
+    beat.user     = inflight_first_q ? user : '0;
+    beat.pkt      = inflight_pkt_q;
   end
 
   // Hold beats for the stream
@@ -195,6 +200,26 @@ module gk_egress_out
     end
   end
 
+  // Report each cell after its last beat
+  logic                   sent_cell_q;
+  logic [PKT_CELLS_W-1:0] sent_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_cell_q  <= 1'b0;
+      sent_count_q <= '0;
+    end else begin
+      sent_cell_q <= accept && skid_head.cell_end;
+      if (accept && skid_head.last) begin
+        sent_count_q <= '0;
+      end else if (accept && skid_head.cell_end) begin
+        sent_count_q <= sent_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign sent_cell_o  = sent_cell_q;
+
   assign rel_valid_o  = done_q;
   assign rel_o.flow   = done_pkt_q.info.flow;
   assign rel_o.slice  = done_pkt_q.info.slice;
@@ -232,6 +257,8 @@ module gk_egress_out
                            && $stable(m_axis_tuser_o))
   `GK_ASSERT(CreditCoversPacket, start |-> credit_q >= CREDIT_CNT_W'(info_i.beats))
   `GK_ASSERT_NEVER(NoIdleBeat, active_q && data_ready && skid_room && !issue)
+  `GK_ASSERT(CellsPerPacket,
+             accept && skid_head.last |-> (32'(sent_count_q) + 1) == 32'(skid_head.pkt.info.ncells))
   `GK_ASSERT_NEVER(SkidOverflow, inflight_q && skid_full)
   `GK_ASSERT_NEVER(SpliceOverflow, done_q && splice_full)
   `GK_ASSERT(OpenBound, 32'(open_q) + 32'(splice_count) <= SPLICE_DEPTH)

@@ -12,6 +12,7 @@ package gk_egress_pkg;
   localparam int unsigned INFO_DEPTH = 64;
   localparam int unsigned SKID_DEPTH = 4;
   localparam int unsigned SPLICE_DEPTH = 8;
+  localparam int unsigned CELL_BEAT_W = $clog2(CELL_BYTES / BEAT_BYTES);
 
   // Packet as the egress keeps it
   typedef struct packed {
@@ -32,6 +33,7 @@ package gk_egress_pkg;
     logic [DATA_W-1:0]      data;
     logic [KEEP_W-1:0]      keep;
     logic                   last;
+    logic                   cell_end;
     logic [TUSER_OUT_W-1:0] user;
     gk_pkt_t                pkt;
   } gk_egress_beat_t;

@@ -123,7 +123,7 @@ module gk_sched
   gk_raise_t raise;
 
   // Cells decided and not yet sent
-  logic [AHEAD_W-1:0] ahead_q, ahead_made;
+  logic [AHEAD_W-1:0] ahead_q, ahead_made, ahead_d;
 
   // Output FIFO
   gk_pkt_t out_q[OUT_DEPTH];
@@ -437,7 +437,7 @@ module gk_sched
   // Leave room in the output FIFO for the decision in flight. After reset no decision starts
   // before the effective weights are derived, which takes NUM_SLICES + 3 cycles.
   assign go = init_done_i && weights_ready && ((32'(out_count_q) + 32'(made_q) + 1) <= OUT_DEPTH)
-      && ((ahead_q + ahead_made) < AHEAD_W'(AHEAD_LIMIT_CELLS));
+      && (ahead_d < AHEAD_W'(AHEAD_LIMIT_CELLS));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -628,15 +628,16 @@ module gk_sched
   assign shp_deq_slice_o = made_slice_q;
   assign shp_deq_len_o = made_len_q;
 
-  // Count the cells decided ahead of the link, so that a committed slice never waits behind more
-  // than a few packets decided while it had no tokens
+  // Count the cells decided and not yet sent. The start condition reads the count after this
+  // cycle's report, so a cell that leaves frees its place one cycle earlier.
   assign ahead_made = made_q ? AHEAD_W'(popped[made_slice_q].info.ncells) : '0;
+  assign ahead_d = ahead_q + ahead_made - (sent_valid_i ? AHEAD_W'(sent_cells_i) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ahead_q <= '0;
     end else begin
-      ahead_q <= ahead_q + ahead_made - (sent_valid_i ? AHEAD_W'(sent_cells_i) : '0);
+      ahead_q <= ahead_d;
     end
   end
 
@@ -713,6 +714,7 @@ module gk_sched
   `GK_ASSERT_NEVER(ahead_underflow_a,
                    sent_valid_i && ((32'(ahead_q) + 32'(ahead_made)) < 32'(sent_cells_i)))
   `GK_ASSERT_NEVER(ahead_overflow_a, (32'(ahead_q) + 32'(ahead_made)) >= (1 << AHEAD_W))
+  `GK_ASSERT(ahead_bound_a, 32'(ahead_q) + 32'(ahead_made) <= AHEAD_LIMIT_CELLS - 1 + MAX_PKT_CELLS)
   `GK_ASSERT_NEVER(
       out_overflow_a,
       made_q && (out_count_q == OUT_CNT_W'(OUT_DEPTH)) && !(dec_valid_o && dec_ready_i))

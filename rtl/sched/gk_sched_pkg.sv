@@ -69,9 +69,9 @@ package gk_sched_pkg;
   localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
   localparam int unsigned DRR_PTR_W = $clog2(NUM_DRR_CLASSES);
 
-  // Link time decided ahead of the egress, in cells. New decisions wait while the packets decided
-  // and not yet sent hold this many cells, which is two maximum packets.
-  localparam int unsigned AHEAD_LIMIT_CELLS = 2 * MAX_PKT_CELLS;
+  // Cells decided and not yet sent at which new decisions wait. The read-ahead after a returned
+  // maximum packet needs 31 with a 13-cycle loop, and the WF2Q+ lag allows up to 37.
+  localparam int unsigned AHEAD_LIMIT_CELLS = 32;
   localparam int unsigned AHEAD_W = $clog2(AHEAD_LIMIT_CELLS + MAX_PKT_CELLS + 1);
 
   // Depth floor of a committed bucket in maximum packets. A committed slice that holds tokens can

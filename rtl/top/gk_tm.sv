@@ -65,6 +65,7 @@ module gk_tm
   gk_occ_t ro_rel;
   logic eg_rel_valid;
   gk_occ_t eg_rel;
+  logic eg_sent_cell;
 
   // Buffer manager
   logic bufmgr_init_done;
@@ -353,8 +354,8 @@ module gk_tm
       .dec_valid_o         (dec_valid),
       .dec_ready_i         (dec_ready),
       .dec_o               (dec),
-      .sent_valid_i        (eg_rel_valid),
-      .sent_cells_i        (eg_rel.ncells),
+      .sent_valid_i        (eg_sent_cell),
+      .sent_cells_i        (PKT_CELLS_W'(1)),
       .tier_i              (tier),
       .cap_ok_i            (cap_ok),
       .shp_deq_valid_o     (shp_deq_valid),
@@ -407,6 +408,7 @@ module gk_tm
       .splice_o         (eg_splice),
       .rel_valid_o      (eg_rel_valid),
       .rel_o            (eg_rel),
+      .sent_cell_o      (eg_sent_cell),
       .tx_valid_o       (tx_valid),
       .tx_o             (tx),
       .credit_overflow_o(credit_overflow),

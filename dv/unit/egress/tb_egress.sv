@@ -63,6 +63,7 @@ module tb_egress;
   gk_occ_t                        rel;
   logic                           tx_valid;
   gk_tx_t                         tx;
+  logic                           sent_cell;
   logic                           credit_overflow;
   logic      [        DATA_W-1:0] tdata;
   logic      [        KEEP_W-1:0] tkeep;
@@ -93,6 +94,7 @@ module tb_egress;
       .rel_o            (rel),
       .tx_valid_o       (tx_valid),
       .tx_o             (tx),
+      .sent_cell_o      (sent_cell),
       .credit_overflow_o(credit_overflow),
       .m_axis_tdata_o   (tdata),
       .m_axis_tkeep_o   (tkeep),
@@ -121,6 +123,7 @@ module tb_egress;
   int unsigned beat_index;
   tb_pkt_t splice_expect[$];
   longint unsigned release_cycles[$];
+  longint unsigned cell_cycles[$];
   tb_pkt_t release_expect[$];
 
   int unsigned dec_rate = 100;
@@ -390,6 +393,9 @@ module tb_egress;
           if (tlast != (beat_index + 1 == in_progress.beats)) begin
             error($sformatf("packet %0d beat %0d tlast %0d", in_progress.id, beat_index, tlast));
           end
+          if (tlast || ((beat_index + 1) * BEAT_BYTES % CELL_BYTES == 0)) begin
+            cell_cycles.push_back(cycle + 1);
+          end
           beat_index++;
           if (credit_mode == CREDIT_LINE) mac_backlog++;
           if (tlast) begin
@@ -421,6 +427,14 @@ module tb_egress;
         end
       end else if (rel_valid) begin
         error("unexpected release");
+      end
+
+      // Check each cell report in the cycle after the last beat of its cell
+      if (cell_cycles.size() > 0 && cell_cycles[0] == cycle) begin
+        void'(cell_cycles.pop_front());
+        if (!sent_cell) error("cell report missing");
+      end else if (sent_cell) begin
+        error("unexpected cell report");
       end
 
       // Take chains back into the free pool
@@ -469,6 +483,7 @@ module tb_egress;
     splice_expect.delete();
     release_expect.delete();
     release_cycles.delete();
+    cell_cycles.delete();
     in_packet       = 1'b0;
     returned_units  = 0;
     started_beats   = 0;

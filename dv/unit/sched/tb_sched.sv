@@ -541,13 +541,17 @@ module tb_sched;
     end else begin
       cycle <= cycle + 1;
 
-      // Report each packet once the link has sent it
-      if ((sent_due.size() != 0) && (sent_due[0] <= cycle)) begin
-        void'(sent_due.pop_front());
-        sent_valid <= 1'b1;
-        sent_cells <= PKT_CELLS_W'(sent_pending.pop_front());
-      end else begin
-        sent_valid <= 1'b0;
+      // Report the cells that the link has sent
+      begin
+        int unsigned cells;
+        cells = 0;
+        while ((sent_due.size() != 0) && (sent_due[0] <= cycle) &&
+               (cells + sent_pending[0] <= MAX_PKT_CELLS)) begin
+          void'(sent_due.pop_front());
+          cells += sent_pending.pop_front();
+        end
+        sent_valid <= (cells != 0);
+        sent_cells <= PKT_CELLS_W'(cells);
       end
 
       // Send one enqueue note per cycle
@@ -635,12 +639,19 @@ module tb_sched;
         if (link_limited) begin
           first_beat[s].push_back(cycle + longint'($floor(link_backlog / link_bytes_per_cycle)));
           first_beat_len[s].push_back(p.len);
+          // Each cell leaves with its own last byte
+          for (int c = 0; c < (p.len + 255) / 256; c++) begin
+            int unsigned cell_end;
+            cell_end = ((c + 1) * 256 < p.len) ? (c + 1) * 256 : p.len;
+            sent_due.push_back(cycle + longint'((link_backlog + real'(cell_end)) /
+                                                link_bytes_per_cycle));
+            sent_pending.push_back(1);
+          end
           link_backlog += real'(p.len);
-          sent_due.push_back(cycle + longint'(link_backlog / link_bytes_per_cycle));
         end else begin
           sent_due.push_back(cycle + 4);
+          sent_pending.push_back((p.len + 255) / 256);
         end
-        sent_pending.push_back((p.len + 255) / 256);
       end
     end
   end

@@ -940,18 +940,18 @@ switch to the set that holds it (see Changes at a commit). A change of depth doe
 bucket, and tokens above a lowered depth are clipped at the next refill.
 
 A peak or cap depth below rate + 9,216 bytes is treated as that minimum. A committed depth below
-rate + 36,864 bytes (four maximum packets) is treated as that minimum, so that a refill never
-clips tokens that a backlogged committed slice is owed. The floor follows from the longest wait
-of a slice that holds committed tokens. Decisions never stop for a commit, so the slice waits
-only on the link time queued ahead of it. A decision starts only while fewer than 32 cells are
-decided ahead of the link (see Decided work), and a decision adds at most 36 cells. When the slice
-enters the committed tier, the cells queued ahead of it are those below the limit, the decision
-that passed it and the decision already started when the slice's tokens rose above zero, at most
-31 + 2 × 36 = 103 cells. That is 26,368 bytes, within four maximum packets, and also within three
-(27,648 bytes), so the floor of four keeps one maximum packet more than this wait needs. From then on the slice wins every decision slot,
-or shares the slots by key with other committed slices. Because the committed rates add up to no
-more than the link rate, its tokens grow by at most the link time queued ahead of it, and they
-are never more than one maximum packet below zero.
+rate + 36,864 bytes (four maximum packets) is treated as that minimum, so that a refill never clips
+tokens that a backlogged committed slice is owed. The floor follows from the longest wait of a
+slice that holds committed tokens. Decisions never stop for a commit, so the slice waits only on
+the link time queued ahead of it. A decision starts only while fewer than 32 cells are decided
+ahead of the link (see Decided work), and a decision adds at most 36 cells. When the slice enters
+the committed tier, the cells queued ahead of it are those below the limit, the decision that
+passed it and the decision already started when the slice's tokens rose above zero, at most 31 + 2
+× 36 = 103 cells. That is 26,368 bytes, within four maximum packets, and also within three (27,648
+bytes), so the floor of four keeps one maximum packet more than this wait needs. From then on the
+slice wins every decision slot, or shares the slots by key with other committed slices. Because the
+committed rates add up to no more than the link rate, its tokens grow by at most the link time
+queued ahead of it, and they are never more than one maximum packet below zero.
 
 Changes at a commit
 ~~~~~~~~~~~~~~~~~~~
@@ -1142,8 +1142,9 @@ last beat for its last cell. A decision starts only while the count in its first
 cells that leave in that cycle, is below the limit of 32 cells. A decision adds at most 36
 cells, so the count never exceeds 31 + 36 = 67 cells.
 
-The limit is the smallest count that keeps every beat busy while credits allow, for the credit
-returns given below, with one more cycle of buffer read latency than the design has today.
+The limit is one cell above the smallest count that keeps every beat busy while credits allow,
+for the credit returns given below and with one more cycle of buffer read latency than the design
+has today.
 
 .. list-table::
    :header-rows: 1
@@ -1179,12 +1180,12 @@ only L cycles after the first cell leaves. The FIFO stays non-empty while::
 
 The largest return covered is one maximum packet of 144 units, as from a MAC that returns each
 packet's units when the packet leaves the wire, with a pool of at least 144 units. While the burst
-runs, the MAC keeps sending the 3-beat packets it holds and returns 3 units for every
-(length + 20) / 31.25 cycles of the wire at the line rate. For 150-byte packets that is 0.55 units
-per cycle, so the burst lasts B = 144 / (1 − 0.55) = 321 beats. T ≥ (321 + 3 × 12) / 12 = 29.8
-at L = 12 and T ≥ 30.0 at L = 13, so at least 31 cells are needed. The limit of 32 cells gives
-96 beats against the 90 needed at L = 13, which leaves 6 beats, or 8 more cycles of L, in hand. The data FIFO holds 128 beats and the
-packet info FIFO 64 packets, so both take the 32 cells of 3-beat packets.
+runs, the MAC keeps sending the 3-beat packets it holds and returns 3 units for every (length + 20)
+/ 31.25 cycles of the wire at the line rate. For 150-byte packets that is 0.55 units per cycle, so
+the burst lasts B = 144 / (1 − 0.55) = 321 beats. T ≥ (321 + 3 × 12) / 12 = 29.8 at L = 12 and T ≥
+30.0 at L = 13, so at least 31 cells are needed. The limit of 32 cells gives 96 beats against the
+90 needed at L = 13, which leaves 6 beats, or 8 more cycles of L, in hand. The data FIFO holds 128
+beats and the packet info FIFO 64 packets, so both take the 32 cells of 3-beat packets.
 
 The following returns are not covered, and can leave idle beats while credits allow:
 
@@ -1195,15 +1196,15 @@ The following returns are not covered, and can leave idle beats while credits al
 * One-beat packets (64 bytes or less), which the decision rate of one packet every two cycles
   limits to half a beat per cycle with any count.
 
-The fluid reference counts the work of a packet at its first beat, so a slice that joins shares
-in the work of every packet decided before it can compete. Let P be the last packet decided before
-the joining slice competes. WF2Q+ allows one maximum packet for P, which the joining slice cannot
-take back, and 18,432 bytes allow a second one. Every decision, P included, started while the
-count was below the limit, so the packets decided before P and not yet started hold at most
-31 cells. The lead of the decided work therefore adds at most 31 × 256 = 7,936 bytes, and
-9,216 + 7,936 = 17,152 bytes, which is 1,280 bytes inside the bound of 18,432 bytes. The join error of the reference (up to about 70 cycles early, see
-Fluid reference) is not part of this sum. The same argument bounds a slice that leads its fluid
-service.
+The fluid reference counts the work of a packet at its first beat, so a slice that joins shares in
+the work of every packet decided before it can compete. Let P be the last packet decided before the
+joining slice competes. The WF2Q+ term is one maximum packet (9,216 bytes), for P, which the
+joining slice cannot take back. Every decision, P included, started while the count was below the
+limit, so the packets decided before P and not yet started hold at most 31 cells. The lead of the
+decided work therefore adds at most 31 × 256 = 7,936 bytes, and the sum of 17,152 bytes is 1,280
+bytes inside the bound of 18,432 bytes. The join error of the reference (up to about 70 cycles
+early, see Fluid reference) is not part of this sum. The same argument bounds a slice that leads
+its fluid service.
 
 Egress
 ------

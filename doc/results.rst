@@ -240,6 +240,54 @@ and a copy of the test with its own grid moved by one cycle either way fails. In
 below the limit of 72 cells. The lower bound of its cap check allows 2,000 cycles of lag, which is a
 margin of the test and not a figure of the specification.
 
+Decided-work limit
+~~~~~~~~~~~~~~~~~~
+
+The figures below were measured on the RTL that counts decided work cell by cell with a limit of
+32 cells (see Decided work in the interface specification), at seed 1 unless a row names seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 30 15
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Idle egress beats while credits allow, 78-byte packets at 120% of line rate, 100,000 packets
+     - 0
+     - 0 at the default and small builds
+     - ``make tb-uc1_78``
+   * - Cycles per dequeue while credits allow, same run
+     - 2
+     - 2.000 at the default and small builds
+     - ``make tb-uc1_78``
+   * - Idle egress beats while credits allow, 1,500-byte then 150-byte packets
+     - 0
+     - 0 at the default and small builds
+     - ``make tb-long_short``
+   * - Worst lag from fluid GPS when a weight-4,095 slice joins a lone weight-1 slice of
+       9,216-byte packets, first and second join
+     - 18,432 bytes
+     - 12,654 and 12,254 bytes (default build). 15,141 and 14,763, 18,404 and 18,036, 16,350 and
+       8,813 bytes at seeds 1, 2 and 3 (small build)
+     - ``make tb-weight_join``
+   * - Cell reports of the egress, one per cell in the cycle after its last beat
+     - every cell
+     - every cell, 7 cases
+     - ``make unit-egress``
+   * - Scheduler decisions per cycle
+     - 0.5
+     - 0.500 at the small and mid builds
+     - ``make unit-sched``
+
+``tb-backpressure`` and ``tb-credit_single`` pass at the default build, but neither test counts idle
+beats, so they show no idle-beat figure. ``tb-long`` (``tb-uc1_imix`` and ``tb-uc1_dup``), the
+default build of ``make unit-sched``, ``tb-uc3_share`` at the default build and ``tb-weight_join``
+at seeds 2 and 3 of the default build were started on this RTL and did not finish before the runs
+had to stop, so they have no figure here. The run with a MAC that returns each packet's units when
+the packet leaves the wire (review case Y3) has not been run on this RTL.
+
 Synthesis
 ---------
 

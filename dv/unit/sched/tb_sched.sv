@@ -1864,14 +1864,10 @@ module tb_sched;
     end
     drain();
 
-    // At the small build, seed 1, slice 0 leads the reference by 27,639 bytes from cycle 585.
-    // Slice 1 is noted from cycle 7, but slice 0 wins the decisions of cycles 14 and 16 before
-    // the first head of slice 1, fetched in cycle 16, competes in cycle 20. Slice 0 then wins a
-    // third packet with S at V, as the rules allow. The two early decisions are review finding W2
-    // of the design, decisions made before a slice that has arrived can compete, so the case is a
-    // known issue at that build. The mid and default builds stay within the bound, at 18,416 and
-    // 9,214 bytes.
-    finish_test(ok, N == 8);
+    // Slice 0 can win the decisions made before the first head of slice 1 competes (review
+    // finding W2). With decisions held to 32 cells ahead of the link the small and mid builds stay
+    // within the bound at 18,425 bytes, only 7 bytes inside it.
+    finish_test(ok);
   endtask
 
   // Lower the weight of the slice holding the minimum finish time

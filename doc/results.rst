@@ -269,9 +269,14 @@ The figures below were measured on the RTL that counts decided work cell by cell
    * - Worst lag from fluid GPS when a weight-4,095 slice joins a lone weight-1 slice of
        9,216-byte packets, first and second join
      - 18,432 bytes
-     - 12,654 and 12,254 bytes (default build). 15,141 and 14,763, 18,404 and 18,036, 16,350 and
-       8,813 bytes at seeds 1, 2 and 3 (small build)
+     - 12,654 and 12,254, 12,786 and 12,399, 16,796 and 8,982 bytes at seeds 1, 2 and 3 (default
+       build). 15,141 and 14,763, 18,404 and 18,036, 16,350 and 8,813 bytes at seeds 1, 2 and 3
+       (small build)
      - ``make tb-weight_join``
+   * - Worst lag from fluid GPS in the three phases of uc3_share at the small build
+     - 18,432 bytes
+     - 19,372 (known issue), 14,352 and 18,032 bytes
+     - ``make tb-uc3_share BUILD=small``
    * - Cell reports of the egress, one per cell in the cycle after its last beat
      - every cell
      - every cell, 7 cases
@@ -283,9 +288,10 @@ The figures below were measured on the RTL that counts decided work cell by cell
 
 ``tb-backpressure`` and ``tb-credit_single`` pass at the default build, but neither test counts idle
 beats, so they show no idle-beat figure. ``tb-long`` (``tb-uc1_imix`` and ``tb-uc1_dup``), the
-default build of ``make unit-sched``, ``tb-uc3_share`` at the default build and ``tb-weight_join``
-at seeds 2 and 3 of the default build were started on this RTL and did not finish before the runs
-had to stop, so they have no figure here. The run with a MAC that returns each packet's units when
+default build of ``make unit-sched`` and ``tb-uc3_share`` at the default build were started on this
+RTL and did not finish before the runs had to stop, so they have no figure here. ``make elab`` passed
+at the small and mid builds. At the default build Yosys was stopped by the machine's out-of-memory
+killer at 3.3 GB while a layout held most of the memory, so that build has no elaboration result. The run with a MAC that returns each packet's units when
 the packet leaves the wire (review case Y3) has not been run on this RTL.
 
 Synthesis

@@ -552,13 +552,17 @@ module tb_sched;
     end else begin
       cycle <= cycle + 1;
 
-      // Report each packet once the link has sent it
-      if ((sent_due.size() != 0) && (sent_due[0] <= cycle)) begin
-        void'(sent_due.pop_front());
-        sent_valid <= 1'b1;
-        sent_cells <= PKT_CELLS_W'(sent_pending.pop_front());
-      end else begin
-        sent_valid <= 1'b0;
+      // Report the cells that the link has sent
+      begin
+        int unsigned cells;
+        cells = 0;
+        while ((sent_due.size() != 0) && (sent_due[0] <= cycle) &&
+               (cells + sent_pending[0] <= MAX_PKT_CELLS)) begin
+          void'(sent_due.pop_front());
+          cells += sent_pending.pop_front();
+        end
+        sent_valid <= (cells != 0);
+        sent_cells <= PKT_CELLS_W'(cells);
       end
 
       // Send one enqueue note per cycle
@@ -646,12 +650,19 @@ module tb_sched;
         if (link_limited) begin
           first_beat[s].push_back(cycle + longint'($floor(link_backlog / link_bytes_per_cycle)));
           first_beat_len[s].push_back(p.len);
+          // Each cell leaves with its own last byte
+          for (int c = 0; c < (p.len + 255) / 256; c++) begin
+            int unsigned cell_end;
+            cell_end = ((c + 1) * 256 < p.len) ? (c + 1) * 256 : p.len;
+            sent_due.push_back(cycle + longint'((link_backlog + real'(cell_end)) /
+                                                link_bytes_per_cycle));
+            sent_pending.push_back(1);
+          end
           link_backlog += real'(p.len);
-          sent_due.push_back(cycle + longint'(link_backlog / link_bytes_per_cycle));
         end else begin
           sent_due.push_back(cycle + 4);
+          sent_pending.push_back((p.len + 255) / 256);
         end
-        sent_pending.push_back((p.len + 255) / 256);
       end
     end
   end
@@ -1872,14 +1883,10 @@ module tb_sched;
     end
     drain();
 
-    // At the small build, seed 1, slice 0 leads the reference by 27,639 bytes from cycle 585.
-    // Slice 1 is noted from cycle 7, but slice 0 wins the decisions of cycles 14 and 16 before
-    // the first head of slice 1, fetched in cycle 16, competes in cycle 20. Slice 0 then wins a
-    // third packet with S at V, as the rules allow. The two early decisions are review finding W2
-    // of the design, decisions made before a slice that has arrived can compete, so the case is a
-    // known issue at that build. The mid and default builds stay within the bound, at 18,416 and
-    // 9,214 bytes.
-    finish_test(ok, N == 8);
+    // Slice 0 can win the decisions made before the first head of slice 1 competes (review
+    // finding W2). With decisions held to 32 cells ahead of the link the small and mid builds stay
+    // within the bound at 18,425 bytes, only 7 bytes inside it.
+    finish_test(ok);
   endtask
 
   // Lower the weight of the slice holding the minimum finish time

@@ -659,6 +659,211 @@ changes only at a commit. No decision starts before one whole walk of NUM_SLICES
 written after reset (``weights_ready``), NUM_SLICES + 3 cycles. In gk_tm, init_done comes later
 than that.
 
+Committed bound
+~~~~~~~~~~~~~~~
+
+Use case 2 asks that a committed slice start at least R × 65,536 − 9,216 bytes in every window of
+65,536 cycles. This section works out how far below R × 65,536 a slice can fall, term by term,
+and from that the two conditions under which the interface specification gives the guarantee
+(Committed guarantee). Every term depends on a rule or a limit that you may want to change, so
+check this derivation again when you change the committed key, the D update, the decided-ahead
+limit or the egress latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 55 30
+
+   * - Symbol
+     - Meaning
+     - Default build
+   * - c
+     - Line rate
+     - 31.25 bytes per cycle
+   * - o
+     - Preamble and gap of every packet on the wire
+     - 20 bytes
+   * - T
+     - Window
+     - 65,536 cycles
+   * - M
+     - Maximum packet
+     - 9,216 bytes
+   * - R_i
+     - Committed rate of slice i, COMMIT_RATE / 2^15
+     - bytes per cycle
+   * - s_i, ℓ_i
+     - Shortest and longest packet that slice i sends
+     - bytes
+   * - N
+     - Limit on decided cells
+     - 30 cells
+   * - L
+     - Decision to first beat on ``m_axis``
+     - 34 cycles
+
+The derivation assumes that the MAC returns credits at the line rate, so the link never waits for
+credit while a decided packet waits, and that the peak bucket of slice i never holds it back. It
+uses the committed rules of the interface specification: the key is D, and a win sets
+D = min(max(D, now − LAG), now) + cost.
+
+Entitled time and start lag
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Take the packets of slice i in one backlogged period in the order they are sent, and let packet
+n be decided in cycle d_n and start on ``m_axis`` in cycle s_n. Its virtual start e_n is D as the
+win of packet n holds it, min(D, d_n), and τ_n is the first cycle in which the committed bucket,
+with every earlier packet taken, is above zero. Packet n is entitled from ê_n = max(e_n, τ_n).
+Two facts follow from the rules:
+
+* No packet is decided before it is entitled, d_n ≥ ê_n. The tier needs tokens, and D is held at
+  now before the cost is added.
+* Entitled times are spaced by at most the committed cost,
+  ê_(n+k) − ê_n ≤ (ℓ_n + … + ℓ_(n+k−1)) / R_i, apart from the refill step and the rounding below.
+  D advances by exactly the cost at each win and is only ever lowered by the hold at now, and the
+  bucket gains R_i in every cycle.
+
+The start lag of packet n is s_n − ê_n. It is at least L, because d_n ≥ ê_n. Let J_i be the
+largest amount by which the start lag of one packet of slice i can exceed that of another.
+
+Window
+^^^^^^
+
+The fewest bytes fall in a window that opens one cycle after a first beat of the slice, say that
+of packet m. A later packet n starts at most (ê_n − ê_m) + J_i after packet m, so every packet
+with ê_n − ê_m ≤ T − J_i starts inside the window. Let q be the last such packet. Packet q + 1 is
+entitled more than T − J_i after packet m, and at most (ℓ_m + … + ℓ_q) / R_i after it, so packets
+m to q hold more than R_i × (T − J_i) bytes. Without packet m, which started before the window,
+the window holds more than
+
+   R_i × (T − J_i) − ℓ_m
+
+bytes. The deficit against R_i × T is therefore at most ℓ_i + R_i × J_i, together with the
+rounding term below. A window that opens with the backlogged period has no packet m. It loses
+instead the time from the first release to the first start, about 16 + L cycles (the head is
+fetched about 12 cycles after its release and competes from the decision after the next one), so
+the first term is the larger of ℓ_i and 50 × R_i.
+
+Terms of the start lag
+^^^^^^^^^^^^^^^^^^^^^^
+
+J_i is the longest start lag less L. It collects the terms below, with their values at the
+default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Term
+     - Bound
+     - Value
+   * - Packet in service
+     - A packet decided before slice i was entitled, of any slice or tier, is on the link or
+       first in the queue. No decision is preempted, so slice i waits for all of it,
+       (M + o) / c.
+     - 295.6 cycles
+   * - Decided work
+     - A new decision starts only while fewer than N cells are decided ahead of the link, so at
+       most N − 1 other cells wait in front of the packet in service, each taking at most the
+       276 bytes of link of a 256-byte packet, (N − 1) × (256 + o) / c. With the packet in service this is
+       Q = (9,236 + (N − 1) × 276) / c.
+     - 256.1 cycles, Q = 551.7 cycles (295.6 at N = 1)
+   * - Lead over now (review case V2)
+     - None. A win holds D at now, so a slice is never decided before its virtual start, and the
+       start lag never falls below L. The earlier rule let D lead now by one maximum committed
+       cost, so a slice could be decided M / R_i early and then wait its full lag. That alone
+       cost up to M, the whole allowance.
+     - 0
+   * - Order among committed slices (review case V3)
+     - Σ over every committed slice j, slice i included, of (ℓ_j + o) / c, derived below. With the
+       earlier key D + cost of the head, a slice also waited for every key that fell before the
+       end of its own packet, which added ℓ_i / R_i and so a second own packet to the deficit.
+     - 49.2 cycles for each slice of 1,518-byte packets, 295.6 for each of 9,216-byte packets
+   * - Tier sampling
+     - The bucket is refilled every 8 cycles, a decision sees it as it was 3 cycles before its
+       second cycle, and a slice whose tokens rise during a decision competes in the one after.
+     - 16 cycles
+   * - Rounding
+     - Deadlines are spaced by COMMIT_INV_RATE, which is round(2^30 / COMMIT_RATE) and may be
+       slow by half a unit per byte. Over a window that costs R_i × T × 0.5 / COMMIT_INV_RATE
+       bytes, added to the deficit directly.
+     - 977 bytes at the line rate, 149 at 12.2 bytes per cycle
+   * - Other slices beyond their rate
+     - Part of the order term. In any span of x cycles of keys, slice j is decided at most
+       R_j × x bytes and one packet of its own. Its committed depth does not enter, because the
+       key spaces its decisions by its rate and the bucket only decides whether it competes.
+     - See the order term
+
+J_i = Q + 16 + Σ_j (ℓ_j + o) / c over every committed slice j, and the deficit of slice i in a
+window is at most
+
+   max(ℓ_i, 50 × R_i) + R_i × J_i + R_i × T × 0.5 / COMMIT_INV_RATE_i.
+
+The guarantee holds when this is at most M, which is condition 2 of the interface specification.
+
+Order among committed slices
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Call a slice owed while it is in the committed tier and its D is at or behind now. While any
+slice is owed, the smallest key is at or behind now, so every decision goes to an owed slice and
+no excess packet is decided. The hold of D at now acts only on a win by a slice that is not owed,
+so only while no slice is owed.
+
+Take packet k of slice i, entitled in cycle ê with key e ≤ ê, and let t1 be the last cycle at or
+before ê in which no slice was owed. Slice i is owed from ê until packet k is decided, so from t1
+to that decision every decision goes to an owed slice with a key at or below e, and no D is held
+at now. In cycle t1 every slice in the tier had D after now, and a slice that joins the tier
+later has D at or after now, because a slice outside the tier takes D = now in every odd cycle
+in which its D is at or behind now. Each slice j is therefore decided at most R_j × (e − t1) bytes with
+keys from t1 to e, and one more packet, which for slice i is packet k itself. Each byte of slice j
+takes at most (s_j + o) / s_j bytes of link, and what was decided before t1 takes at most Q. The
+link starts packet k at most
+
+   L + Q + (Σ_j R_j × (s_j + o) / s_j × (e − t1) + Σ_j (ℓ_j + o)) / c
+
+after t1. Under condition 1 the rates use at most c, so packet k starts at most
+L + Q + Σ_j (ℓ_j + o) / c after e, and so after ê, to which tier sampling adds its 16 cycles.
+Without condition 1 the first sum outgrows the link and the lag has no bound. With it, the lag
+that D carries is at most J_i, so the LAG hold never acts.
+
+Where the conditions bind
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Condition 2 is needed and not only sufficient. Take a single committed slice of 9,216-byte
+packets at 14.07 bytes per cycle, which is owed 100.04 packets in a window and so must start 100
+of them, beside a flood of excess packets. A committed packet that is entitled while a 78-byte
+excess packet is on the link starts about 3 cycles later than one entitled at an idle link, and
+one entitled just after a 9,216-byte excess packet was decided starts up to 296 cycles later,
+even with one cell decided ahead. A window that opens after a packet of the first kind and closes
+on packets of the second kind loses about 290 cycles of start lag, 4,100 bytes at the slice's
+rate, while the window leaves room for only 0.04 packets, 369 bytes. The slice starts 99 packets
+where 100 are needed, although it uses less than half of the link. No rule that keeps decisions
+ahead of the link and does not preempt a packet avoids this, because the lag comes from the
+length of packets decided before the slice was entitled.
+
+``make unit-model`` runs this case by the rules of the model alone (``test_commit_outside``). With
+30 cells decided ahead the slice starts 912,384 bytes in its least window against 912,752, and 63
+of 271 windows are short, with the link never idle.
+
+The condition as the review of case Y4 proposed it (all rates times T plus, for each other
+committed slice, the larger of its depth and M, within the window's packet-byte capacity) admits
+that case, because there is no other committed slice. It also charges the depth, which the order
+term above does not need. The interface specification therefore states conditions 1 and 2
+instead. Review case Y4 itself fails condition 2 for both of its slices. Its slice of 1,518-byte
+packets at 30.56 bytes per cycle can wait for a 9,216-byte packet of the other slice, about
+9,000 bytes of start lag against 7,698 bytes of room, and its slice of 9,216-byte packets has no
+room of its own.
+
+At the edges of both conditions the rules of the model alone meet the figure at seeds 1 to 8
+with 30 cells decided ahead (``make unit-model``, ``test_commit_bound``). Their least margins are
+4,601 bytes for two slices, 7,867 for eight, 7,268 for 64 and 5,475 beside the deep bucket. With
+one cell decided ahead the link waits for every decision, which the derivation excludes, and the
+eight-slice edge, where condition 1 binds, misses by 3,039 bytes, while the other three still
+meet the figure.
+
+gk_sched still forms the committed key as D + committed cost of the head and holds D at
+now + LEAD before a win adds the cost (Selection loop). Until it follows the rules above, the
+design can miss the figure inside both conditions. The known issues list these runs.
+
 Shaper
 ~~~~~~
 

@@ -397,23 +397,33 @@ the top-level tests were run with the replacement.
        packets in a window against 22, and a window is met only while its lead at the start is
        below 0.39 of its maximum committed cost. The earlier rule fails this case too.
      - Serious
-     - Open. A lead of one maximum cost is above the 0.39 that this mix allows.
-     - None yet
+     - Fixed in the rules. A committed win holds D at now before the cost is added, so a slice
+       is never decided before its virtual start and carries no lead into a later competition.
+       The lead term of the committed bound is zero (design notes, Committed bound). The case
+       itself lies outside condition 2 of the committed guarantee, because a slice that sends
+       9,216-byte packets has no room for any start lag (interface specification, Committed
+       guarantee). gk_sched still holds D at now + LEAD.
+     - ``make unit-model`` (``test_commit_bound``, the rules alone at the edge of both conditions
+       at seeds 1 to 8); ``make tb-guarantee_edge_2``, ``tb-guarantee_edge_8``,
+       ``tb-guarantee_edge_64`` and ``tb-guarantee_edge_deep``
    * - V3
      - At the packet-byte sum, two jumbo slices at 10 Gb/s whose keys come due together make a
        slice of 1,500-byte packets at 24.59 bytes per cycle wait 591 cycles, 14,532 bytes of its
        rate against the allowance of 9,216. The model of the rules misses by 1,736 bytes under
        every D rule tried, and passes with that slice's rate 1% lower.
      - Serious
-     - Open. The key order is not preemptive, so a slice can wait one packet of every other
-       committed slice past its deadline. Either a margin below the sum per other committed
-       slice with large packets, or a different order, must be chosen. Packets are counted whole
-       at their start, so a slice loses up to one of its own packets to that count and the rest
-       of the allowance must cover its wait, which a slice of 9,216-byte packets at the sum does
-       not have.
-     - ``make unit-sched`` (``commit_floor_8``, eight slices of 78 to 9,216 bytes at the sum,
-       703 bytes short, and ``commit_lowest_deep``, 1,331 bytes short, at the small build, seed
-       1) and ``make tb-guarantee_fit_low`` (see S3), failing
+     - Fixed in the rules and in the statement of the guarantee. The key is D, without the cost
+       of the head, so a slice no longer waits for keys that fall before the end of its own
+       packet. The wait behind the other committed slices is derived as the sum of their
+       longest packets on the link, and condition 2 charges it to every committed slice together
+       with the packet in service, the decided cells and the tier sampling. The case itself
+       lies outside condition 2. The start lag J of its slice of 1,500-byte packets is 1,207
+       cycles at 30 cells decided ahead, about 29,700 bytes at 24.59 bytes per cycle against
+       7,716 bytes of room.
+     - ``make unit-model`` (``test_commit_bound``); ``make unit-sched`` (``commit_fit_2`` at
+       the edge of condition 2 on that bench's link); the ``guarantee_edge`` tests.
+       ``commit_floor_8`` and ``commit_lowest_deep`` in ``make unit-sched`` and
+       ``make tb-guarantee_fit_low`` lie outside condition 2 and stay listed
    * - V4
      - D had no lower limit in the committed tier. A deadline spacing rounded 0.1% fast, a long
        credit stall or a rate that the link cannot carry lets D fall behind now until the
@@ -625,3 +635,37 @@ the review.
      - Minor
      - Fixed with W3.
      - Review only
+
+Review of the committed bound
+-----------------------------
+
+The plan's section on the scheduler size, the decision lead and the last layouts asked for a
+committed bound derived term by term before any rule changed. Its review found the case below,
+which decided the form of the condition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y4
+     - At a committed rate sum equal to the link's packet-byte rate no rule that serves each slice
+       at its rate meets every window. Slice A at 0.285 bytes per cycle with 9,216-byte packets
+       has deadlines 32,336.5 cycles apart, so 567 window positions hold three of its packets,
+       and slice B with the rest at 1,518 bytes gets 1,313 starts, 1,993,134 bytes against
+       1,993,474.
+     - Serious
+     - The guarantee is given under conditions 1 and 2 of the committed guarantee (interface
+       specification), derived in the design notes (Committed bound). Y4 lies outside condition 2
+       for both slices, by 21,129 bytes at 30 cells decided ahead. The form the review proposed,
+       all rates times 65,536 plus the larger of the depth and one maximum packet for each other
+       committed slice within the window's packet-byte capacity, was not adopted. It admits a
+       single committed slice of 9,216-byte packets beside a flood, which misses the figure, and
+       it charges the committed depth, which the derivation does not need.
+     - ``make tb-guarantee_y4`` (listed, outside the conditions); ``make unit-model``
+       (``test_commit_outside``, Y4 and the single slice by the rules alone)
+

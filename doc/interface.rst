@@ -769,10 +769,10 @@ largest at the highest rate and falls in proportion to the rate:
      - 8,388,608
      - 0.000006%
 
-The widths of D, now and the key follow from the ranges derived under Ranges. Every D lies
-within [now − LAG, now + 2 × Cc] and every key within [now − LAG, now + 3 × Cc]. The spread
-3 × Cc + LAG = 2.32 × 10^11 + 3.4 × 10^10 must stay below the 39-bit half range of
-2^38 = 2.75 × 10^11, which it does with 9 × 10^9 units to spare.
+The widths of D, now and the key follow from the ranges derived under Ranges. Every D, and so
+every key, lies within [now − LAG, now + Cc]. The spread Cc + LAG = 7.7 × 10^10 + 3.4 × 10^10
+must stay below the 39-bit half range of 2^38 = 2.75 × 10^11, which it does with 1.6 × 10^11
+units to spare.
 
 Class picker
 ~~~~~~~~~~~~
@@ -818,7 +818,7 @@ Selection
 
 The winner of a decision is:
 
-1. the committed slice with the smallest key D + committed cost of its head packet,
+1. the committed slice with the smallest key D,
 2. otherwise the excess slice with S ≤ V that has the smallest F,
 3. otherwise the excess slice with the smallest S, ties broken by F.
 
@@ -827,17 +827,22 @@ the decision's first cycle, before an update made in that cycle. With decisions 
 is V after decision k − 3 for decision k, because V of the two decisions before is still being
 computed when decision k starts. Rule 3 keeps the scheduler busy when that lag leaves no slice eligible.
 
+The key D is the deadline of the last packet that the slice sent on a committed decision, which
+is the time at which its head packet starts when the slice is served at exactly its committed
+rate. The cost of the head packet is not part of the key, so a slice of long packets is not
+put behind a slice of short packets whose deadlines fall later.
+
 On a committed win, S and V are unchanged and F is reloaded as S + weight cost of the new head. D
 becomes the deadline of the packet served. Before the cost is added, D is held within
-[now − LAG, now + LEAD], where LEAD is one maximum committed cost of the slice
-(9,216 × COMMIT_INV_RATE under the set in force) and LAG = 2^35 units (2^20 cycles). now is
-sampled in the first cycle of the decision, and the bounds are taken by the sign of the 39-bit
-difference::
+[now − LAG, now], where LAG = 2^35 units (2^20 cycles). now is sampled in the first cycle of the
+decision, and the bounds are taken by the sign of the 39-bit difference::
 
-   D = min(max(D, now − LAG), now + LEAD) + committed cost of the packet served
+   D = min(max(D, now − LAG), now) + committed cost of the packet served
 
 D is not raised to now at a win, so a slice that has waited behind other committed slices keeps
-its earlier deadlines and catches up. In every odd cycle, whether or not a decision ends in it,
+its earlier deadlines and catches up. A slice that was served ahead of its deadlines while the
+link had room is cut back to now at its next win, so it carries no lead into a later
+competition (review case V2). In every odd cycle, whether or not a decision ends in it,
 a slice that does not win takes D = now when it is outside the committed tier and its D is at or
 behind now, and otherwise D = now − LAG when its D is behind now − LAG. An excess winner takes
 D = now − LAG in that cycle when its D is behind now − LAG, and keeps D otherwise.
@@ -883,21 +888,12 @@ or without peak tokens) keeps its S apart from the raise to V − C and the hold
 Changes at a commit), so a committed visit neither earns nor loses excess share beyond C. A newly fetched head at an empty slice competes from the
 decision after the next one.
 
-The D of a slice that stays in the committed tier is not limited from below, so the committed
-rates you set must add up to no more than the link rate in packet bytes. Because the MAC spends
-20 bytes of preamble and gap on every packet, that is the line rate times L / (L + 20), where L
-is the length of the shortest packet that a committed slice sends. The committed guarantee is
-given for every set of rates within that sum, the sum itself included.
-
-Committed slices that all hold tokens share the link by key. Because D is not cut back to now at
-a win, the deadlines of a slice are spaced by its own committed cost and follow the bytes it has
-been given, also while the decisions run ahead of the link. The decisions run up to 143 cells
-ahead, and slices that share the link take their parts of that queue as lead, about one maximum
-packet between two slices at half the link each. The lead limit bounds what a slice that was
-served above its rate while the link had room carries into a later competition. When it and a
-slice that starts with D = now both hold tokens, it can wait behind the other for about its lead,
-one maximum committed cost, in which its rate earns one maximum packet. This case (review case R2)
-is measured by ``make tb-uc2_guarantee``.
+Committed slices that all hold tokens share the link by key. Because D is not cut back to now
+while it lags, the deadlines of a slice are spaced by its own committed cost and follow the bytes
+it has been given. A slice that bursts alone from a full bucket has D cut back to now at every
+win, so a slice that arrives later with D = now is not put behind it (review case R2, measured
+by ``make tb-uc2_guarantee``). The settings for which the committed guarantee is given are stated
+under Committed guarantee.
 
 Ranges
 ~~~~~~
@@ -920,15 +916,92 @@ most two updates old, so S − V lies within [−C, 9C] there. Rule 3 compares S
 therefore spans more than 9C = 3.5 × 10^11, below the 40-bit half range of 2^39 = 5.5 × 10^11.
 
 D only moves at a committed win, in the odd-cycle updates above, and at a switch, which keeps it.
-A win leaves D at most now + LEAD + one cost, that is now + 2 × Cc, so D never leads now by more
-than 2 × Cc and a committed key never by more than 3 × Cc. D falls behind now only while the slice
-stays in the committed tier or wins excess decisions, and never by more than LAG and two cycles.
-Keys therefore lie within [now − LAG, now + 3 × Cc], a spread of 2.66 × 10^11 units, below the
-39-bit half range of 2.75 × 10^11. In normal operation a slice in the committed tier falls behind
-only by the time it waits past its deadlines. While the committed rates add up to no more than the
-link rate, that wait is at most the link time of the 143 cells queued ahead (1,171 cycles) and one
-maximum packet of each other committed slice (295 cycles each), 19,800 cycles with 64 slices, so
-the LAG bound acts only after a long credit stall or a mismatched COMMIT_INV_RATE.
+A win leaves D at most now + one cost, so neither D nor the key, which is D, ever leads now by
+more than Cc. D falls behind now only while the slice stays in the committed tier or wins excess
+decisions, and never by more than LAG and two cycles. Keys therefore lie within
+[now − LAG, now + Cc], a spread of 1.11 × 10^11 units, below the 39-bit half range of
+2.75 × 10^11. Under the conditions of Committed guarantee a slice in the committed tier falls
+behind by at most the start lag J given there (under 20,000 cycles with 64 slices), so the LAG
+bound acts only after a long credit stall, a mismatched COMMIT_INV_RATE or rates beyond the
+link.
+
+Committed guarantee
+~~~~~~~~~~~~~~~~~~~
+
+A slice with committed rate R = COMMIT_RATE / 2^15 bytes per cycle starts at least
+R × 65,536 − 9,216 bytes in every window of 65,536 cycles that lies inside one of its backlogged
+periods (see Fluid reference for how the windows are placed), provided that the committed
+settings meet both conditions below. The guarantee assumes that the MAC returns credits at the
+line rate, so that the link never waits for credit while a decided packet waits, that PEAK_RATE
+is unlimited or not below COMMIT_RATE, and that COMMIT_INV_RATE is paired with COMMIT_RATE (see
+Tiers). The derivation is in the Gakyid-TM design notes, section Committed bound.
+
+The line rate is 31.25 bytes per cycle, and the MAC spends 20 bytes of preamble and gap on every
+packet. For every committed slice j, s_j is the shortest and ℓ_j the longest packet that the slice
+sends.
+
+1. The committed rates fit the link in packet bytes, each at its own shortest packet::
+
+      sum over committed j of R_j × (s_j + 20) / s_j  ≤  31.25
+
+2. Every committed slice i with R_i × 65,536 above 9,216 has room for its own packet and for
+   the largest start lag J_i of its packets::
+
+      max(ℓ_i, 50 × R_i) + R_i × J_i + 32,768 × R_i / COMMIT_INV_RATE_i  ≤  9,216
+
+      J_i = Q + 16 + sum over committed j of (ℓ_j + 20) / 31.25   (cycles)
+
+      Q = (9,236 + (N − 1) × 276) / 31.25   (cycles)
+
+   The sum runs over every committed slice, slice i included. N is the limit on decided cells
+   (see Scheduler). At N = 30, Q is 551.7 cycles. The term
+   50 × R_i covers the window that opens with the backlogged period, in which the first packet
+   starts up to 50 cycles after its release. The last term is the rounding of
+   COMMIT_INV_RATE, at most 977 bytes at the line rate.
+
+A slice whose R_i × 65,536 is at most 9,216 bytes is owed nothing in a window and needs no room of
+its own, but it counts in condition 1 and in the J_i of every other slice. The committed depth of
+a slice enters neither condition, because the key spaces the decisions of a slice by its rate
+whatever its tokens, and the bucket only decides whether the slice competes.
+
+Condition 2 limits the rate of a slice that sends long packets. A slice that sends 9,216-byte
+packets meets it only at rates up to 9,216 / 65,536 bytes per cycle (45 Mb/s), and a slice of
+1,518-byte packets beside one other committed slice of 1,518-byte packets at N = 30 up to
+11.36 bytes per cycle (36.4 Gb/s). These settings show where each condition binds at N = 30:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 16 28
+
+   * - Committed slices
+     - Condition 1, left side
+     - Condition 2, largest left side
+     - Test
+   * - 2 at 11.363 bytes per cycle, 78 to 1,518 bytes
+     - 28.553
+     - 9,216
+     - ``make tb-guarantee_edge_2``
+   * - 8 at 3.831 bytes per cycle, 1,024 to 1,518 bytes
+     - 31.250
+     - 5,216
+     - ``make tb-guarantee_edge_8``
+   * - 64 at 0.479 bytes per cycle, 1,024 to 1,518 bytes
+     - 31.249
+     - 3,299
+     - ``make tb-guarantee_edge_64``
+   * - 2 at 7.939 bytes per cycle, 1,024 to 1,518 bytes, beside one at the lowest rate with a
+       1,048,575-byte bucket and 9,216-byte packets
+     - 16.193
+     - 9,216
+     - ``make tb-guarantee_edge_deep``
+   * - 2 at 15.42 bytes per cycle, 1,518 to 9,216 bytes
+     - 31.246
+     - 27,322
+     - ``make tb-guarantee_fit_2``
+   * - 0.285 bytes per cycle of 9,216 bytes beside 30.56 of 1,518 bytes (review case Y4)
+     - 31.246
+     - 30,345
+     - ``make tb-guarantee_y4``
 
 Shaper
 ~~~~~~
@@ -1131,7 +1204,8 @@ the release of a packet to a slice with nothing waiting until the first beat of 
 released before the slice runs empty. The slice must start at least R × 65,536 − 9,216 bytes in
 the window, where R is COMMIT_RATE / 2^15 in bytes per cycle, or the same for PEAK_RATE when the
 peak rate is limited and lower. A window that holds a commit changing R is not checked, and the
-test prints how many there were.
+test prints how many there were. The guarantee is given for the settings stated under Committed
+guarantee.
 
 Egress
 ------

@@ -657,3 +657,103 @@ class gk_reconfig_checker;
     end
   endfunction
 endclass
+
+// Committed settings checked against the two conditions of the committed guarantee
+class gk_commit_condition;
+  localparam real LINE_BYTES = 31.25;
+  localparam real WIRE_BYTES = 20.0;
+  localparam real SAMPLING_CYCLES = 16.0;
+  localparam real OPENING_CYCLES = 50.0;
+  localparam real WINDOW_CYCLES = 65536.0;
+  int unsigned decided_cells = 30;
+  int unsigned rate[$];
+  int unsigned shortest[$];
+  int unsigned longest[$];
+
+  function void add(int unsigned rate_field, int unsigned shortest_len, int unsigned longest_len);
+    rate.push_back(rate_field);
+    shortest.push_back(shortest_len);
+    longest.push_back(longest_len);
+  endfunction
+
+  function real bytes_per_cycle(int k);
+    return real'(rate[k]) / 32768.0;
+  endfunction
+
+  // Link time of what can be decided ahead of a packet: one maximum packet and N - 1 cells
+  function real queued_cycles();
+    return (real'(MAX_PKT_BYTES) + WIRE_BYTES + real'(decided_cells - 1) * (CELL_BYTES + WIRE_BYTES))
+           / LINE_BYTES;
+  endfunction
+
+  // Left side of condition 1, in bytes of link per cycle
+  function real link_load();
+    real sum;
+    sum = 0.0;
+    foreach (rate[k])
+      sum += bytes_per_cycle(k) * (real'(shortest[k]) + WIRE_BYTES) / real'(shortest[k]);
+    return sum;
+  endfunction
+
+  // Largest start lag J, the same for every committed slice
+  function real start_lag();
+    real sum;
+    sum = queued_cycles() + SAMPLING_CYCLES;
+    foreach (rate[k]) sum += (real'(longest[k]) + WIRE_BYTES) / LINE_BYTES;
+    return sum;
+  endfunction
+
+  // Left side of condition 2 for one slice, 0 for a slice owed nothing in a window
+  function real room_used(int k);
+    real r;
+    real opening;
+    r = bytes_per_cycle(k);
+    if (r * WINDOW_CYCLES <= real'(MAX_PKT_BYTES)) return 0.0;
+    opening = r * OPENING_CYCLES;
+    if (opening < real'(longest[k])) opening = real'(longest[k]);
+    return opening + r * start_lag() + 32768.0 * r / real'(commit_inv_for(rate[k]));
+  endfunction
+
+  function real worst_room();
+    real worst;
+    worst = 0.0;
+    foreach (rate[k]) if (room_used(k) > worst) worst = room_used(k);
+    return worst;
+  endfunction
+
+  function bit holds();
+    return link_load() <= LINE_BYTES && worst_room() <= real'(MAX_PKT_BYTES);
+  endfunction
+
+  // Bytes per window by which the settings exceed each condition, 0 inside it
+  function real load_excess();
+    return link_load() > LINE_BYTES ? (link_load() - LINE_BYTES) * WINDOW_CYCLES : 0.0;
+  endfunction
+
+  function real room_excess();
+    return worst_room() > real'(MAX_PKT_BYTES) ? worst_room() - real'(MAX_PKT_BYTES) : 0.0;
+  endfunction
+
+  function string summary();
+    return $sformatf("%0d cells decided ahead: condition 1 uses %0.3f of 31.25 bytes per cycle (%0.0f bytes per window over), condition 2 uses at most %0.0f of 9,216 bytes (%0.0f over), start lag J %0.1f cycles",
+                     decided_cells, link_load(), load_excess(), worst_room(), room_excess(),
+                     start_lag());
+  endfunction
+
+  // Largest COMMIT_RATE for the slices from first on, all at one rate, with the others as added
+  function int unsigned edge_rate(int first);
+    int unsigned low;
+    int unsigned high;
+    low = COMMIT_RATE_MIN;
+    high = COMMIT_RATE_MAX;
+    while (low < high) begin
+      int unsigned mid;
+      mid = (low + high + 1) / 2;
+      for (int k = first; k < rate.size(); k++) rate[k] = mid;
+      if (holds()) low = mid;
+      else high = mid - 1;
+    end
+    for (int k = first; k < rate.size(); k++) rate[k] = low;
+    return low;
+  endfunction
+endclass

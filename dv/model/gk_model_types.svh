@@ -41,15 +41,12 @@ endfunction
 // Lag of D behind now that the odd-cycle updates and a committed win allow, in 2^-15 cycle
 localparam longint COMMIT_LAG = 64'sd1 << 35;
 
-// D after a committed win. D is held within [now - LAG, now + one maximum committed cost of the
-// slice] before the cost is added, so it is never cut back to now.
-function automatic longint commit_deadline(longint deadline, longint now_fine, longint inv,
-                                           longint cost);
-  longint lead;
+// D after a committed win. D is held within [now - LAG, now] before the cost is added, so a
+// slice that waited keeps its lag and a slice that was served ahead of its deadlines keeps no lead.
+function automatic longint commit_deadline(longint deadline, longint now_fine, longint cost);
   longint held;
-  lead = now_fine + longint'(MAX_PKT_BYTES) * inv;
   held = deadline < now_fine - COMMIT_LAG ? now_fine - COMMIT_LAG : deadline;
-  return (held < lead ? held : lead) + cost;
+  return (held < now_fine ? held : now_fine) + cost;
 endfunction
 
 typedef enum int {

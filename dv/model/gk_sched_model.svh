@@ -225,9 +225,10 @@ class gk_sched_model;
     return longint'(bytes) * cfg.commit_inv[s];
   endfunction
 
-  // Committed key of the head packet
+  // Committed key: the deadline of the slice's last committed packet, which is where its head
+  // packet starts at the committed rate
   function longint commit_key(int unsigned s);
-    return slices[s].deadline + commit_cost(s, head_bytes(s));
+    return slices[s].deadline;
   endfunction
 
   // Link cost of an excess packet: length x 2^22 / W_x, at most the winner's own weight cost
@@ -417,8 +418,7 @@ class gk_sched_model;
 
     if (best_commit) begin
       x.commit_tokens -= longint'(p.bytes) << RATE_FRAC_W;
-      x.deadline = commit_deadline(x.deadline, now_fine, cfg.commit_inv[best],
-                                   commit_cost(best, p.bytes));
+      x.deadline = commit_deadline(x.deadline, now_fine, commit_cost(best, p.bytes));
       x.committed_bytes += p.bytes;
       won_start = x.start;
     end else begin

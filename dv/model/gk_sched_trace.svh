@@ -342,7 +342,7 @@ class gk_sched_replay;
     for (int unsigned s = 0; s < num; s++) begin
       if (in_excess[s]) weight_sum += effective_weight(cfg.inv_weight[s]);
       if (in_commit[s]) begin
-        key = deadline[s] + commit_cost(s, head_bytes(s, order, next));
+        key = deadline[s];
         if (best_commit < 0 || key < best_key) begin
           best_commit = s;
           best_key = key;
@@ -357,8 +357,7 @@ class gk_sched_replay;
       if (start[s] <= v_lag && (best_eligible < 0 || finish[s] < finish[best_eligible]))
         best_eligible = s;
     end
-    if (in_commit[a]) p.key_chosen = deadline[a] + commit_cost(a, head_bytes(a, order, next)) -
-                                     now_fine;
+    if (in_commit[a]) p.key_chosen = deadline[a] - now_fine;
     if (best_commit >= 0) p.key_rule = best_key - now_fine;
     if (best_commit >= 0) p.rule_slice = best_commit;
     else if (best_eligible >= 0) p.rule_slice = best_eligible;
@@ -388,8 +387,7 @@ class gk_sched_replay;
     // over the effective weights of the excess set, at most the winner's own weight cost.
     if (in_commit[a]) begin
       tokens[a] -= longint'(p.bytes) << RATE_FRAC_W;
-      deadline[a] = commit_deadline(deadline[a], now_fine, cfg.commit_inv[a],
-                                    commit_cost(a, p.bytes));
+      deadline[a] = commit_deadline(deadline[a], now_fine, commit_cost(a, p.bytes));
     end else begin
       longint t;
       real share;

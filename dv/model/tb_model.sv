@@ -1327,6 +1327,291 @@ module tb_model;
                     sched.slices[0].committed_bytes));
   endtask
 
+  // Committed slices kept backlogged beside an excess flood, served by the scheduler rules of the
+  // model alone. A decision starts while fewer than the given cells are decided ahead, each cell
+  // counted until its last byte leaves the link, and its packet starts start_delay cycles later
+  // at the earliest. The flood sends random lengths, or 78 bytes and then 9,216 bytes in turns
+  // of flood_turn cycles when flood_turn is nonzero.
+  function automatic gk_guarantee_checker commit_alone(gk_cfg_snapshot cfg, int unsigned committed[$],
+                                                       int unsigned len_min[int],
+                                                       int unsigned len_max[int],
+                                                       int flood, longint flood_turn,
+                                                       int unsigned cells,
+                                                       int unsigned start_delay,
+                                                       longint cycles, int unsigned seed,
+                                                       output longint least_at,
+                                                       output longint idle);
+    gk_sched_model sched;
+    gk_guarantee_checker g;
+    int unsigned queued[int];
+    real ends[$];
+    real link_free;
+    longint t;
+    process::self().srandom(seed);
+    sched = new(cfg);
+    g = new(NUM_SLICES);
+    g.quiet = 1'b1;
+    foreach (committed[k]) g.set_rate(committed[k], cfg.slice[committed[k]].commit.rate);
+    foreach (committed[k]) queued[committed[k]] = 0;
+    if (flood >= 0) queued[flood] = 0;
+    link_free = 0.0;
+    idle = 0;
+    t = 0;
+    while (t < cycles) begin
+      gk_sched_pkt p;
+      real begin_at;
+      int unsigned n;
+
+      // keep every slice backlogged
+      foreach (queued[s]) begin
+        while (queued[s] < 8) begin
+          p = new();
+          p.slice = s;
+          p.cls = 2;
+          p.flow = s;
+          if (s != flood) p.bytes = $urandom_range(len_max[s], len_min[s]);
+          else if (flood_turn == 0) p.bytes = $urandom_range(MAX_PKT_BYTES, 78);
+          else p.bytes = (t / flood_turn) % 2 == 0 ? 78 : MAX_PKT_BYTES;
+          p.release_cycle = t;
+          sched.enqueue(p);
+          queued[s]++;
+        end
+      end
+
+      // wait for the decided cells to fall below the limit
+      while (ends.size() > 0 && ends[0] <= real'(t)) void'(ends.pop_front());
+      if (ends.size() >= cells) begin
+        t = longint'($ceil(ends[ends.size() - cells]));
+        t += t % 2;
+        continue;
+      end
+      p = sched.decide(t);
+      if (p == null) begin
+        t += 2;
+        continue;
+      end
+      queued[p.slice]--;
+
+      // start when the link is free, and count each cell until its last byte has left
+      begin_at = real'(t + start_delay);
+      if (link_free > begin_at) begin_at = link_free;
+      else if (t > 1000) idle += longint'($ceil(begin_at - link_free));
+      link_free = begin_at + real'(p.bytes + 20) / 31.25;
+      n = cells_for_len(LEN_W'(p.bytes));
+      for (int unsigned c = 1; c <= n; c++) begin
+        real cell_end;
+        cell_end = begin_at + real'(c * CELL_BYTES) / 31.25;
+        ends.push_back(cell_end < link_free ? cell_end : link_free);
+      end
+      if (p.slice != flood) g.add(p.slice, p.release_cycle, longint'($ceil(begin_at)), p.bytes);
+      t += 2;
+    end
+    g.final_check();
+    least_at = -1;
+    foreach (committed[k]) begin
+      int unsigned s;
+      s = committed[k];
+      if (g.least_margin.exists(s) && (least_at < 0 || g.least_margin[s] < g.least_margin[least_at]))
+        least_at = s;
+    end
+    return g;
+  endfunction
+
+  // Committed slices at the edge of the conditions of the committed guarantee, and cases outside
+  // them, by the scheduler rules of the model alone with 1 and with 30 cells decided ahead
+  task automatic test_commit_bound();
+    localparam int unsigned DEEP_BYTES = 20'hF_FFFF;
+    localparam longint RUN_CYCLES = 240000;
+    string names[$];
+    int unsigned counts[$];
+    int unsigned shortest[$];
+    int unsigned longest[$];
+    bit deep[$];
+    int unsigned cell_limits[2] = '{1, 30};
+    int unsigned delays[2] = '{1, 34};
+    $display("test_commit_bound");
+    names = '{"two slices of 78 to 1,518 bytes", "eight slices of 1,024 to 1,518 bytes",
+              "two slices of 1,024 to 1,518 bytes beside a deep lowest-rate slice"};
+    counts = '{2, 8, 2};
+    shortest = '{78, 1024, 1024};
+    longest = '{1518, 1518, 1518};
+    deep = '{1'b0, 1'b0, 1'b1};
+    if (NUM_SLICES >= 64) begin
+      names.push_back("64 slices of 1,024 to 1,518 bytes");
+      counts.push_back(64);
+      shortest.push_back(1024);
+      longest.push_back(1518);
+      deep.push_back(1'b0);
+    end
+
+    foreach (names[i]) begin
+      gk_commit_condition cond;
+      gk_cfg_snapshot cfg;
+      int unsigned committed[$];
+      int unsigned len_min[int];
+      int unsigned len_max[int];
+      int unsigned rate;
+      int flood;
+      string flood_text;
+      int unsigned worst_short;
+      longint least_bytes;
+      real least_need;
+
+      // Rates at the edge for 30 cells decided ahead, the limit the conditions are stated for
+      model = new();
+      cfg = model.history[0];
+      cond = new();
+      cond.decided_cells = 30;
+      if (deep[i]) cond.add(COMMIT_RATE_MIN, MAX_PKT_BYTES, MAX_PKT_BYTES);
+      for (int k = 0; k < counts[i]; k++) cond.add(0, shortest[i], longest[i]);
+      rate = cond.edge_rate(deep[i] ? 1 : 0);
+      for (int k = 0; k < counts[i]; k++) begin
+        committed.push_back(k);
+        len_min[k] = shortest[i];
+        len_max[k] = longest[i];
+        cfg.slice[k].commit.rate = RATE_W'(rate);
+        cfg.slice[k].commit.depth = '0;
+        cfg.commit_inv[k] = commit_inv_for(rate);
+        cfg.inv_weight[k] = inv_for_weight(1);
+      end
+      if (deep[i]) begin
+        int unsigned low;
+        low = counts[i];
+        committed.push_back(low);
+        len_min[low] = MAX_PKT_BYTES;
+        len_max[low] = MAX_PKT_BYTES;
+        cfg.slice[low].commit.rate = RATE_W'(COMMIT_RATE_MIN);
+        cfg.slice[low].commit.depth = DEPTH_W'(DEEP_BYTES);
+        cfg.commit_inv[low] = commit_inv_for(COMMIT_RATE_MIN);
+        cfg.inv_weight[low] = inv_for_weight(1);
+      end
+      flood = committed.size() < NUM_SLICES ? int'(committed.size()) : -1;
+      if (flood >= 0) cfg.inv_weight[flood] = inv_for_weight(4095);
+      flood_text = "";
+      if (flood >= 0) flood_text = ", excess flood of 78 to 9,216 bytes";
+      $display("  %s at COMMIT_RATE %0d (%0.3f bytes per cycle)%s: %s", names[i], rate,
+               real'(rate) / 32768.0, flood_text, cond.summary());
+      check(cond.holds(), $sformatf("%s: settings inside the conditions", names[i]));
+
+      foreach (cell_limits[c]) begin
+        longint idle_most;
+        worst_short = 0;
+        least_bytes = -1;
+        least_need = 0.0;
+        idle_most = 0;
+        for (int unsigned seed = 1; seed <= 8; seed++) begin
+          gk_guarantee_checker g;
+          longint least_at;
+          longint idle;
+          g = commit_alone(cfg, committed, len_min, len_max, flood, 0, cell_limits[c], delays[c],
+                           RUN_CYCLES, seed, least_at, idle);
+          if (idle > idle_most) idle_most = idle;
+          if (g.errors > worst_short) worst_short = g.errors;
+          if (least_at >= 0 && (least_bytes < 0 || real'(g.least_bytes[least_at]) - g.least_need[least_at] <
+                                real'(least_bytes) - least_need)) begin
+            least_bytes = g.least_bytes[least_at];
+            least_need = g.least_need[least_at];
+          end
+          // The conditions assume a link that never waits for a decision while packets wait.
+          // With one cell decided ahead each packet waits for the last cell of the one before,
+          // so the windows of such a run are printed and not checked.
+          if (idle == 0)
+            check(g.windows > 0 && g.errors == 0,
+                  $sformatf("%s, %0d cells ahead, seed %0d: %0d of %0d windows short, least %0d against %0.0f",
+                            names[i], cell_limits[c], seed, g.errors, g.windows,
+                            least_at >= 0 ? g.least_bytes[least_at] : 0,
+                            least_at >= 0 ? g.least_need[least_at] : 0.0));
+          else check(cell_limits[c] == 1, $sformatf("%s: link idle %0d cycles with %0d cells ahead",
+                                                    names[i], idle, cell_limits[c]));
+        end
+        $display("    %0d cells ahead, start %0d cycles after the decision, seeds 1 to 8: least window %0d bytes against %0.0f (margin %0.0f), at most %0d short windows in a run, link idle at most %0d cycles in a run while packets waited%s",
+                 cell_limits[c], delays[c], least_bytes, least_need, real'(least_bytes) - least_need,
+                 worst_short, idle_most, idle_most > 0 ? ", so the windows were not checked" : "");
+      end
+    end
+  endtask
+
+  // Cases outside the conditions of the committed guarantee, by the rules of the model alone
+  task automatic test_commit_outside();
+    gk_cfg_snapshot cfg;
+    gk_commit_condition cond;
+    gk_guarantee_checker g;
+    int unsigned committed[$];
+    int unsigned len_min[int];
+    int unsigned len_max[int];
+    int unsigned rate;
+    longint least_at;
+    longint idle;
+    $display("test_commit_outside");
+
+    // One slice of maximum packets owed 100.04 packets a window, beside a flood of 78-byte and
+    // then 9,216-byte packets: the start lag changes by about one flood packet
+    model = new();
+    cfg = model.history[0];
+    rate = int'(100.04 * real'(MAX_PKT_BYTES) / 65536.0 * 32768.0);
+    cfg.slice[0].commit.rate = RATE_W'(rate);
+    cfg.slice[0].commit.depth = '0;
+    cfg.commit_inv[0] = commit_inv_for(rate);
+    cfg.inv_weight[0] = inv_for_weight(1);
+    cfg.inv_weight[1] = inv_for_weight(4095);
+    committed.push_back(0);
+    len_min[0] = MAX_PKT_BYTES;
+    len_max[0] = MAX_PKT_BYTES;
+    cond = new();
+    cond.add(rate, MAX_PKT_BYTES, MAX_PKT_BYTES);
+    for (int unsigned cells = 1; cells <= 30; cells += 29) begin
+      cond.decided_cells = cells;
+      g = commit_alone(cfg, committed, len_min, len_max, 1, 30000, cells, cells == 1 ? 1 : 34,
+                       240000, 1, least_at, idle);
+      $display("  one slice of 9,216 bytes at %0.3f bytes per cycle beside a flood that turns from 78 to 9,216 bytes: %s; least window %0d against %0.0f, %0d of %0d windows short, link idle %0d cycles",
+               real'(rate) / 32768.0, cond.summary(), g.least_bytes[0], g.least_need[0], g.errors,
+               g.windows, idle);
+      check(!cond.holds() && g.errors > 0,
+            $sformatf("own start lag outside condition 2 misses the figure with %0d cells ahead",
+                      cells));
+    end
+
+    // Review case Y4: 0.285 bytes per cycle of 9,216-byte packets beside the rest of the link's
+    // packet-byte rate for 1,518-byte packets
+    model = new();
+    cfg = model.history[0];
+    committed.delete();
+    len_min.delete();
+    len_max.delete();
+    begin
+      int unsigned rate_a;
+      int unsigned rate_b;
+      rate_a = int'(0.285 * 32768.0);
+      rate_b = int'((31.25 * 1518.0 / 1538.0 - 0.285 * 9236.0 / 9216.0) * 32768.0);
+      cfg.slice[0].commit.rate = RATE_W'(rate_a);
+      cfg.slice[1].commit.rate = RATE_W'(rate_b);
+      cfg.commit_inv[0] = commit_inv_for(rate_a);
+      cfg.commit_inv[1] = commit_inv_for(rate_b);
+      for (int s = 0; s < 2; s++) begin
+        cfg.slice[s].commit.depth = '0;
+        cfg.inv_weight[s] = inv_for_weight(1);
+        committed.push_back(s);
+      end
+      len_min[0] = MAX_PKT_BYTES;
+      len_max[0] = MAX_PKT_BYTES;
+      len_min[1] = 1518;
+      len_max[1] = 1518;
+      cfg.inv_weight[2] = inv_for_weight(4095);
+      cond = new();
+      cond.add(rate_a, MAX_PKT_BYTES, MAX_PKT_BYTES);
+      cond.add(rate_b, 1518, 1518);
+      for (int unsigned cells = 1; cells <= 30; cells += 29) begin
+        cond.decided_cells = cells;
+        g = commit_alone(cfg, committed, len_min, len_max, 2, 0, cells, cells == 1 ? 1 : 34,
+                         240000, 1, least_at, idle);
+        $display("  Y4 with %0d cells ahead: %s; slice 0 least %0d against %0.0f, slice 1 least %0d against %0.0f, %0d of %0d windows short, link idle %0d cycles",
+                 cells, cond.summary(), g.least_bytes[0], g.least_need[0], g.least_bytes[1],
+                 g.least_need[1], g.errors, g.windows, idle);
+        check(!cond.holds() && g.windows > 0, "Y4 lies outside the conditions");
+      end
+    end
+  endtask
+
   // Idle slice keeps its reservation while two others fill the shared pool
   task automatic test_reservation();
     int unsigned a;
@@ -1525,6 +1810,8 @@ module tb_model;
     test_counters();
     test_stream();
     test_commit_tier();
+    test_commit_bound();
+    test_commit_outside();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

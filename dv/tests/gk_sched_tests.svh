@@ -181,6 +181,179 @@
     endtask
   endclass
 
+  // Committed slices at the edge of the conditions of the committed guarantee, at the rates that
+  // the conditions give for 30 cells decided ahead, against a flood of excess packets. With deep,
+  // a slice at the lowest rate with a full deep bucket and maximum packets is added. With y4,
+  // review case Y4 is run instead, which lies outside the conditions.
+  class gk_test_guarantee_edge extends gk_test_guarantee_full;
+    int unsigned len_min = 1024;
+    int unsigned len_max = 1518;
+    bit deep;
+    bit y4;
+
+    // Least window of the scheduler rules alone on the same releases under one cell limit
+    function void alone_figure(string text, int unsigned checked[$]);
+      gk_ahead_rule rule;
+      gk_guarantee_checker alone;
+      gk_gps_checker unused;
+      int unsigned over;
+      real margin;
+      int least_slice;
+      rule = gk_ahead_rule::parse(text);
+      alone = new(NUM_SLICES);
+      alone.quiet = 1'b1;
+      for (int unsigned s = 0; s < NUM_SLICES; s++)
+        alone.set_rate(s, sb.model.history[$].slice[s].commit.rate);
+      unused = rules_alone(sb, sb.model.history[$], rule.cells, real'(LINE_QBYTES_PER_CYCLE) / 4.0,
+                           WIRE_OVERHEAD_BYTES, over, alone, 0, null, rule);
+      alone.final_check();
+      least_slice = -1;
+      margin = 0.0;
+      foreach (checked[k])
+        if (alone.least_margin.exists(checked[k]) &&
+            (least_slice < 0 || alone.least_margin[checked[k]] < margin)) begin
+          least_slice = checked[k];
+          margin = alone.least_margin[checked[k]];
+        end
+      if (least_slice < 0) begin
+        figure($sformatf("scheduler rules alone, %s: no window", rule.name()));
+        return;
+      end
+      figure($sformatf("scheduler rules alone, %s: least window %0d bytes on slice %0d against %0.0f (margin %0.0f), %0d of %0d windows short, link idle %0d cycles while a packet waited",
+                       rule.name(), alone.least_bytes[least_slice], least_slice,
+                       alone.least_need[least_slice], margin, alone.errors, alone.windows,
+                       rule.idle_cycles));
+    endfunction
+
+    virtual task body();
+      gk_commit_condition cond;
+      int unsigned rate[int unsigned];
+      int unsigned shortest[int unsigned];
+      int unsigned longest[int unsigned];
+      int unsigned checked[$];
+      int unsigned first;
+      int unsigned low;
+      int unsigned flood[$];
+      real offered;
+      real committed_share;
+      longint unsigned least_all;
+      max_cycles = 700000;
+      expect_all_delivered = 0;
+      env.source.rate = 1.2;
+      start_test();
+
+      // Number the committed slices from 1, or from 0 when they take every slice
+      first = committed + (deep ? 1 : 0) < NUM_SLICES ? 1 : 0;
+      low = first + committed;
+      if (deep) begin
+        set_commit_field(low, COMMIT_RATE_MAX, DEEP_BYTES);
+        regs.commit();
+        env.wait_cycles(FILL_CYCLES);
+        progress($sformatf("slice %0d committed bucket filled to %0d bytes", low, DEEP_BYTES));
+      end
+
+      // Take the rates from the conditions, or those of review case Y4
+      cond = new();
+      if (y4) begin
+        rate[first] = int'(0.285 * 32768.0);
+        rate[first + 1] = int'((31.25 * 1518.0 / 1538.0 - 0.285 * 9236.0 / 9216.0) * 32768.0);
+        shortest[first] = MAX_PKT_BYTES;
+        longest[first] = MAX_PKT_BYTES;
+        shortest[first + 1] = 1518;
+        longest[first + 1] = 1518;
+        cond.add(rate[first], MAX_PKT_BYTES, MAX_PKT_BYTES);
+        cond.add(rate[first + 1], 1518, 1518);
+      end else begin
+        if (deep) cond.add(COMMIT_RATE_MIN, MAX_PKT_BYTES, MAX_PKT_BYTES);
+        for (int unsigned k = 0; k < committed; k++) cond.add(0, len_min, len_max);
+        void'(cond.edge_rate(deep ? 1 : 0));
+        for (int unsigned k = 0; k < committed; k++) begin
+          rate[first + k] = cond.rate[deep ? k + 1 : k];
+          shortest[first + k] = len_min;
+          longest[first + k] = len_max;
+        end
+      end
+      progress($sformatf("committed settings: %s", cond.summary()));
+      figure($sformatf("settings %s the conditions of the committed guarantee", cond.holds() ?
+                       "inside" : "outside"));
+
+      // Commit each slice with depth 0 and its own reservation, and the flood at alpha 8
+      foreach (rate[s]) begin
+        set_commit_field(s, rate[s], 0);
+        regs.slice_write(s, S_RESERVED_CELLS, NUM_CELLS / (2 * committed));
+        checked.push_back(s);
+      end
+      if (deep) begin
+        set_commit_field(low, COMMIT_RATE_MIN, DEEP_BYTES);
+        regs.slice_write(low, S_RESERVED_CELLS, NUM_CELLS / 8);
+        checked.push_back(low);
+      end
+      for (int unsigned s = low + (deep ? 1 : 0); s < NUM_SLICES && flood.size() < 16; s++) begin
+        regs.slice_write(s, S_ALPHA_SHIFT, 3);
+        flood.push_back(s);
+      end
+      regs.commit();
+      foreach (rate[s])
+        progress($sformatf("slice %0d committed %0.4f bytes per cycle (%0.3f Gb/s), %0d to %0d bytes",
+                           s, real'(rate[s]) / 32768.0, real'(rate[s]) / 32768.0 * 3.2,
+                           shortest[s], longest[s]));
+
+      // Offer each committed slice 1.3 times its rate and give the rest to the flood
+      env.source.rate = flood.size() > 0 ? 1.8 : 1.35;
+      offered = 31.25 * env.source.rate;
+      committed_share = 0.0;
+      mix.clear();
+      foreach (rate[s]) begin
+        real average;
+        real share;
+        average = real'(shortest[s] + longest[s]) / 2.0;
+        share = 1.3 * real'(rate[s]) / 32768.0 * (average + 20.0) / average / offered;
+        mix.add(s, share, shortest[s], longest[s], 4);
+        committed_share += share;
+      end
+      if (deep) begin
+        mix.add(low, 0.05, MAX_PKT_BYTES, MAX_PKT_BYTES, 2);
+        committed_share += 0.05;
+      end
+      foreach (flood[i])
+        mix.add(flood[i], (1.0 - committed_share) / real'(flood.size()), 78, MAX_PKT_BYTES, 2);
+      feed_until(env.vif.cycle + 240000);
+      quiet_drain();
+
+      // Least window of each committed slice on the design
+      sb.guarantee.final_check();
+      least_all = '1;
+      foreach (checked[k]) begin
+        int unsigned s;
+        s = checked[k];
+        if (!sb.guarantee.least_margin.exists(s)) begin
+          gk_log::error($sformatf("slice %0d: no 65,536-cycle window inside its backlog", s));
+          continue;
+        end
+        if (sb.guarantee.least_bytes[s] < least_all && !(deep && s == low))
+          least_all = sb.guarantee.least_bytes[s];
+        if (k < 8 || sb.guarantee.short_windows.exists(s))
+          figure($sformatf("slice %0d: least bytes in a 65,536-cycle window = %0d at cycle %0d, committed less one packet = %0.0f",
+                           s, sb.guarantee.least_bytes[s], sb.guarantee.least_cycle[s],
+                           sb.guarantee.least_need[s]));
+      end
+      figure($sformatf("%0d committed slices: least bytes of the split slices in a window = %0d, %0d windows, %0d short (target 0), %0d skipped across a change",
+                       checked.size(), least_all, sb.guarantee.windows, sb.guarantee.errors,
+                       sb.guarantee.skipped));
+      if (deep)
+        figure($sformatf("slice %0d at the lowest rate: %0d bytes sent in all", low,
+                         sb.model.counter(CNT_TX_BYTES, low, 0).at(env.vif.cycle)));
+      if (sb.guarantee.windows == 0) gk_log::error("no guarantee window was checked");
+
+      // Serve the same releases by the scheduler rules of the model alone
+      alone_figure("1C/1", checked);
+      alone_figure("30C/34", checked);
+
+      // The scoreboard counts the short windows again at the end
+      sb.guarantee.errors = 0;
+    endtask
+  endclass
+
   // Excess share against fluid GPS while slices join and leave the excess set. The scoreboard
   // checks every excess first beat against the bound of 18,432 bytes, and each phase prints its
   // own worst lag.
@@ -641,6 +814,34 @@
         t.committed = 2;
         t.low_slice = 1;
         t.link_gbps = 100.0 * 1518.0 / real'(1518 + WIRE_OVERHEAD_BYTES);
+        return t;
+      end
+      "guarantee_edge_2": begin
+        gk_test_guarantee_edge t = new();
+        t.committed = 2;
+        t.len_min = 78;
+        return t;
+      end
+      "guarantee_edge_8": begin
+        gk_test_guarantee_edge t = new();
+        t.committed = 8;
+        return t;
+      end
+      "guarantee_edge_64": begin
+        gk_test_guarantee_edge t = new();
+        t.committed = NUM_SLICES;
+        return t;
+      end
+      "guarantee_edge_deep": begin
+        gk_test_guarantee_edge t = new();
+        t.committed = 2;
+        t.deep = 1;
+        return t;
+      end
+      "guarantee_y4": begin
+        gk_test_guarantee_edge t = new();
+        t.committed = 2;
+        t.y4 = 1;
         return t;
       end
       "weight_join": begin gk_test_weight_join t = new(); return t; end

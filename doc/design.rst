@@ -702,9 +702,17 @@ limit or the egress latency.
      - 34 cycles
 
 The derivation assumes that the MAC returns credits at the line rate, so the link never waits for
-credit while a decided packet waits, and that the peak bucket of slice i never holds it back. It
+credit while a decided packet waits, and that neither the peak bucket nor a class cap of slice i
+holds it back. It
 uses the committed rules of the interface specification: the key is D, and a win sets
 D = min(max(D, now − LAG), now) + cost.
+
+It also takes slice i to hold a head packet in the scheduler from the first release of a
+backlogged period until its last packet is decided. The specification lets a period go on while
+earlier packets of the slice still wait to start, so a packet released after the scheduler has
+decided every earlier one but before the last of them starts continues the period. The slice was
+then out of the tier for a few cycles, and a lagging D was set to now, so such a window can lose
+up to R_i × J_i more. No test offers that pattern.
 
 Entitled time and start lag
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -995,8 +995,8 @@ packets meets it only at rates up to 9,216 / 65,536 bytes per cycle (45 Mb/s), a
      - 9,216
      - ``make tb-guarantee_edge_deep``
    * - 2 at 15.42 bytes per cycle, 1,518 to 9,216 bytes
-     - 31.246
-     - 27,322
+     - 31.250
+     - 27,324
      - ``make tb-guarantee_fit_2``
    * - 0.285 bytes per cycle of 9,216 bytes beside 30.56 of 1,518 bytes (review case Y4)
      - 31.246
@@ -1060,10 +1060,11 @@ The switch changes the slice state as follows:
   V is V in cycle w, which is the V that eligibility reads for the decision that starts in cycle
   w + 1. The rule applies with or without a head packet and in every tier. A slice set to V in
   cycle w already lies within the bound.
-* Every slice, the winner included, takes F = S + weight cost and the key D + committed cost of
-  its head packet from the new costs, exactly as after a decision. A slice whose S was held by the
-  rule above forms F from the held S in the same cycle w. D and V are not changed by the switch
-  itself, and neither is the S of a slice whose INV_WEIGHT stays the same.
+* Every slice, the winner included, takes F = S + weight cost of its head packet from the new
+  costs, exactly as after a decision. A slice whose S was held by the rule above forms F from the
+  held S in the same cycle w. D, and so the committed key, and V are not changed by the switch
+  itself, and neither is the S of a slice whose INV_WEIGHT stays the same. The new
+  COMMIT_INV_RATE applies to the committed cost that the next committed win adds to D.
 * The W_x of the decision that starts in cycle w + 1 and of every later decision sums the new
   effective weights. V updates of decisions that started before the switch use the W_x of their
   own first cycle, under the old set.

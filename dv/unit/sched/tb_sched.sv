@@ -2053,29 +2053,48 @@ module tb_sched;
     finish_test(ok, committed == N);
   endtask
 
-  // Two committed slices whose rates fill the link for 1,518-byte packets
+  // Condition 2 of the committed guarantee for two slices of up to 1,518 bytes on this bench's
+  // link, which carries packet bytes only and takes decisions while less than two maximum
+  // packets wait, so that up to three maximum packets can be decided ahead of a new decision
+  function automatic bit commit_fit_room(int unsigned rate_bits, real link);
+    real r, lag;
+    r = real'(rate_bits) / (8.0 * 4096.0);
+    lag = 3.0 * real'(MAX_PKT_BYTES) / link + 16.0 + 2.0 * 1518.0 / link;
+    return 1518.0 + r * lag + r * 32768.0 / real'(commit_inv_for(rate_bits)) <=
+           real'(MAX_PKT_BYTES);
+  endfunction
+
+  // Two committed slices at the edge of the committed guarantee on a link that carries the
+  // line's packet bytes for 1,518-byte packets
   task automatic test_commit_fit();
     bit ok;
     real rate;
+    int unsigned rate_bits;
     longint measure_start;
     start_test("commit_fit_2");
     idle_start = 0;
     set_defaults();
     use_link();
 
-    // Take 15.42 bytes per cycle, where COMMIT_INV_RATE is 2,125.04 rounded to 2,125
-    rate = real'(int'(15.42 * 8.0 * 4096.0)) / (8.0 * 4096.0);
-    link_bytes_per_cycle = 2.0 * rate;
+    // Take the largest rate that condition 2 allows, on a link of 30.84 bytes per cycle
+    link_bytes_per_cycle = 2.0 * real'(int'(15.42 * 8.0 * 4096.0)) / (8.0 * 4096.0);
+    rate_bits = rate_field(link_bytes_per_cycle / 2.0);
+    while (!commit_fit_room(rate_bits, link_bytes_per_cycle)) rate_bits -= 8;
+    rate = real'(rate_bits) / (8.0 * 4096.0);
+    $display("[%0d] two slices committed %0.4f bytes per cycle of 78 to 1,518 bytes on a link of %0.2f",
+             cycle, rate, link_bytes_per_cycle);
     for (int s = 0; s < N; s++) begin
       if (s < 2) begin
-        slice_cfg[s].commit.rate = RATE_W'(int'(rate * 8.0 * 4096.0));
+        slice_cfg[s].commit.rate = RATE_W'(rate_bits);
         slice_cfg[s].commit.depth = '0;
-        slice_cfg[s].commit_inv_rate = commit_inv_for(rate_field(rate));
+        slice_cfg[s].commit_inv_rate = commit_inv_for(rate_bits);
         slice_cfg[s].inv_weight = inv_for_weight(1);
-        len_min[s] = 1518;
-        len_max[s] = MAX_PKT_BYTES;
+        len_min[s] = 78;
+        len_max[s] = 1518;
         backlog_target[s][2 + s % 6] = 8;
       end else begin
+        // Give the excess to the other slices, so that the committed slices live on their rate
+        slice_cfg[s].inv_weight = inv_for_weight(4095);
         len_min[s] = 256;
         len_max[s] = MAX_PKT_BYTES;
         backlog_target[s][2] = 4;

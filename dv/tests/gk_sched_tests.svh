@@ -274,22 +274,26 @@
         end
       end
       progress($sformatf("committed settings: %s", cond.summary()));
-      figure($sformatf("settings %s the conditions of the committed guarantee", cond.holds() ?
-                       "inside" : "outside"));
+      if (cond.holds()) figure("settings inside the conditions of the committed guarantee");
+      else figure("settings outside the conditions of the committed guarantee");
 
-      // Commit each slice with depth 0 and its own reservation, and the flood at alpha 8
+      // Commit each slice with depth 0, its own reservation and weight 1, so that it takes almost
+      // none of the excess while the flood, at weight 4,095 and alpha 8, takes the rest of the link
       foreach (rate[s]) begin
         set_commit_field(s, rate[s], 0);
         regs.slice_write(s, S_RESERVED_CELLS, NUM_CELLS / (2 * committed));
+        regs.slice_write(s, S_INV_WEIGHT, inv_weight(1));
         checked.push_back(s);
       end
       if (deep) begin
         set_commit_field(low, COMMIT_RATE_MIN, DEEP_BYTES);
         regs.slice_write(low, S_RESERVED_CELLS, NUM_CELLS / 8);
+        regs.slice_write(low, S_INV_WEIGHT, inv_weight(1));
         checked.push_back(low);
       end
       for (int unsigned s = low + (deep ? 1 : 0); s < NUM_SLICES && flood.size() < 16; s++) begin
         regs.slice_write(s, S_ALPHA_SHIFT, 3);
+        regs.slice_write(s, S_INV_WEIGHT, inv_weight(4095));
         flood.push_back(s);
       end
       regs.commit();
@@ -298,7 +302,8 @@
                            s, real'(rate[s]) / 32768.0, real'(rate[s]) / 32768.0 * 3.2,
                            shortest[s], longest[s]));
 
-      // Offer each committed slice 1.3 times its rate and give the rest to the flood
+      // Offer each committed slice 1.3 times its rate and give the rest to the flood. The slow
+      // slice of review case Y4 is offered 5 times its rate, so that it stays backlogged.
       env.source.rate = flood.size() > 0 ? 1.8 : 1.35;
       offered = 31.25 * env.source.rate;
       committed_share = 0.0;
@@ -307,7 +312,8 @@
         real average;
         real share;
         average = real'(shortest[s] + longest[s]) / 2.0;
-        share = 1.3 * real'(rate[s]) / 32768.0 * (average + 20.0) / average / offered;
+        share = (y4 && s == first ? 5.0 : 1.3) * real'(rate[s]) / 32768.0 * (average + 20.0) /
+                average / offered;
         mix.add(s, share, shortest[s], longest[s], 4);
         committed_share += share;
       end

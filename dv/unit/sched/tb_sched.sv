@@ -2129,17 +2129,10 @@ module tb_sched;
     end
     drain();
 
-    // At seed 1 slice 0 starts 1,000,205, 1,001,608 and 999,824 bytes in its least window at the
-    // small, mid and default builds, and slice 1 1,001,043, 1,000,392 and 999,912, against
-    // 1,001,350. The link is busy throughout, every decision is the one that the bench's model of
-    // the Selection rules picks, and every bucket level matches the bench's bucket model. In the
-    // least window of either slice the other slices start nothing and the other committed slice
-    // starts 1,011,915 to 1,015,930 bytes, above its rate, so the two committed slices split the
-    // link by key and the one behind falls short. Committed slices are ordered by key without
-    // preemption (review case V3), so the shortfall follows from the Selection rules, and the case
-    // is a known issue of the rules at every build. The bench takes the cycle in which each
-    // decision starts from the design and does not check the 72-cell limit on its own.
-    finish_test(ok, 1'b1);
+    // At seed 1 the least windows at the small and mid builds are 491,918 and 491,589 bytes for
+    // slice 0 and 491,617 and 492,171 for slice 1, against 486,102, with the link busy
+    // throughout.
+    finish_test(ok);
   endtask
 
   // Two slices committed at the link's packet-byte rate beside a slice at the lowest committed

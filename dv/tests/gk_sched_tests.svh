@@ -245,6 +245,8 @@
       // Number the committed slices from 1, or from 0 when they take every slice
       first = committed + (deep ? 1 : 0) < NUM_SLICES ? 1 : 0;
       low = first + committed;
+      // The deep slice is owed 256 bytes a window, less than one packet, and drains its bucket
+      // between short backlogs, so only the scoreboard checks its windows
       if (deep) begin
         set_commit_field(low, COMMIT_RATE_MAX, DEEP_BYTES);
         regs.commit();
@@ -289,7 +291,6 @@
         set_commit_field(low, COMMIT_RATE_MIN, DEEP_BYTES);
         regs.slice_write(low, S_RESERVED_CELLS, NUM_CELLS / 8);
         regs.slice_write(low, S_INV_WEIGHT, inv_weight(1));
-        checked.push_back(low);
       end
       for (int unsigned s = low + (deep ? 1 : 0); s < NUM_SLICES && flood.size() < 16; s++) begin
         regs.slice_write(s, S_ALPHA_SHIFT, 3);

@@ -273,8 +273,11 @@ earlier run of this kind peaked at 1.5 GB. No logic is optimized across a module
 conservative. gk_sched with gk_shaper is synthesized with its hierarchy kept as well, with the
 grouping described in Timing not closed for every unit, and is the only unit that misses.
 
-The gk_bufmgr and gk_qmgr rows were measured on commit 7b7b065, one at a time with
-``SYN_CORES=2``, and every other row on commit 3280c16. Every run buffered the input ports and
+The gk_admit and gk_ingress rows were measured on commit 0c93a4e, one at a time with
+``SYN_CORES=2``, with the platform's list of barred cells in the timing step. The gk_bufmgr and
+gk_qmgr rows were measured on commit 7b7b065 and the gk_egress, gk_csr and gk_reorder rows on
+commit 3280c16, before the timing step applied that list (see Unit synthesis figures timed without
+the barred cells). Every run buffered the input ports and
 passed the slew and capacitance check with no net over a limit, and no path has negative slack.
 The gk_sched row was built on commit 6e88411 and timed with ``make synth-timing`` on commit f4ea369,
 and it fails by 573.4 ps on paths from ``commit_i``.
@@ -296,14 +299,14 @@ configuration fields that gk_csr and gk_sched read.
      - Register to register
    * - gk_admit
      - ``make synth UNIT=gk_admit BUILD=default``
-     - 68,846
+     - 68,849
      - 4,586
-     - 12,597
-     - 2,178
+     - 13,568
+     - 2,179
      - 128 fakeregfile_128x64
      - 0
-     - +629.1 ps
-     - +906.5 ps
+     - +681.1 ps
+     - +920.2 ps
    * - gk_bufmgr
      - ``make synth UNIT=gk_bufmgr BUILD=default``
      - 52,436
@@ -356,14 +359,14 @@ configuration fields that gk_csr and gk_sched read.
      - +465.2 ps
    * - gk_ingress
      - ``make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1``
-     - 42,439
+     - 42,444
      - 7,929
-     - 6,249
-     - 674
+     - 6,407
+     - 673
      - 24 fakeregfile_32x46
      - 0
-     - +567.9 ps
-     - +859.2 ps
+     - +596.0 ps
+     - +1,004.9 ps
    * - gk_sched with gk_shaper
      - ``make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1``
      - 2,218,571
@@ -376,8 +379,8 @@ configuration fields that gk_csr and gk_sched read.
      - +110.5 ps
 
 Cells include the RAM macros. The worst path of each run, its run time and its peak memory are
-given below. The run time and memory of the gk_bufmgr and gk_qmgr runs, and the memory of the
-gk_ingress and gk_reorder runs, were not recorded.
+given below. The run time and memory of the gk_bufmgr and gk_qmgr runs and the memory of the
+gk_reorder run were not recorded, and for gk_ingress only the memory of Yosys was.
 
 .. list-table::
    :header-rows: 1
@@ -389,9 +392,9 @@ gk_ingress and gk_reorder runs, were not recorded.
      - Peak memory
    * - gk_admit
      - ``commit_i`` to ``cap_req_ready_o``
-     - 9
-     - 620 s
-     - 0.78 GB
+     - 7
+     - 768 s
+     - 0.77 GB
    * - gk_bufmgr
      - ``ing_splice_valid_i`` to ``ro_splice_ready_o``
      - 7
@@ -419,10 +422,10 @@ gk_ingress and gk_reorder runs, were not recorded.
      - 956 s
      - not recorded
    * - gk_ingress
-     - ``s_axis_tvalid_i`` to ``open_o``
-     - 10
-     - 226 s
-     - not recorded
+     - ``init_done_i`` to ``open_o``
+     - 9
+     - 182 s
+     - 0.48 GB (Yosys)
    * - gk_sched with gk_shaper
      - ``commit_i`` to a head FIFO slot register (``u_head/next_part_q``)
      - 62

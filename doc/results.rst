@@ -592,7 +592,7 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - none
      - Not finished. Global routing passed with a worst setup slack of +272.9 ps after 357 hold buffers. Detailed routing ended its first pass with 9,508 violations and was at 90% of its second pass with 221 when it was stopped for this release
      - ``make pnr UNIT=gk_csr PNR_STEP=grt`` and then ``make pnr UNIT=gk_csr SYN_CORES=3`` on commit b7c81af
-   * - gk_reorder with gk_rtimer
+   * - gk_reorder
      - none
      - none
      - none
@@ -603,8 +603,8 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - none
      - none
      - none
-     - Not laid out in this release
-     - none
+     - Not laid out. With gk_rtimer it synthesizes to 135,782 cells at the small build, and gk_reorder holds 14,596 of their 15,495 flip-flop bits, so it stays far above the about 60,000 cells that the flow routes in this machine's memory
+     - ``make pnr-synth UNIT=gk_reorder`` on commit 0c93a4e
    * - gk_sched with gk_shaper
      - none
      - none
@@ -622,6 +622,22 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
 gk_ingress passes with the same configuration, on commit cb9b7d0, whose configuration differs from
 the committed one only for gk_bufmgr. Its detailed routing went from 10,780 violations after the
 first pass to 0 after the fifth.
+
+gk_reorder with gk_rtimer synthesizes at the small build to 135,782 cells, among them 14,740
+flip-flops and 36 macros (16 fakeregfile_32x46 and 20 fakeregfile_64x64), on 22,558 µm²
+(``make pnr-synth UNIT=gk_reorder`` on commit 0c93a4e, 4.4 minutes of Yosys at a peak of 2.0 GB).
+That is more than twice the about 60,000 cells that take 18 GB to route here, so the two units are
+laid out apart. Taking gk_rtimer out does not bring gk_reorder below the limit. A coarse Yosys count
+of the same sources (``proc`` and ``stat`` on the kept hierarchy, run by hand, not a make target)
+puts 14,596 of the 15,495 flip-flop bits in gk_reorder with its release queue and 876 in gk_rtimer.
+Most flip-flops of gk_reorder are pipeline copies of one 64-slot context row and its scan sums,
+which every stage reads in parallel, so they cannot move to a macro. The context rows, the release
+queue and the timer wheel links are macros already. Most cells are the per-slot window arithmetic
+of the decision stage, where the coarse count has 768 16-bit less-than comparisons and 327 16-bit
+adders for the five advance options over 64 slots. The window is 64 slots at every build, so this
+logic does not shrink at the small build. gk_reorder has no layout on this machine until that
+logic is made smaller in its RTL, for example by deciding the window in two halves over the two
+cycles of each slot.
 
 gk_bufmgr has no floorplan that passes. Its 32 fakeram7_256x256 and 8 fakeregfile_128x64 macros
 take most of its area. At 75% utilization with the 2 µm halo the power grid could not fill the

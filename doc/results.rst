@@ -273,10 +273,10 @@ earlier run of this kind peaked at 1.5 GB. No logic is optimized across a module
 conservative. gk_sched with gk_shaper is synthesized with its hierarchy kept as well, with the
 grouping described in Timing not closed for every unit, and is the only unit that misses.
 
-The gk_admit and gk_ingress rows were measured on commit 0c93a4e, one at a time with
+The gk_admit, gk_ingress and gk_csr rows were measured on commit 0c93a4e, one at a time with
 ``SYN_CORES=2``, with the platform's list of barred cells in the timing step. The gk_bufmgr and
-gk_qmgr rows were measured on commit 7b7b065 and the gk_egress, gk_csr and gk_reorder rows on
-commit 3280c16, before the timing step applied that list (see Unit synthesis figures timed without
+gk_qmgr rows were measured on commit 7b7b065 and the gk_egress and gk_reorder rows on commit
+3280c16, before the timing step applied that list (see Unit synthesis figures timed without
 the barred cells). Every run buffered the input ports and
 passed the slew and capacitance check with no net over a limit, and no path has negative slack.
 The gk_sched row was built on commit 6e88411 and timed with ``make synth-timing`` on commit f4ea369,
@@ -339,14 +339,14 @@ configuration fields that gk_csr and gk_sched read.
      - +1,633.1 ps
    * - gk_csr
      - ``make synth UNIT=gk_csr BUILD=default``
-     - 190,134
+     - 190,188
      - 48,218
-     - 17,651
+     - 19,386
      - 155
      - 8 fakeram7_256x32, 8 fakeregfile_128x64, 2 fakeregfile_64x64
      - 0
-     - +369.7 ps
-     - +1,360.9 ps
+     - +399.8 ps
+     - +1,338.5 ps
    * - gk_reorder with gk_rtimer
      - ``make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1``
      - 200,145
@@ -412,9 +412,9 @@ gk_reorder run were not recorded, and for gk_ingress only the memory of Yosys wa
      - 0.47 GB
    * - gk_csr
      - ``psel_i`` to ``pslverr_o``
-     - 16
-     - 835 s
-     - 1.62 GB
+     - 17
+     - 972 s
+     - 1.60 GB
    * - gk_reorder with gk_rtimer
      - ``rd_row_q`` (a context row read register) to ``scan_sums_q`` (the scan stage's held-cell
        sums)

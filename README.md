@@ -164,7 +164,7 @@ The full account of each row is in [doc/results.rst](doc/results.rst).
 | Open findings of the scheduler revision | Review findings W2 and W5 are not fixed, and W4 is fixed by holding S at a weight switch. W2 lies behind the `tb-weight_join` miss (21,867 bytes against 18,432) and the small-build `tb-uc3_share` miss. `tb-weight_raise` (W4) passes at the small build on the hold and fails at the default build, where slice 0 leads fluid GPS by 26,380 bytes from a join before the switch, about 4,500 bytes more than the model alone, and the hold keeps that lead. `tb-weight_random16` (W5, mid and default builds) leads by up to 27,097 bytes and falls up to 32,581 bytes behind. See Results, section Open findings of the scheduler revision. | `make tb-weight_join`, `make tb-weight_raise`, `make tb-weight_random16 BUILD=mid` |
 | Scheduler unit cases listed as known issues | The scheduler unit testbench lists commit_fit_2 at every build (see the row above) and modular_wrap at the small build, where a slice leads the bench's fluid reference by more than two maximum packets because of review finding W2. modular_wrap leads by 27,639 bytes at the small build against 18,432, and commit_fit_2 starts at least 999,824 bytes against 1,001,350 at the default build. See Results, section Scheduler unit cases listed as known issues. | `make unit-sched BUILD=<build>` |
 | Scheduler flip-flops above the target | 102,976 flip-flops at the default build against a target of about 85,000 (101,549 flip-flop cells after synthesis). See Results, section Scheduler flip-flops above the target. | none, counted by hand with Yosys |
-| Unit synthesis figures timed without the barred cells | Before commit f4ea369 the timing step did not apply the platform's list of barred cells, so its port buffers and net repair could use fractional cells that the layout bars. Only the gk_sched figure was timed with the list. The other seven units' figures were not rerun. See Results, section Unit synthesis figures timed without the barred cells. | `make synth UNIT=<unit> BUILD=default` |
+| Unit synthesis figures timed without the barred cells | Before commit f4ea369 the timing step did not apply the platform's list of barred cells, so its port buffers and net repair could use fractional cells that the layout bars. gk_sched, gk_admit, gk_ingress and gk_csr were timed with the list. The gk_bufmgr, gk_qmgr, gk_egress and gk_reorder figures were not rerun. See Results, section Unit synthesis figures timed without the barred cells. | `make synth UNIT=<unit> BUILD=default` |
 | Formal proofs are bounded | Only the release queue is proved for every depth. Cell conservation holds to 23 steps, release order to 18, classification to 8 and the cell count to 17, and `make -j2 formal` took 1,215 s, above the 15-minute aim. See Results, section Formal proofs are bounded. | `make formal`, `make formal-long` |
 | Counter wraps reached from a preloaded count | Drop counter high words and the CREDIT_OVERFLOWS wrap at 2^32 are reached only from a preloaded count. See Results, section Counter wraps reached from a preloaded count. | `make unit-csr` |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released. See Results, section Held-cell cap per context. | none |

@@ -1158,7 +1158,7 @@ of the second, on commit 0c93a4e, took over an hour in its pin access step while
 machine ran at a load of 27 to 52 on 8 cores, and had not routed when this release was made.
 gk_egress, 48,833 cells at the small build, was not laid out in this release. gk_reorder is far
 above the size that the flow routes in this machine's memory even without gk_rtimer (see Layout),
-and gk_rtimer has not been laid out on its own. gk_sched with gk_shaper have not been laid out.
+and gk_rtimer has not been laid out on its own.
 gk_sched with gk_shaper is about 1.3
 million gates at the small build, far beyond what the flow places and routes in this machine's
 memory, and it misses 400 MHz before placement (see Timing not closed for every unit). This is past

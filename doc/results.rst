@@ -1150,19 +1150,18 @@ figure, and it stays listed with −573.4 ps.
 Layouts not finished for every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-gk_admit, gk_qmgr and gk_ingress pass ``make pnr`` at the small build (see Layout). gk_bufmgr
-failed in four floorplans, the last two in clock tree synthesis, where detailed placement could not
-place the hold buffers at its macro pins. gk_csr passed global routing with +272.9 ps in two runs.
-Detailed routing of the first was stopped at 90% of its second pass with 221 violations, and that
-of the second, on commit 0c93a4e, took over an hour in its pin access step while the shared
-machine ran at a load of 27 to 52 on 8 cores, and had not routed when this release was made.
-gk_egress, 48,833 cells at the small build, was not laid out in this release. gk_reorder is far
-above the size that the flow routes in this machine's memory even without gk_rtimer (see Layout),
-and gk_rtimer has not been laid out on its own.
-gk_sched with gk_shaper is about 1.3
-million gates at the small build, far beyond what the flow places and routes in this machine's
-memory, and it misses 400 MHz before placement (see Timing not closed for every unit). This is past
-the second attempt at a layout of every unit, and it stays listed.
+gk_admit, gk_qmgr and gk_ingress pass ``make pnr`` at the small build (see Layout). gk_bufmgr failed
+in four floorplans, the last two in clock tree synthesis, where detailed placement could not place
+the hold buffers at its macro pins. gk_csr passed global routing with +272.9 ps in two runs.
+Detailed routing of the first was stopped at 90% of its second pass with 221 violations, and that of
+the second, on commit 0c93a4e, took over an hour in its pin access step while the shared machine ran
+at a load of 27 to 52 on 8 cores, and had not routed when this release was made. gk_egress, 48,833
+cells at the small build, was not laid out in this release. gk_reorder is far above the size that
+the flow routes in this machine's memory even without gk_rtimer (see Layout), and gk_rtimer has not
+been laid out on its own. gk_sched with gk_shaper is about 1.3 million gates at the small build, far
+beyond what the flow places and routes in this machine's memory, and it misses 400 MHz before
+placement (see Timing not closed for every unit). gk_bufmgr and gk_csr are past their second
+attempt, and every unit in this section stays listed.
 
 Flat gate-level copy not proved equivalent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -590,7 +590,7 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - none
      - none
      - none
-     - Not finished. Global routing passed with a worst setup slack of +272.9 ps after 357 hold buffers. In the first run detailed routing ended its first pass with 9,508 violations and was at 90% of its second pass with 221 when it was stopped. The second run repeated global routing with the same figures and had not left the pin access step of detailed routing when this release was made
+     - Not finished. Global routing passed with a worst setup slack of +272.9 ps after 357 hold buffers. In the first run detailed routing ended its first pass with 9,508 violations and was at 90% of its second pass with 221 when it was stopped. The second run repeated global routing with the same figures, spent about an hour in the pin access step of detailed routing, and was killed by the kernel for want of memory at the start of the first routing pass
      - ``make pnr UNIT=gk_csr PNR_STEP=grt`` and then ``make pnr UNIT=gk_csr SYN_CORES=3`` on commit b7c81af, and ``make pnr UNIT=gk_csr SYN_CORES=4`` on commit 0c93a4e
    * - gk_reorder
      - none
@@ -1153,9 +1153,10 @@ Layouts not finished for every unit
 gk_admit, gk_qmgr and gk_ingress pass ``make pnr`` at the small build (see Layout). gk_bufmgr failed
 in four floorplans, the last two in clock tree synthesis, where detailed placement could not place
 the hold buffers at its macro pins. gk_csr passed global routing with +272.9 ps in two runs.
-Detailed routing of the first was stopped at 90% of its second pass with 221 violations, and that of
-the second, on commit 0c93a4e, took over an hour in its pin access step while the shared machine ran
-at a load of 27 to 52 on 8 cores, and had not routed when this release was made. gk_egress, 48,833
+Detailed routing of the first was stopped at 90% of its second pass with 221 violations. That of
+the second, on commit 0c93a4e, spent about an hour in its pin access step while the shared machine
+ran at a load of 27 to 52 on 8 cores, and at the start of its first routing pass the kernel killed
+it for want of memory, with the router at 3.8 GB and the rest taken by other work. gk_egress, 48,833
 cells at the small build, was not laid out in this release. gk_reorder is far above the size that
 the flow routes in this machine's memory even without gk_rtimer (see Layout), and gk_rtimer has not
 been laid out on its own. gk_sched with gk_shaper is about 1.3 million gates at the small build, far

@@ -616,8 +616,8 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - none
      - none
      - none
-     - Not laid out in this release
-     - none
+     - Not finished. 8,184 cells after synthesis, no macro. Global routing passed with a worst setup slack of +461.3 ps and a worst hold slack of +28.7 ps after 6 hold buffers. Detailed routing was at 30% of its first pass with 365 violations when this release was made
+     - ``make pnr UNIT=gk_rtimer SYN_UNITS=gk_rtimer SYN_LISTS="$PWD/rtl/common/common.f $PWD/rtl/reorder/reorder.f" SYN_CORES=2`` on commit 8875aa3
    * - gk_sched with gk_shaper
      - none
      - none
@@ -1158,8 +1158,9 @@ the second, on commit 0c93a4e, spent about an hour in its pin access step while 
 ran at a load of 27 to 52 on 8 cores, and at the start of its first routing pass the kernel killed
 it for want of memory, with the router at 3.8 GB and the rest taken by other work. gk_egress, 48,833
 cells at the small build, was not laid out in this release. gk_reorder is far above the size that
-the flow routes in this machine's memory even without gk_rtimer (see Layout), and gk_rtimer has not
-been laid out on its own. gk_sched with gk_shaper is about 1.3 million gates at the small build, far
+the flow routes in this machine's memory even without gk_rtimer (see Layout). gk_rtimer, laid out
+on its own from the same configuration and constraints, passed global routing and had not finished
+detailed routing when this release was made. gk_sched with gk_shaper is about 1.3 million gates at the small build, far
 beyond what the flow places and routes in this machine's memory, and it misses 400 MHz before
 placement (see Timing not closed for every unit). gk_bufmgr and gk_csr are past their second
 attempt, and every unit in this section stays listed.

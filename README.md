@@ -159,7 +159,7 @@ The full account of each row is in [doc/results.rst](doc/results.rst).
 | `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Least windows of 1,007,552 bytes against 1,014,784 and 245,373 against 246,784 (seed 1, commit 7d46d8a), at rates above the link's packet-byte rate, where the specification gives no guarantee. See Results, section `tb-guarantee_full_2` and `tb-guarantee_full_8` fail. | `make tb-guarantee_full_2`, `make tb-guarantee_full_8` |
 | Committed guarantee at the link's packet-byte rate | `tb-guarantee_fit_2` fails at seeds 2, 3 and 5 to 8 (at least 998,585 bytes against 1,001,468), `tb-guarantee_fit_8` at seeds 2, 3, 5 and 8 (241,954 against 243,456), `tb-guarantee_fit_low` at seed 1 (998,463 against 1,001,340) and the unit case commit_fit_2, which is listed at every build. See Results, section Committed guarantee at the link's packet-byte rate. | `make tb-guarantee_fit_2`, `make tb-guarantee_fit_8`, `make tb-guarantee_fit_low`, `make unit-sched BUILD=<build>` |
 | Timing not closed for every unit | gk_sched with gk_shaper misses 400 MHz at the default build by 573.4 ps, on 439 endpoints all reached from input ports, mostly from `commit_i` through its fan-out to 2.2 million cells. Between registers it has +110.5 ps. See Results, section Timing not closed for every unit. | `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1` |
-| Layouts not finished for every unit | gk_admit, gk_qmgr and gk_ingress pass `make pnr` at the small build with every net routed, no router DRC violation and no negative slack at WC and BC. gk_bufmgr fails in clock tree synthesis, where 471 of its 6,737 hold buffers at the macro pins cannot be placed. gk_csr passed global routing in two runs and finished detailed routing in neither, the second killed for want of memory on the shared machine. gk_reorder is 135,782 cells at the small build with gk_rtimer, and alone it is still far above what the flow routes in this machine's memory, so it has no layout until its decision logic is made smaller. gk_rtimer alone, gk_egress and gk_sched with gk_shaper have no layout. See Results, section Layouts not finished for every unit. | `make pnr UNIT=<unit>` |
+| Layouts not finished for every unit | gk_admit, gk_qmgr and gk_ingress pass `make pnr` at the small build with every net routed, no router DRC violation and no negative slack at WC and BC. gk_bufmgr fails in clock tree synthesis, where 471 of its 6,737 hold buffers at the macro pins cannot be placed. gk_csr passed global routing in two runs and finished detailed routing in neither, the second killed for want of memory on the shared machine. gk_reorder is 135,782 cells at the small build with gk_rtimer, and alone it is still far above what the flow routes in this machine's memory, so it has no layout until its decision logic is made smaller. gk_rtimer alone passed global routing and had not finished detailed routing. gk_egress and gk_sched with gk_shaper have no layout. See Results, section Layouts not finished for every unit. | `make pnr UNIT=<unit>` |
 | Flat gate-level copy not proved equivalent | The synthesized gk_tm small netlist of commit 32b4048 passes the `jumbo` and `regress` top-level tests with every unit at gate level, and the Icarus reset check on the netlist and on its flat copy. Verilator runs a flat copy written module by module, which is not proved equivalent to the netlist as one design. See Results, section Flat gate-level copy not proved equivalent. | `make gate-flat`, `make gate-test` |
 | Open findings of the scheduler revision | Review findings W2 and W5 are not fixed, and W4 is fixed by holding S at a weight switch. W2 lies behind the `tb-weight_join` miss (21,867 bytes against 18,432) and the small-build `tb-uc3_share` miss. `tb-weight_raise` (W4) passes at the small build on the hold and fails at the default build, where slice 0 leads fluid GPS by 26,380 bytes from a join before the switch, about 4,500 bytes more than the model alone, and the hold keeps that lead. `tb-weight_random16` (W5, mid and default builds) leads by up to 27,097 bytes and falls up to 32,581 bytes behind. See Results, section Open findings of the scheduler revision. | `make tb-weight_join`, `make tb-weight_raise`, `make tb-weight_random16 BUILD=mid` |
 | Scheduler unit cases listed as known issues | The scheduler unit testbench lists commit_fit_2 at every build (see the row above) and modular_wrap at the small build, where a slice leads the bench's fluid reference by more than two maximum packets because of review finding W2. modular_wrap leads by 27,639 bytes at the small build against 18,432, and commit_fit_2 starts at least 999,824 bytes against 1,001,350 at the default build. See Results, section Scheduler unit cases listed as known issues. | `make unit-sched BUILD=<build>` |

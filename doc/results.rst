@@ -361,8 +361,11 @@ earlier run of this kind peaked at 1.5 GB. No logic is optimized across a module
 conservative. gk_sched with gk_shaper is synthesized with its hierarchy kept as well, with the
 grouping described in Timing not closed for every unit, and is the only unit that misses.
 
-The gk_bufmgr and gk_qmgr rows were measured on commit 7b7b065, one at a time with
-``SYN_CORES=2``, and every other row on commit 3280c16. Every run buffered the input ports and
+The gk_admit, gk_ingress and gk_csr rows were measured on commit 0c93a4e, one at a time with
+``SYN_CORES=2``, with the platform's list of barred cells in the timing step. The gk_bufmgr and
+gk_qmgr rows were measured on commit 7b7b065 and the gk_egress and gk_reorder rows on commit
+3280c16, before the timing step applied that list (see Unit synthesis figures timed without
+the barred cells). Every run buffered the input ports and
 passed the slew and capacitance check with no net over a limit, and no path has negative slack.
 The gk_sched row was built on commit 6e88411 and timed with ``make synth-timing`` on commit f4ea369,
 and it fails by 573.4 ps on paths from ``commit_i``.
@@ -384,14 +387,14 @@ configuration fields that gk_csr and gk_sched read.
      - Register to register
    * - gk_admit
      - ``make synth UNIT=gk_admit BUILD=default``
-     - 68,846
+     - 68,849
      - 4,586
-     - 12,597
-     - 2,178
+     - 13,568
+     - 2,179
      - 128 fakeregfile_128x64
      - 0
-     - +629.1 ps
-     - +906.5 ps
+     - +681.1 ps
+     - +920.2 ps
    * - gk_bufmgr
      - ``make synth UNIT=gk_bufmgr BUILD=default``
      - 52,436
@@ -424,14 +427,14 @@ configuration fields that gk_csr and gk_sched read.
      - +1,633.1 ps
    * - gk_csr
      - ``make synth UNIT=gk_csr BUILD=default``
-     - 190,134
+     - 190,188
      - 48,218
-     - 17,651
+     - 19,386
      - 155
      - 8 fakeram7_256x32, 8 fakeregfile_128x64, 2 fakeregfile_64x64
      - 0
-     - +369.7 ps
-     - +1,360.9 ps
+     - +399.8 ps
+     - +1,338.5 ps
    * - gk_reorder with gk_rtimer
      - ``make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1``
      - 200,145
@@ -444,14 +447,14 @@ configuration fields that gk_csr and gk_sched read.
      - +465.2 ps
    * - gk_ingress
      - ``make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1``
-     - 42,439
+     - 42,444
      - 7,929
-     - 6,249
-     - 674
+     - 6,407
+     - 673
      - 24 fakeregfile_32x46
      - 0
-     - +567.9 ps
-     - +859.2 ps
+     - +596.0 ps
+     - +1,004.9 ps
    * - gk_sched with gk_shaper
      - ``make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1``
      - 2,218,571
@@ -464,8 +467,8 @@ configuration fields that gk_csr and gk_sched read.
      - +110.5 ps
 
 Cells include the RAM macros. The worst path of each run, its run time and its peak memory are
-given below. The run time and memory of the gk_bufmgr and gk_qmgr runs, and the memory of the
-gk_ingress and gk_reorder runs, were not recorded.
+given below. The run time and memory of the gk_bufmgr and gk_qmgr runs and the memory of the
+gk_reorder run were not recorded, and for gk_ingress only the memory of Yosys was.
 
 .. list-table::
    :header-rows: 1
@@ -477,9 +480,9 @@ gk_ingress and gk_reorder runs, were not recorded.
      - Peak memory
    * - gk_admit
      - ``commit_i`` to ``cap_req_ready_o``
-     - 9
-     - 620 s
-     - 0.78 GB
+     - 7
+     - 768 s
+     - 0.77 GB
    * - gk_bufmgr
      - ``ing_splice_valid_i`` to ``ro_splice_ready_o``
      - 7
@@ -497,9 +500,9 @@ gk_ingress and gk_reorder runs, were not recorded.
      - 0.47 GB
    * - gk_csr
      - ``psel_i`` to ``pslverr_o``
-     - 16
-     - 835 s
-     - 1.62 GB
+     - 17
+     - 972 s
+     - 1.60 GB
    * - gk_reorder with gk_rtimer
      - ``rd_row_q`` (a context row read register) to ``scan_sums_q`` (the scan stage's held-cell
        sums)
@@ -507,10 +510,10 @@ gk_ingress and gk_reorder runs, were not recorded.
      - 956 s
      - not recorded
    * - gk_ingress
-     - ``s_axis_tvalid_i`` to ``open_o``
-     - 10
-     - 226 s
-     - not recorded
+     - ``init_done_i`` to ``open_o``
+     - 9
+     - 182 s
+     - 0.48 GB (Yosys)
    * - gk_sched with gk_shaper
      - ``commit_i`` to a head FIFO slot register (``u_head/next_part_q``)
      - 62
@@ -737,9 +740,9 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - none
      - none
      - none
-     - Not finished. Global routing passed with a worst setup slack of +272.9 ps after 357 hold buffers. Detailed routing ended its first pass with 9,508 violations and was at 90% of its second pass with 221 when it was stopped for this release
-     - ``make pnr UNIT=gk_csr PNR_STEP=grt`` and then ``make pnr UNIT=gk_csr SYN_CORES=3`` on commit b7c81af
-   * - gk_reorder with gk_rtimer
+     - Not finished. Global routing passed with a worst setup slack of +272.9 ps after 357 hold buffers. In the first run detailed routing ended its first pass with 9,508 violations and was at 90% of its second pass with 221 when it was stopped. The second run repeated global routing with the same figures, spent about an hour in the pin access step of detailed routing, and was killed by the kernel for want of memory at the start of the first routing pass
+     - ``make pnr UNIT=gk_csr PNR_STEP=grt`` and then ``make pnr UNIT=gk_csr SYN_CORES=3`` on commit b7c81af, and ``make pnr UNIT=gk_csr SYN_CORES=4`` on commit 0c93a4e
+   * - gk_reorder
      - none
      - none
      - none
@@ -750,8 +753,21 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - none
      - none
      - none
-     - Not laid out in this release
+     - Not laid out. With gk_rtimer it synthesizes to 135,782 cells at the small build, and gk_reorder holds 14,596 of their 15,495 flip-flop bits, so it stays far above the about 60,000 cells that the flow routes in this machine's memory
+     - ``make pnr-synth UNIT=gk_reorder`` on commit 0c93a4e
+   * - gk_rtimer
      - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - Not finished. 8,184 cells after synthesis, no macro. Global routing passed with a worst setup slack of +461.3 ps and a worst hold slack of +28.7 ps after 6 hold buffers. Detailed routing was at 30% of its first pass with 365 violations when this release was made
+     - ``make pnr UNIT=gk_rtimer SYN_UNITS=gk_rtimer SYN_LISTS="$PWD/rtl/common/common.f $PWD/rtl/reorder/reorder.f" SYN_CORES=2`` on commit 8875aa3
    * - gk_sched with gk_shaper
      - none
      - none
@@ -769,6 +785,22 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
 gk_ingress passes with the same configuration, on commit cb9b7d0, whose configuration differs from
 the committed one only for gk_bufmgr. Its detailed routing went from 10,780 violations after the
 first pass to 0 after the fifth.
+
+gk_reorder with gk_rtimer synthesizes at the small build to 135,782 cells, among them 14,740
+flip-flops and 36 macros (16 fakeregfile_32x46 and 20 fakeregfile_64x64), on 22,558 µm²
+(``make pnr-synth UNIT=gk_reorder`` on commit 0c93a4e, 4.4 minutes of Yosys at a peak of 2.0 GB).
+That is more than twice the about 60,000 cells that take 18 GB to route here, so the two units are
+laid out apart. Taking gk_rtimer out does not bring gk_reorder below the limit. A coarse Yosys count
+of the same sources (``proc`` and ``stat`` on the kept hierarchy, run by hand, not a make target)
+puts 14,596 of the 15,495 flip-flop bits in gk_reorder with its release queue and 876 in gk_rtimer.
+Most flip-flops of gk_reorder are pipeline copies of one 64-slot context row and its scan sums,
+which every stage reads in parallel, so they cannot move to a macro. The context rows, the release
+queue and the timer wheel links are macros already. Most cells are the per-slot window arithmetic
+of the decision stage, where the coarse count has 768 16-bit less-than comparisons and 327 16-bit
+adders for the five advance options over 64 slots. The window is 64 slots at every build, so this
+logic does not shrink at the small build. gk_reorder has no layout on this machine until that
+logic is made smaller in its RTL, for example by deciding the window in two halves over the two
+cycles of each slot.
 
 gk_bufmgr has no floorplan that passes. Its 32 fakeram7_256x256 and 8 fakeregfile_128x64 macros
 take most of its area. At 75% utilization with the 2 µm halo the power grid could not fill the
@@ -1282,15 +1314,20 @@ the active settings change in that cycle.
 Layouts not finished for every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-gk_admit, gk_qmgr and gk_ingress pass ``make pnr`` at the small build (see Layout). gk_bufmgr
-failed in four floorplans, the last two in clock tree synthesis, where detailed placement could not
-place the hold buffers at its macro pins. gk_csr passed global routing with +272.9 ps, and its
-detailed routing was stopped for this release at 90% of its second pass with 221 violations. gk_egress, 48,833 cells at the small build, was not
-laid out in this release. gk_reorder with
-gk_rtimer and gk_sched with gk_shaper have not been laid out. gk_sched with gk_shaper is about 1.3
-million gates at the small build, far beyond what the flow places and routes in this machine's
-memory, and it misses 400 MHz before placement (see Timing not closed for every unit). This is past
-the second attempt at a layout of every unit, and it stays listed.
+gk_admit, gk_qmgr and gk_ingress pass ``make pnr`` at the small build (see Layout). gk_bufmgr failed
+in four floorplans, the last two in clock tree synthesis, where detailed placement could not place
+the hold buffers at its macro pins. gk_csr passed global routing with +272.9 ps in two runs.
+Detailed routing of the first was stopped at 90% of its second pass with 221 violations. That of
+the second, on commit 0c93a4e, spent about an hour in its pin access step while the shared machine
+ran at a load of 27 to 52 on 8 cores, and at the start of its first routing pass the kernel killed
+it for want of memory, with the router at 3.8 GB and the rest taken by other work. gk_egress, 48,833
+cells at the small build, was not laid out in this release. gk_reorder is far above the size that
+the flow routes in this machine's memory even without gk_rtimer (see Layout). gk_rtimer, laid out
+on its own from the same configuration and constraints, passed global routing and had not finished
+detailed routing when this release was made. gk_sched with gk_shaper is about 1.3 million gates at the small build, far
+beyond what the flow places and routes in this machine's memory, and it misses 400 MHz before
+placement (see Timing not closed for every unit). gk_bufmgr and gk_csr are past their second
+attempt, and every unit in this section stays listed.
 
 Flat gate-level copy not proved equivalent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1415,9 +1452,11 @@ Unit synthesis figures timed without the barred cells
 Before commit f4ea369 the timing step of ``make synth`` buffered ports and repaired nets without the
 platform's list of barred cells, which the layout applies first. Its port buffers could then be the
 fractional hold buffer HB3xp67, and the net repair could pick any barred fractional cell. The
-gk_sched figure (see Timing not closed for every unit) was timed with the list. The figures of the
-other seven units in the Synthesis table were made before it and were not rerun, so each may
-change a little when it is.
+gk_sched figure (see Timing not closed for every unit) was timed with the list. gk_admit,
+gk_ingress and gk_csr were synthesized and timed again with the list on commit 0c93a4e, and each
+still meets 400 MHz with a worst setup slack 28 to 52 ps better than before. The gk_bufmgr,
+gk_qmgr, gk_egress and gk_reorder figures were made before the list and have not been rerun, so
+each may change a little when it is.
 
 Formal proofs are bounded
 ~~~~~~~~~~~~~~~~~~~~~~~~~

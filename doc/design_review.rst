@@ -660,8 +660,7 @@ reviewer who had no part in it, against the requirements and the plan.
      - Fixed. The recompute walk keeps its own read, multiply and write lanes and rewrites every
        front place of one slice per cycle, so the switch cycle is the one the interface
        specification gives. Refills and pushes never share a lane with it.
-     - ``make tb-uc5_commit_spacing BUILD=default`` (78-byte overload, wait at most 137 cycles),
-       not yet run on this RTL. ``make unit-sched`` at the small and mid builds switches in the
+     - ``make tb-uc5_commit_spacing BUILD=default`` (78-byte overload, wait at most 137 cycles). ``make unit-sched`` at the small and mid builds switches in the
        same cycles as before the change.
    * - Y2
      - A cost write addressed by place lands one place off when the slice wins two decisions in a
@@ -674,21 +673,8 @@ reviewer who had no part in it, against the requirements and the plan.
        applied to the place that holds the slot before the pop of its cycle. The pop then shifts
        the result, so a write for a packet that leaves in that cycle leaves with it.
      - ``make unit-sched`` at the small and mid builds, whose decisions are the same as before
-       the change (see Results). The case of one slice that wins every decision with a new length
-       every packet, across a commit, is not yet in the bench.
-   * - Y5
-     - Macro inputs driven from rising-edge flip-flops of the wrapper still leave almost no hold
-       margin. A DFFHQNx1 drives a 5 fF macro pin in about 50 to 53 ps at BC against the
-       macro's 50 ps hold, so any macro clock 4 ps later than its flip-flop's needs a hold
-       buffer again, up to about 1,400 pins of the packet buffer at the small build.
-     - Serious
-     - Fixed. The packet buffer launches every macro input (tile row enables, write enable,
-       address and write data) from flip-flops on the falling edge, which leaves about 1.2 ns
-       of hold and 1.1 ns of setup (Hold at the macros in the design notes). It is tiled from
-       fakeram7_2048x39, one tile row at the small build instead of eight.
-     - ``make unit-ram`` (falling-edge checks with inputs scrambled after the falling edge),
-       ``make synth UNIT=gk_bufmgr BUILD=small`` (+315.3 ps). ``make pnr UNIT=gk_bufmgr`` at
-       the small build has not been run on this RTL
+       the change (see Results). ``make unit-sched`` case ``single_slice_costs`` (one slice wins every
+       decision with a new length every packet, across 96 commits) and ``make tb-cost_order``
    * - Y3
      - A limit set by the decision-to-first-beat latency alone removes the read-ahead that carries
        a credit lump. Reads supply 0.75 beats per cycle for 3-beat packets, so with 18 cells and a
@@ -702,8 +688,8 @@ reviewer who had no part in it, against the requirements and the plan.
        (Decided work) gives the derivation and the returns that are not covered (3-beat packets
        below 141 bytes after a returned maximum packet, returns above 144 units, one-beat
        packets).
-     - The top-level run of a jumbo then 150-byte packets with a MAC that returns each packet's
-       units when it leaves the wire, not yet run on this design. ``make tb-long_short``,
+     - ``make tb-mac_jumbo_short`` (a jumbo then 150-byte packets with a MAC that returns each
+       packet's units when it leaves the wire). ``make tb-long_short``,
        ``make tb-backpressure``, ``make tb-credit_single`` and ``make unit-egress`` (cell reports
        checked on every beat)
    * - Y4
@@ -722,4 +708,101 @@ reviewer who had no part in it, against the requirements and the plan.
        it charges the committed depth, which the derivation does not need.
      - ``make tb-guarantee_y4`` (listed, outside the conditions); ``make unit-model``
        (``test_commit_outside``, Y4 and the single slice by the rules alone)
+   * - Y5
+     - Macro inputs driven from rising-edge flip-flops of the wrapper still leave almost no hold
+       margin. A DFFHQNx1 drives a 5 fF macro pin in about 50 to 53 ps at BC against the
+       macro's 50 ps hold, so any macro clock 4 ps later than its flip-flop's needs a hold
+       buffer again, up to about 1,400 pins of the packet buffer at the small build.
+     - Serious
+     - Fixed. The packet buffer launches every macro input (tile row enables, write enable,
+       address and write data) from flip-flops on the falling edge, which leaves about 1.2 ns
+       of hold and 1.1 ns of setup (Hold at the macros in the design notes). It is tiled from
+       fakeram7_2048x39, one tile row at the small build instead of eight.
+     - ``make unit-ram`` (falling-edge checks with inputs scrambled after the falling edge),
+       ``make synth UNIT=gk_bufmgr BUILD=small`` (+315.3 ps). ``make pnr UNIT=gk_bufmgr`` at
+       the small build has not been run on this RTL
 
+Review of the committed-tier rules
+----------------------------------
+
+The revised committed rules (key D, hold at now) and the derivation of the committed bound in the
+design notes were read by one reviewer who had not read the RTL, against the requirements, the
+plan and the specification. The reviewer worked the cases by hand and in small models of the
+wire and of the MAC, which leave out tier sampling, read limits and the one-cycle credit delay.
+The rows stay open until the derivation and the tests named in them are done. The RTL does not
+yet follow the revised rules (see Known issues in the README).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1
+     - One committed slice of 1,518-byte packets at COMMIT_RATE 384,908 (11.746 bytes per cycle)
+       lies inside both conditions at 30 cells decided ahead. Against an excess flood that sends
+       64-byte packets, then 256-byte packets in the 40 cycles before each entitlement and one
+       9,216-byte packet just before it, through a MAC pool of 256 units, its start lag reaches
+       691 cycles against the derived 627, and one window holds 760,518 bytes against 760,600.
+       The derivation takes a first beat on m_axis as a start on the wire, but a first beat
+       waits for credit that the wire returns at 42.5 to 84 bytes per unit.
+     - Serious
+     - Open. The start lag needs a MAC term (about P × 41.5 / 31.25 cycles for a pool of P units)
+       and a stated largest pool, and the edges of the conditions must be recomputed with it.
+     - None yet. The flood through the bench's MAC is to be added to the edge tests
+   * - Z2
+     - A commit keeps D. Slice A at COMMIT_RATE 128 wins a 9,216-byte packet, so D leads now by
+       2,359,296 cycles. A commit raises A to 102,400 beside two deep-bucket slices at 344,064,
+       all three inside the conditions. A is never owed in the windows that follow and starts
+       0 bytes in two of them against 195,584.
+     - Serious
+     - Open. A slice whose COMMIT_INV_RATE changes is to take D = min(D, now) at the switch.
+     - None yet. A unit-sched case and a top-level reconfiguration run with these settings
+   * - Z3
+     - The specification states three counts of decided work (72 cells in Scheduler and Shaper,
+       30 in the conditions and the model, 32 in Decided work). At 32 cells guarantee_edge_2 and
+       guarantee_edge_deep lie outside condition 2.
+     - Serious
+     - Open. The count and the latency are to be stated once, in Decided work, and the edge
+       table, the model's setting and the Shaper's floor derived from them.
+     - None yet
+   * - Z4
+     - A committed slice that sends only class 0 traffic under a 1 Gb/s class 0 cap starts about
+       29,700 bytes per window against 195,584.
+     - Minor
+     - Open. The guarantee is to assume that the class caps do not hold the slice back.
+     - None yet
+   * - Z5
+     - A slice that sends every packet on a flow bound to another slice gets that slice's share,
+       about 33 bytes per window against 195,584 owed.
+     - Minor
+     - Open. The guarantee is to cover packets scheduled in their own slice, and the test is to
+       count the windows it skips.
+     - None yet
+   * - Z6
+     - A rate of 9,216 / 65,536 bytes per cycle is given as 45 Mb/s instead of 450 Mb/s.
+     - Minor
+     - Open
+     - Review only
+   * - Z7
+     - The design notes call condition 2 necessary. A slice of 9,216-byte packets at
+       COMMIT_RATE 104,140 lies outside it and still starts 202,752 bytes in every window against
+       199,064.
+     - Minor
+     - Open. Condition 2 is sufficient. For one packet length the exact test is to be stated.
+     - None yet
+   * - Z8
+     - The order step bounds the keys of the decisions after t1 by e, but when the bucket gates
+       entitlement they run up to ê.
+     - Minor
+     - Open. The keys are bounded by ê, and the final lag bound is unchanged.
+     - Review only
+   * - Z9
+     - Row V1 still describes the lead limit of one maximum committed cost, which the revised
+       rules replace by the hold at now.
+     - Minor
+     - Open
+     - Review only

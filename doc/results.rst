@@ -266,6 +266,10 @@ The figures below were measured on the RTL that counts decided work cell by cell
      - 0
      - 0 at the default and small builds
      - ``make tb-long_short``
+   * - Idle egress beats while credits allow, 100,000 packets of 78 to 1,518 bytes
+     - 0
+     - 0
+     - ``make tb-uc1_imix``
    * - Idle egress beats while credits allow, 100,000 packets of 78 to 1,518 bytes with sequenced
        packets, duplicates and late numbers
      - 0
@@ -292,7 +296,7 @@ The figures below were measured on the RTL that counts decided work cell by cell
      - ``make unit-sched``
 
 ``tb-backpressure`` and ``tb-credit_single`` pass at the default build, but neither test counts idle
-beats, so they show no idle-beat figure. ``tb-uc1_imix`` of ``make tb-long``, the default build of ``make unit-sched`` and ``tb-uc3_share`` at the default build were started on this
+beats, so they show no idle-beat figure. The default build of ``make unit-sched`` and ``tb-uc3_share`` at the default build were started on this
 RTL and did not finish before the runs had to stop, so they have no figure here. ``make elab`` passed
 at the small and mid builds. At the default build Yosys was stopped by the machine's out-of-memory
 killer at 3.3 GB while a layout held most of the memory, so that build has no elaboration result. The run with a MAC that returns each packet's units when

@@ -150,21 +150,23 @@ proofs are bounded).
 
 These stand open. Each failing top-level test stays in the suite and is listed in
 `dv/tests/known_issues.txt`, so it is reported but does not fail `make test`. Of the review
-findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, W2 and W5 stay open.
+findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, W2, W5 and Z1 to Z9 stay open.
 The full account of each row is in [doc/results.rst](doc/results.rst).
 
 | Item | What misses and its best figure | Make target |
 |---|---|---|
-| `tb-uc3_share` fails at the small build | Worst lag from fluid GPS of 21,469, 20,280 and 19,625 bytes against 18,432 in its three phases (seed 1). It passes at the default build at seeds 1 to 8. See Results, section `tb-uc3_share` fails at the small build. | `make tb-uc3_share BUILD=small` |
-| `tb-guarantee_full_2` and `tb-guarantee_full_8` fail | Least windows of 1,007,552 bytes against 1,014,784 and 245,373 against 246,784 (seed 1, commit 7d46d8a), at rates above the link's packet-byte rate, where the specification gives no guarantee. See Results, section `tb-guarantee_full_2` and `tb-guarantee_full_8` fail. | `make tb-guarantee_full_2`, `make tb-guarantee_full_8` |
-| Committed guarantee at the link's packet-byte rate | `tb-guarantee_fit_2` fails at seeds 2, 3 and 5 to 8 (at least 998,585 bytes against 1,001,468), `tb-guarantee_fit_8` at seeds 2, 3, 5 and 8 (241,954 against 243,456), `tb-guarantee_fit_low` at seed 1 (998,463 against 1,001,340) and the unit case commit_fit_2, which is listed at every build. See Results, section Committed guarantee at the link's packet-byte rate. | `make tb-guarantee_fit_2`, `make tb-guarantee_fit_8`, `make tb-guarantee_fit_low`, `make unit-sched BUILD=<build>` |
+| `tb-uc3_share` fails at the small build | With decisions held to 32 cells ahead of the link, the first phase (weights 1 to 4,095) still falls 19,372 bytes behind fluid GPS against 18,432, in 3 of 5,607 checks (seed 1). The second and third phases now pass (14,352 and 18,032 bytes). See Results, section `tb-uc3_share` fails at the small build. | `make tb-uc3_share BUILD=small` |
+| Guarantee tests outside the conditions of the committed guarantee | The interface specification now gives the committed guarantee under two conditions derived in the design notes (Committed bound). `tb-guarantee_full_2` and `tb-guarantee_full_8` exceed condition 1 by 26,983 bytes per window, and `tb-guarantee_fit_2`, `tb-guarantee_fit_8` and `tb-guarantee_fit_low` exceed condition 2 by 18,108, 11,319 and 22,663 bytes at 30 cells decided ahead. `tb-guarantee_y4` (review case Y4) shows the miss outside the conditions, 1,993,134 bytes against 1,993,434 in 1 of 3,877 windows. Each is listed in `dv/tests/known_issues.txt` with its excess. | `make tb-guarantee_full_2`, `make tb-guarantee_fit_2`, `make tb-guarantee_y4` |
+| Revised committed rules not yet in the RTL, and open findings of their review | The specification and the reference model now take D itself as the committed key and hold D at now, not at now + one maximum committed cost, before a win adds its cost. The RTL still compares D + committed cost and holds D at now + LEAD, so the guarantee edge tests (`tb-guarantee_edge_2`, `_8`, `_64`, `_deep`) check the design on rules that the derivation does not cover. The review of the revised rules (Z1 to Z9 in doc/design_review.rst) found three serious faults that stay open: the start lag has no MAC credit term (Z1), a commit keeps a lead in D earned at the old rate (Z2), and the count of decided work is stated as 72, 30 and 32 cells in different sections (Z3; at 32 cells `guarantee_edge_2` and `guarantee_edge_deep` lie outside condition 2). The condition is narrower than the one the plan proposed, because that form admits a single committed slice of 9,216-byte packets beside a flood that misses the figure in the model. | `make unit-model`, `make tb-guarantee_edge_2` |
 | Timing not closed for every unit | gk_sched with gk_shaper missed 400 MHz at the default build by 573.4 ps, on 439 endpoints all reached from `commit_i` through its fan-out to 2.2 million cells (commit f4ea369). gk_sched now registers `commit_i` and keeps its front costs in fixed places, and `make synth UNIT=gk_sched` synthesizes it without the shaper, which is its own unit (`make synth UNIT=gk_shaper`). Neither has a default-build figure on the new RTL, because the run of `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1` was stopped in ABC after 73 minutes, and gk_shaper was not run. gk_shaper still takes `commit_i` straight to its refill hold. See Results, section Timing not closed for every unit. | `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`, `make synth UNIT=gk_shaper BUILD=default` |
-| Layouts not finished for every unit | gk_admit, gk_qmgr and gk_ingress pass `make pnr` at the small build with every net routed, no router DRC violation and no negative slack at WC and BC. gk_bufmgr fails in clock tree synthesis, where 471 of its 6,737 hold buffers at the macro pins cannot be placed. gk_csr passed global routing in two runs and finished detailed routing in neither, the second killed for want of memory on the shared machine. gk_reorder is 135,782 cells at the small build with gk_rtimer, and alone it is still far above what the flow routes in this machine's memory, so it has no layout until its decision logic is made smaller. gk_rtimer alone passed global routing and had not finished detailed routing. gk_egress and gk_sched with gk_shaper have no layout. See Results, section Layouts not finished for every unit. | `make pnr UNIT=<unit>` |
+| Layouts not finished for every unit | gk_admit, gk_qmgr and gk_ingress pass `make pnr` at the small build with every net routed, no router DRC violation and no negative slack at WC and BC. gk_csr passed global routing in two runs and finished detailed routing in neither; the second was killed for want of memory on the shared machine in its first detailed-routing iteration. gk_bufmgr now launches every packet-buffer macro input on the falling edge from 27 fakeram7_2048x39 macros (review case Y5), and its layout has not been rerun on this RTL. gk_reorder is 135,782 cells at the small build with gk_rtimer and stays far above what the flow routes in this machine's memory alone, so it has no layout until its window logic is made smaller. gk_rtimer is laid out on its own (see Results, section Layout). gk_egress, gk_shaper and gk_sched have no layout. See Results, section Layouts not finished for every unit. | `make pnr UNIT=<unit>` |
 | Flat gate-level copy not proved equivalent | The synthesized gk_tm small netlist of commit 32b4048 passes the `jumbo` and `regress` top-level tests with every unit at gate level, and the Icarus reset check on the netlist and on its flat copy. Verilator runs a flat copy written module by module, which is not proved equivalent to the netlist as one design. See Results, section Flat gate-level copy not proved equivalent. | `make gate-flat`, `make gate-test` |
-| Open findings of the scheduler revision | Review findings W2 and W5 are not fixed, and W4 is fixed by holding S at a weight switch. W2 lies behind the `tb-weight_join` miss (21,867 bytes against 18,432) and the small-build `tb-uc3_share` miss. `tb-weight_raise` (W4) passes at the small build on the hold and fails at the default build, where slice 0 leads fluid GPS by 26,380 bytes from a join before the switch, about 4,500 bytes more than the model alone, and the hold keeps that lead. `tb-weight_random16` (W5, mid and default builds) leads by up to 27,097 bytes and falls up to 32,581 bytes behind. See Results, section Open findings of the scheduler revision. | `make tb-weight_join`, `make tb-weight_raise`, `make tb-weight_random16 BUILD=mid` |
-| Scheduler unit cases listed as known issues | The scheduler unit testbench lists commit_fit_2 at every build (see the row above) and modular_wrap at the small build, where a slice leads the bench's fluid reference by more than two maximum packets because of review finding W2. modular_wrap leads by 27,639 bytes at the small build against 18,432, and commit_fit_2 starts at least 999,824 bytes against 1,001,350 at the default build. See Results, section Scheduler unit cases listed as known issues. | `make unit-sched BUILD=<build>` |
+| Open findings of the scheduler revision | Review findings W2 and W5 are not fixed, and W4 is fixed by holding S at a weight switch. With decisions held to 32 cells, counted cell by cell, `tb-weight_join` passes at seeds 1 to 3 at the small and default builds (at most 18,404 bytes against 18,432), and only the first phase of the small-build `tb-uc3_share` still misses. `tb-weight_raise` (W4) and `tb-weight_random16` (W5) were not rerun on the 32-cell count; before it, weight_raise led fluid GPS at the default build by 26,380 bytes and weight_random16 by up to 27,097 bytes, falling up to 32,581 bytes behind. See Results, section Open findings of the scheduler revision. | `make tb-weight_raise`, `make tb-weight_random16 BUILD=mid` |
+| Scheduler unit cases at the default build | modular_wrap now passes at the small and mid builds (18,425 bytes against 18,432), and commit_fit_2 was moved to the edge of condition 2 and passes at the small and mid builds (491,617 and 491,589 bytes against 486,102). Neither list change has been run at the default build, where the unit bench did not finish on the loaded machine. See Results, section Scheduler unit cases listed as known issues. | `make unit-sched BUILD=default` |
 | Scheduler flip-flops above the target | 102,976 flip-flops at the default build against a target of about 85,000 (101,549 flip-flop cells after synthesis, before the fixed cost places). The fixed places keep as many flip-flops as the slots did (13,163 flip-flop bits against 13,080 at the small build). See Results, section Scheduler flip-flops above the target. | none, counted by hand with Yosys |
 | Unit synthesis figures timed without the barred cells | Before commit f4ea369 the timing step did not apply the platform's list of barred cells, so its port buffers and net repair could use fractional cells that the layout bars. gk_sched, gk_admit, gk_ingress and gk_csr were timed with the list. The gk_bufmgr, gk_qmgr, gk_egress and gk_reorder figures were not rerun. See Results, section Unit synthesis figures timed without the barred cells. | `make synth UNIT=<unit> BUILD=default` |
 | Formal proofs are bounded | Only the release queue is proved for every depth. Cell conservation holds to 23 steps, release order to 18, classification to 8 and the cell count to 17, and `make -j2 formal` took 1,215 s, above the 15-minute aim. See Results, section Formal proofs are bounded. | `make formal`, `make formal-long` |
 | Counter wraps reached from a preloaded count | Drop counter high words and the CREDIT_OVERFLOWS wrap at 2^32 are reached only from a preloaded count. See Results, section Counter wraps reached from a preloaded count. | `make unit-csr` |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released. See Results, section Held-cell cap per context. | none |
+| Credit returns that the 32-cell count does not cover | The count of decided work covers a returned maximum packet (144 units) while the MAC sends 150-byte packets. After a returned jumbo, 3-beat packets below 141 bytes can leave about 10 idle beats while credits allow (129-byte packets), as can a MAC that returns more than 144 units at once. One-beat packets are limited by the decision rate whatever the count. These come from the derivation in the interface specification (Decided work) and no test runs them. | none |
+| Gate-level model of the falling-edge flip-flops | The packet buffer now uses DFFLQx4 falling-edge flip-flops, which the flat Verilator gate-level copy has no model for, so `make gate-test` on a new gk_tm netlist needs that model first. The gate-level checks were not run on the RTL of this tree. | `make gate-test` |

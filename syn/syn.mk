@@ -13,13 +13,13 @@ SYN_HIERARCHICAL ?= 0
 SYN_ABC_AREA ?= 0
 PNR_MOCK_MEMORIES ?= 0
 SYN_WORK = $(abspath $(or $(OUT),build))/syn
-SYN_UNITS := gk_ingress gk_admit gk_bufmgr gk_reorder gk_qmgr gk_sched gk_shaper gk_egress gk_csr \
-             gk_tm
+SYN_UNITS := gk_ingress gk_admit gk_bufmgr gk_reorder gk_rtimer gk_qmgr gk_sched gk_shaper gk_egress \
+             gk_csr gk_tm
 
 # Unit sources
-# The shaper is listed with the scheduler sources
-syn_folder = $(if $(filter gk_tm,$(1)),top/tm,$(if $(filter gk_shaper,$(1)),sched/sched,$(patsubst \
-  gk_%,%,$(1))/$(patsubst gk_%,%,$(1))))
+# The shaper is listed with the scheduler sources, and the timer wheel with the reorder sources
+syn_folder = $(if $(filter gk_tm,$(1)),top/tm,$(if $(filter gk_shaper,$(1)),sched/sched,$(if \
+  $(filter gk_rtimer,$(1)),reorder/reorder,$(patsubst gk_%,%,$(1))/$(patsubst gk_%,%,$(1)))))
 SYN_LISTS = $(if $(filter gk_tm,$(UNIT)),,$(SYN_ROOT)/rtl/common/common.f) \
             $(SYN_ROOT)/rtl/$(call syn_folder,$(UNIT)).f
 

@@ -760,18 +760,18 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - Not laid out. With gk_rtimer it synthesizes to 135,782 cells at the small build, and gk_reorder holds 14,596 of their 15,495 flip-flop bits, so it stays far above the about 60,000 cells that the flow routes in this machine's memory
      - ``make pnr-synth UNIT=gk_reorder`` on commit 0c93a4e
    * - gk_rtimer
+     - 8,870
      - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - Not finished. 8,184 cells after synthesis, no macro. Global routing passed with a worst setup slack of +461.3 ps and a worst hold slack of +28.7 ps after 6 hold buffers. Detailed routing was at 30% of its first pass with 365 violations when this release was made
-     - ``make pnr UNIT=gk_rtimer SYN_UNITS=gk_rtimer SYN_LISTS="$PWD/rtl/common/common.f $PWD/rtl/reorder/reorder.f" SYN_CORES=2`` on commit 8875aa3
+     - 1,186 on a 3,030 die
+     - 8,827
+     - 0
+     - 0
+     - +514.4 ps
+     - +51.6 ps
+     - +1,132.4 ps
+     - +26.0 ps
+     - Passes. Global routing gave +461.3 ps after 6 hold buffers. The first run ended at 70% of the first detailed-routing pass, and a second run went on from the global routing results on disk to 0 violations
+     - ``make pnr UNIT=gk_rtimer SYN_CORES=3`` on commit 8875aa3 (then run with the unit given on the command line, ``SYN_UNITS=gk_rtimer SYN_LISTS="rtl/common/common.f rtl/reorder/reorder.f"``, before gk_rtimer was a unit of syn/syn.mk)
    * - gk_sched with gk_shaper
      - none
      - none

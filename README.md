@@ -129,6 +129,7 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Least bytes of two 49.35 Gb/s committed slices at the smallest depth, outside the guarantee's conditions | 1,001,468 | see Known issues | `make tb-guarantee_fit_2` |
 | Least bytes of eight 12.5 Gb/s committed slices at the smallest depth against a flood, outside the guarantee's conditions | 246,784 | see Known issues | `make tb-guarantee_full_8` |
 | Least bytes of eight 12.34 Gb/s committed slices at the smallest depth, outside the guarantee's conditions | 243,456 | see Known issues | `make tb-guarantee_fit_8` |
+| Least window margin over committed bytes less one packet, at the edge of the guarantee's conditions with 2, 8 and 64 committed slices and a deep-bucket slice beside two high-rate ones | 0 or more | +3,725, +8,371, +7,549 and +4,950 bytes (0 short windows) | `make tb-guarantee_edge_2`, `_8`, `_64`, `_deep` |
 | Worst lag from fluid GPS in the three phases of uc3_share | 18,432 bytes | 13,352, 9,024 and 7,619 bytes, and 19,372 (known issue), 14,352 and 18,032 bytes at the small build | `make tb-uc3_share` |
 | Worst lag from fluid GPS when a weight-4,095 slice joins a lone weight-1 slice of 9,216-byte packets | 18,432 bytes | 12,654 bytes, and 15,141 bytes at the small build (at most 18,404 over seeds 1 to 3 at both builds) | `make tb-weight_join` |
 | Worst lag from fluid GPS across weight, rate and threshold commits | 18,432 bytes | 5,294 bytes | `make tb-uc5_reconfig` |

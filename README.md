@@ -100,11 +100,13 @@ Select a build with `BUILD=small`, `BUILD=mid` or `BUILD=default` (the default).
 
 ### CI run time
 
-The last timed `.ci/run`, on a clean clone of commit 09791b4 with an empty HOME, passed in
-1,618 s (27.0 minutes) on the shared 8-core machine beside two unit layouts, and gave the coverage
-and mutant figures below. A run writes about 6 GB under build/, and `.ci/run` stops at the start
-when less than 10 GB are free. The schedule, build times and timed runs are in
-[Results](doc/results.rst), section CI run time.
+The last `.ci/run` before this tree, on a clean clone of its code without the test-list and
+document changes that followed, with an empty HOME, ran for about 56 minutes on the shared 8-core
+machine beside one unit layout. Its formal, lint, elab, coverage and mutant targets passed, and
+its top-level suite failed only in `tb-uc5_commit_spacing`, which is now listed as a known issue.
+A run writes about 6 GB under build/, and `.ci/run` stops at the start when less than 10 GB are
+free. The schedule and build times of earlier runs are in [Results](doc/results.rst), section CI
+run time.
 
 ## Measured results
 
@@ -120,7 +122,7 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Idle egress beats while credits allow, 78 to 1,518-byte packets at 120%, 100,000 packets | 0 | 0 | `make tb-uc1_imix` |
 | Idle egress beats while credits allow, same with 60% sequenced packets, 3% duplicates and 2% late numbers | 0 | 0 | `make tb-uc1_dup` |
 | Idle egress beats while credits allow, 1,500-byte then 150-byte packets | 0 | 0 | `make tb-long_short` |
-| Idle egress beats while credits allow, jumbo then 150-byte packets with a MAC that returns each packet's units when it leaves the wire | 0 | 0 at the small build | `make tb-mac_jumbo_short` |
+| Idle egress beats while credits allow, jumbo then 150-byte packets with a MAC that returns each packet's units when it leaves the wire | 0 | 0 | `make tb-mac_jumbo_short` |
 | Scheduler decisions per cycle | 0.5 | 0.500 at each build | `make unit-sched` |
 | Least bytes of a 40 Gb/s committed slice with a 2,000-byte depth in a 65,536-cycle window | 809,984 | 813,184 | `make tb-uc2_guarantee` |
 | Least bytes of a 30 Gb/s committed slice in a 65,536-cycle window | 605,184 | 652,727 | `make tb-uc2_guarantee` |
@@ -137,7 +139,7 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Packets lost, duplicated or reordered within a flow over 17 commits under traffic | 0 | 0 | `make tb-uc5_reconfig` |
 | Least bytes of a 23.5 B/cycle committed slice in a 65,536-cycle window with commits every 640, 100 and 40 cycles | 1,530,880 | 1,543,808, 1,539,712 and 1,539,776, and 1,530,688 in the 78-byte overload phases (known issue) | `make tb-uc5_commit_spacing` |
 | Longest wait from a COMMIT access to the switch to its set, with commits every 640 to 40 cycles and under 78-byte overload | 2 × NUM_SLICES + 9 = 137 cycles | 134 cycles (70 and 134 under 78-byte overload) | `make tb-uc5_commit_spacing` |
-| Decisions against the smaller committed key, two committed slices across commits | all | all (4,429 decisions at the small build) | `make tb-cost_order` |
+| Decisions against the smaller committed key, two committed slices across commits | all | all (5,434 decisions checked) | `make tb-cost_order` |
 | Clock of each unit at the WC corner, before placement | 400 MHz | met by seven units with the port buffers and no net over a slew or capacitance limit. gk_ingress (+596.0 ps), gk_admit (+681.1 ps) and gk_csr (+399.8 ps) are timed with the barred cells. gk_sched and gk_shaper are now separate units with no figure yet, and the combined unit missed by 573.4 ps from `commit_i` before the pulse was registered (known issue) | `make synth UNIT=<unit> BUILD=default` |
 | Unit layouts finished at the small build | every unit | gk_admit, gk_qmgr, gk_ingress and gk_rtimer (+514.4 ps at WC, +26.0 ps of hold at BC) of ten (known issue) | `make pnr UNIT=<unit>` |
 | Line coverage per unit at the small build | 90% | 99.1% overall, lowest unit gk_sched at 97.7% | `make coverage` |

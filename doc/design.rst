@@ -744,7 +744,7 @@ limit or the egress latency.
      - bytes
    * - N
      - Limit on decided cells
-     - 30 cells
+     - 32 cells
    * - L
      - Decision to first beat on ``m_axis``
      - 34 cycles
@@ -822,7 +822,7 @@ default build.
        most N − 1 other cells wait in front of the packet in service, each taking at most the
        276 bytes of link of a 256-byte packet, (N − 1) × (256 + o) / c. With the packet in service this is
        Q = (9,236 + (N − 1) × 276) / c.
-     - 256.1 cycles, Q = 551.7 cycles (295.6 at N = 1)
+     - 273.8 cycles, Q = 569.3 cycles (295.6 at N = 1)
    * - Lead over now (review case V2)
      - None. A win holds D at now, so a slice is never decided before its virtual start, and the
        start lag never falls below L. The earlier rule let D lead now by one maximum committed
@@ -896,9 +896,9 @@ where 100 are needed, although it uses less than half of the link. No rule that 
 ahead of the link and does not preempt a packet avoids this, because the lag comes from the
 length of packets decided before the slice was entitled.
 
-``make unit-model`` runs this case by the rules of the model alone (``test_commit_outside``). With
-30 cells decided ahead the slice starts 912,384 bytes in its least window against 912,752, and 63
-of 271 windows are short, with the link never idle.
+``make unit-model`` runs this case by the rules of the model alone (``test_commit_outside``),
+with 30 cells decided ahead. The slice starts 912,384 bytes in its least window against 912,752,
+and 63 of 271 windows are short, with the link never idle.
 
 The condition as the review of case Y4 proposed it (all rates times T plus, for each other
 committed slice, the larger of its depth and M, within the window's packet-byte capacity) admits
@@ -909,12 +909,15 @@ packets at 30.56 bytes per cycle can wait for a 9,216-byte packet of the other s
 9,000 bytes of start lag against 7,698 bytes of room, and its slice of 9,216-byte packets has no
 room of its own.
 
-At the edges of both conditions the rules of the model alone meet the figure at seeds 1 to 8
-with 30 cells decided ahead (``make unit-model``, ``test_commit_bound``). Their least margins are
-4,601 bytes for two slices, 7,867 for eight, 7,268 for 64 and 5,475 beside the deep bucket. With
-one cell decided ahead the link waits for every decision, which the derivation excludes, and the
-eight-slice edge, where condition 1 binds, misses by 3,039 bytes, while the other three still
-meet the figure.
+The model test ``test_commit_bound`` (``make unit-model``) places committed slices at the edges
+of both conditions for N = 30 and serves them by the rules of the model alone with 30 cells
+decided ahead. They meet the figure at seeds 1 to 8, with least margins of 4,601 bytes for two
+slices, 7,867 for eight, 7,268 for 64 and 5,475 beside the deep bucket. With one cell decided
+ahead the link waits for every decision, which the derivation excludes, and the eight-slice
+edge, where condition 1 binds, misses by 3,039 bytes, while the other three still meet the
+figure. The model tests have not been run at the design's limit of 32 cells. At N = 32 the
+two-slice edge and the edge beside the deep bucket move down to 11.079 and 7.798 bytes per cycle,
+and the eight-slice and 64-slice edges stay where they are.
 
 gk_sched still forms the committed key as D + committed cost of the head and holds D at
 now + LEAD before a win adds the cost (Selection loop). Until it follows the rules above, the

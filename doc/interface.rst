@@ -951,11 +951,11 @@ sends.
 
       Q = (9,236 + (N − 1) × 276) / 31.25   (cycles)
 
-   The sum runs over every committed slice, slice i included. N is the limit on decided cells
-   (see Scheduler). At N = 30, Q is 551.7 cycles. The term
-   50 × R_i covers the window that opens with the backlogged period, in which the first packet
-   starts up to 50 cycles after its release. The last term is the rounding of
-   COMMIT_INV_RATE, at most 977 bytes at the line rate.
+   The sum runs over every committed slice, slice i included. N is the limit of 32 decided
+   cells (see Decided work), so Q is 569.3 cycles. The term 50 × R_i covers the window that
+   opens with the backlogged period, in which the first packet starts up to 50 cycles after its
+   release. The last term is the rounding of COMMIT_INV_RATE, at most 977 bytes at the line
+   rate.
 
 A slice whose R_i × 65,536 is at most 9,216 bytes is owed nothing in a window and needs no room of
 its own, but it counts in condition 1 and in the J_i of every other slice. The committed depth of
@@ -963,42 +963,51 @@ a slice enters neither condition, because the key spaces the decisions of a slic
 whatever its tokens, and the bucket only decides whether the slice competes.
 
 Condition 2 limits the rate of a slice that sends long packets. A slice that sends 9,216-byte
-packets meets it only at rates up to 9,216 / 65,536 bytes per cycle (45 Mb/s), and a slice of
-1,518-byte packets beside one other committed slice of 1,518-byte packets at N = 30 up to
-11.36 bytes per cycle (36.4 Gb/s). These settings show where each condition binds at N = 30:
+packets meets it only at rates up to 9,216 / 65,536 bytes per cycle (450 Mb/s), and a slice of
+1,518-byte packets beside one other committed slice of 1,518-byte packets up to 11.079 bytes per
+cycle (35.5 Gb/s). The settings below show where each condition binds. The rates of the first
+and fourth rows lie just above the edge of condition 2, which for those slices is at 11.079 and
+7.798 bytes per cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 16 16 28
+   :widths: 34 12 12 20 22
 
    * - Committed slices
      - Condition 1, left side
      - Condition 2, largest left side
+     - Outcome
      - Test
    * - 2 at 11.363 bytes per cycle, 78 to 1,518 bytes
      - 28.553
-     - 9,216
+     - 9,417
+     - Outside condition 2 by 201 bytes
      - ``make tb-guarantee_edge_2``
    * - 8 at 3.831 bytes per cycle, 1,024 to 1,518 bytes
      - 31.250
-     - 5,216
+     - 5,284
+     - Inside, condition 1 binds
      - ``make tb-guarantee_edge_8``
    * - 64 at 0.479 bytes per cycle, 1,024 to 1,518 bytes
      - 31.249
-     - 3,299
+     - 3,307
+     - Inside, condition 1 binds
      - ``make tb-guarantee_edge_64``
    * - 2 at 7.939 bytes per cycle, 1,024 to 1,518 bytes, beside one at the lowest rate with a
        1,048,575-byte bucket and 9,216-byte packets
      - 16.193
-     - 9,216
+     - 9,356
+     - Outside condition 2 by 140 bytes
      - ``make tb-guarantee_edge_deep``
    * - 2 at 15.42 bytes per cycle, 1,518 to 9,216 bytes
      - 31.250
-     - 27,324
+     - 27,597
+     - Outside condition 2 by 18,381 bytes
      - ``make tb-guarantee_fit_2``
    * - 0.285 bytes per cycle of 9,216 bytes beside 30.56 of 1,518 bytes (review case Y4)
      - 31.246
-     - 30,345
+     - 30,884
+     - Outside condition 2 for both slices, by up to 21,668 bytes
      - ``make tb-guarantee_y4``
 
 Shaper

@@ -5,8 +5,8 @@ These notes describe how the units of Gakyid-TM meet the port behaviour given in
 interface specification. They are meant for you when you change a unit. Every unit runs on
 ``clk_i``, uses the shared types of ``gk_pkg`` and keeps its RAMs behind ``gk_ram_1rw`` and
 ``gk_ram_1r1w``, which read in one cycle, are not reset, and return X for a read and a write of
-one address in one cycle of the 1R1W model. Cycles count from the first cycle with ``rst_ni``
-high (cycle 0).
+one address in one cycle of the 1R1W model. Cycle numbers follow the interface specification, in
+which cycle 0 ends with the first rising edge of ``clk_i`` at which ``rst_ni`` is high.
 
 ::
 

@@ -8,10 +8,10 @@ it, the packets of a tunnel are put back into sequence order. The packets leave 
 512-bit AXI4-Stream port in an order set by slice guarantees and weights, paced by credits that
 the MAC returns. You configure the block and read its counters through an APB4 port.
 
-Everything runs on one clock, ``clk_i``, at 400 MHz. Cycle numbers in this document count from
-the first rising edge of ``clk_i`` at which ``rst_ni`` is high (cycle 0). Unless a rule says
-otherwise, "a beat accepted in cycle t" means that valid and ready were both high at the rising
-edge that ends cycle t.
+Everything runs on one clock, ``clk_i``, at 400 MHz. Cycle 0 ends with the first rising edge of
+``clk_i`` at which ``rst_ni`` is high, and cycle t ends with the edge t cycles later. Unless a
+rule says otherwise, "a beat accepted in cycle t" means that valid and ready were both high at
+the rising edge that ends cycle t.
 
 Build parameters
 ----------------
@@ -291,7 +291,8 @@ before INIT_DONE.
 
 Flop registers can be read and written during the sweep. A low-word counter read waits with
 ``pready_o`` low until INIT_DONE, and a cap command stays BUSY until the sweep of flow
-occupancy and caps is done. All token buckets are full from cycle 3.
+occupancy and caps is done. CAP_BUSY is set only by a cap command, so it reads 0 during the
+sweep until one is written. All token buckets are full from cycle 3.
 
 Ingress
 -------
@@ -928,11 +929,12 @@ Committed guarantee
 
 A slice with committed rate R = COMMIT_RATE / 2^15 bytes per cycle starts at least
 R × 65,536 − 9,216 bytes in every window of 65,536 cycles that lies inside one of its backlogged
-periods (see Fluid reference for how the windows are placed), provided that the committed
-settings meet both conditions below. The guarantee assumes that the MAC returns credits at the
-line rate, so that the link never waits for credit while a decided packet waits, that PEAK_RATE
-is unlimited or not below COMMIT_RATE, and that COMMIT_INV_RATE is paired with COMMIT_RATE (see
-Tiers). The derivation is in the Gakyid-TM design notes, section Committed bound.
+periods (see Fluid reference for how the windows are placed and the cycle in which a packet
+starts), provided that the committed settings meet both conditions below. The guarantee assumes
+that the MAC returns credits at the line rate, so that the link never waits for credit while a
+decided packet waits, that PEAK_RATE is unlimited or not below COMMIT_RATE, and that
+COMMIT_INV_RATE is paired with COMMIT_RATE (see Tiers). The derivation is in the Gakyid-TM
+design notes, section Committed bound.
 
 The line rate is 31.25 bytes per cycle, and the MAC spends 20 bytes of preamble and gap on every
 packet. For every committed slice j, s_j is the shortest and ℓ_j the longest packet that the slice
@@ -1143,6 +1145,9 @@ slice whose backlog runs out takes only what it holds, and the rest of that work
 among the others in the same way. The weights of a commit apply in the reference from the same
 decision as in the scheduler, decision COMMIT_DECISIONS read after the switch (see Changes at a
 commit).
+
+A packet's first beat is the cycle in which its first beat is first valid on ``m_axis``, whether
+``m_axis_tready_i`` is high or low in that cycle. The packet starts in that cycle.
 
 A packet arrives at the reference in a cycle that is placed from port events alone:
 
@@ -1443,8 +1448,11 @@ Global registers
        Read [0]: BUSY
 
 Global addresses that the table does not list are unmapped. FREE_CELLS shows the free
-list as it was in the setup cycle of the read. An idle block reads NUM_CELLS − 16 once traffic
-has started, because the ingress keeps 16 free cells of its own that are not counted.
+list as it was in the setup cycle of the read. The ingress keeps a cache of 16 free cells that
+are not counted, and fills it after the free-list sweep whether traffic has started or not. A
+block that holds no packet therefore reads NUM_CELLS until the sweep ends, then one less in each
+cycle while the cache fills, and NUM_CELLS − 16 from setup cycle NUM_CELLS + 17 on (cycle 1,041
+in the small build).
 
 Per-slice registers
 ~~~~~~~~~~~~~~~~~~~
@@ -1641,6 +1649,8 @@ write with ``pstrb_i`` all zero changes nothing. On reads ``pstrb_i`` is ignored
      - 0
    * - Counter low word
      - 4 when its slot is free, more while INIT_DONE is low or its slot is taken
+   * - Refused access (unmapped address, write to a read-only register or a counter word)
+     - 0
    * - Access phase without a setup cycle (for example a setup cycle that fell inside reset)
      - 1
 
@@ -1694,12 +1704,15 @@ value.
 Commit
 ~~~~~~
 
-Writes to configuration registers change only the shadow set, and reads return the shadow set.
-A write of 1 to COMMIT with access cycle a copies every shadow to the active set at the end of
-cycle a, so the new set is in force from cycle c = a + 1. COMMIT_BUSY is high in cycles c to
-c + 3, so a read whose setup cycle falls in that range returns it set. COMMIT_DONE is set at the
-end of cycle c + 4. A COMMIT write whose setup cycle falls
-in c to c + 3 is refused, so the next commit can take effect in cycle c + 6 at the earliest.
+The configuration registers are FLOW_QUANTUM, TICK_FACTOR, TIMEOUT_TICKS and the per-slice
+registers. Writes to them change only the shadow set, and reads return the shadow set.
+INT_STATUS, INT_ENABLE, SCRATCH, CAP_INDEX, CAP_VALUE and CAP_CMD have no shadow, and a write to
+them takes effect at the end of its access cycle. A write of 1 to COMMIT with access cycle a
+copies every shadow to the active set at the end of cycle a, so the new set is in force from
+cycle c = a + 1. COMMIT_BUSY is high in cycles c to c + 3, so a read whose setup cycle falls in
+that range returns it set. COMMIT_DONE is set at the end of cycle c + 4. A COMMIT write whose
+setup cycle falls in c to c + 3 is refused, so the next commit can take effect in cycle c + 6 at
+the earliest.
 
 Each unit samples the active set once per packet, so a packet that a unit has started keeps the
 settings it sampled, and a change takes effect at one packet boundary in that unit. The settings

@@ -79,6 +79,8 @@ class gk_gps_checker;
   // Set for the last pass, which runs past switches that were never named
   bit finishing;
   int unsigned errors;
+  // Checks over the bound, which errors counts along with the switch errors
+  int unsigned bound_misses;
   bit verbose;
 
   function new(int unsigned num);
@@ -355,6 +357,7 @@ class gk_gps_checker;
       end
       if (lag > bound) begin
         errors++;
+        bound_misses++;
         if (errors <= 10)
           $display("GPS ERROR at %0d: slice %0d served %0.0f bytes, fluid GPS %0.0f", ev.cycle, s,
                    served[s], fluid[s]);

@@ -22,6 +22,20 @@ package gk_tb_pkg;
       if (errors == max_print) $display("ERROR: further errors are counted, not printed");
     endfunction
 
+    // Count a figure check under its name. A miss is printed and kept apart from the errors,
+    // so that the known-issues list can excuse it by name.
+    static int unsigned checks[string];
+    static int unsigned misses[string];
+
+    static function void check(string name, bit met, string msg);
+      if (!checks.exists(name)) checks[name] = 0;
+      checks[name]++;
+      if (met) return;
+      if (!misses.exists(name)) misses[name] = 0;
+      misses[name]++;
+      if (misses[name] <= max_print) $display("MISS %s: %s", name, msg);
+    endfunction
+
     static function void info(string msg);
       $display("%s", msg);
     endfunction

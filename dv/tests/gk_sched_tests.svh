@@ -370,11 +370,13 @@
     longint phase_start;
     longint checks_before;
     int unsigned errors_before;
+    int unsigned misses_before;
 
     function void begin_phase();
       phase_start = env.vif.cycle;
       checks_before = sb.gps.checks;
       errors_before = sb.gps.errors;
+      misses_before = sb.gps.bound_misses;
       sb.gps.worst = 0.0;
     endfunction
 
@@ -386,14 +388,16 @@
       return n;
     endfunction
 
-    // Print the phase's GPS figures and make sure each listed slice was served in it
-    function void end_phase(string phase, int unsigned served[$]);
+    // Print the phase's GPS figures, check them under the given name and make sure each listed
+    // slice was served in the phase
+    function void end_phase(string check, string phase, int unsigned served[$]);
       figure($sformatf("%s: worst lag from fluid GPS = %0.0f bytes on slice %0d at cycle %0d (%s fluid), bound %0d, %0d checks, %0d errors",
                        phase, sb.gps.worst, sb.gps.worst_slice, sb.gps.worst_cycle,
                        sb.gps.worst_ahead > 0.0 ? "ahead of" : "behind", 2 * MAX_PKT_BYTES,
                        sb.gps.checks - checks_before, sb.gps.errors - errors_before));
       if (sb.gps.checks == checks_before)
         gk_log::error($sformatf("%s: no GPS check was made", phase));
+      gps_check(check, phase, checks_before, misses_before);
       foreach (served[i]) begin
         int unsigned n;
         n = sent_since(served[i], phase_start);
@@ -438,7 +442,7 @@
       mix.clear();
       mix.add(0, 1.0, MAX_PKT_BYTES, MAX_PKT_BYTES, 1);
       feed_until(env.vif.cycle + ALONE_CYCLES);
-      end_phase("weight 1 alone", '{0});
+      end_phase("gps_alone", "weight 1 alone", '{0});
 
       // Slice 1 of weight 4,095 joins with 78 to 1,518-byte packets
       begin_phase();
@@ -447,7 +451,7 @@
       mix.add(0, 0.1, MAX_PKT_BYTES, MAX_PKT_BYTES, 1);
       mix.add(1, 0.9, 78, 1518, 4);
       feed_until(env.vif.cycle + JOIN_CYCLES);
-      end_phase("first weight-4,095 slice joins", '{0, 1});
+      end_phase("gps_join", "first weight-4,095 slice joins", '{0, 1});
 
       // Slice 2 of weight 4,095 joins with 78 to 9,216-byte packets
       begin_phase();
@@ -458,7 +462,7 @@
       mix.add(2, 0.45, 78, MAX_PKT_BYTES, 4);
       feed_until(env.vif.cycle + JOIN_CYCLES);
       quiet_drain();
-      end_phase("second weight-4,095 slice joins", '{0, 1, 2});
+      end_phase("gps_join_second", "second weight-4,095 slice joins", '{0, 1, 2});
       end_run();
     endtask
   endclass
@@ -527,7 +531,7 @@
         feed_until(env.vif.cycle + gap_cycles);
       end
       quiet_drain();
-      end_phase("slice 1 empties and rejoins", '{0, 1});
+      end_phase("gps_rejoin", "slice 1 empties and rejoins", '{0, 1});
       figure($sformatf("slice 1 emptied and rejoined in %0d of %0d rounds", empties, ROUNDS));
       if (empties < ROUNDS)
         gk_log::error($sformatf("slice 1 emptied in only %0d of %0d rounds", empties, ROUNDS));
@@ -609,7 +613,7 @@
       mix.clear();
       mix.add(0, 1.0, MAX_PKT_BYTES, MAX_PKT_BYTES, 1);
       feed_until(env.vif.cycle + ALONE_CYCLES);
-      end_phase("weight 1 alone", '{0});
+      end_phase("gps_alone", "weight 1 alone", '{0});
 
       // Stage the raise, which takes effect only at the commit below
       regs.slice_write(0, S_INV_WEIGHT, inv_weight(4095));
@@ -637,7 +641,7 @@
       regs.commit_write(access);
       switch_cycle = switch_cycle_of(access + 1);
       fluid_at_switch = sb.gps.fluid[0];
-      end_phase("slices 1 and 2 join", '{0, 1, 2});
+      end_phase("gps_join", "slices 1 and 2 join", '{0, 1, 2});
       progress($sformatf("slice 0 last started a packet in cycle %0d, slices 1 and 2 started %0d each since they joined, COMMIT access in cycle %0d, switch in cycle %0d",
                          won, BACKLOG_PACKETS, access, switch_cycle));
 
@@ -655,7 +659,7 @@
       figure($sformatf("slice 0 after the raise: %0d packets, %0d bytes started, fluid GPS gave it %0.0f bytes, %0.0f bytes behind fluid at the end",
                        sent_after, bytes_after, sb.gps.fluid[0] - fluid_at_switch,
                        sb.gps.fluid[0] - sb.gps.served[0]));
-      end_phase("weight 4,095 after the raise", '{0, 1, 2});
+      end_phase("gps_raised", "weight 4,095 after the raise", '{0, 1, 2});
       figure($sformatf("GPS check: %s", sb.gps.summary()));
 
       // Same releases and a switch in the same cycle by the scheduler rules of the model alone
@@ -769,7 +773,7 @@
 
       // Print the worst lag and the largest lead, then the model alone on the same releases
       ahead = most_ahead(sb.gps, s_ahead, c_ahead);
-      end_phase("16 slices of random weights", none);
+      end_phase("gps_random", "16 slices of random weights", none);
       figure($sformatf("largest lead over fluid GPS = %0.0f bytes on slice %0d (weight %0d) at cycle %0d, bound %0d",
                        ahead, s_ahead, weights[s_ahead], c_ahead, 2 * MAX_PKT_BYTES));
       figure($sformatf("GPS check: %s", sb.gps.summary()));

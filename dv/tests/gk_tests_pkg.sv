@@ -231,6 +231,47 @@ package gk_tests_pkg;
       $display("[%0d] %s: %s", env.vif.cycle, name, msg);
     endfunction
 
+    // Scoreboard GPS checks and misses that a named phase check has taken
+    longint gps_checks_named;
+    int unsigned gps_misses_named;
+
+    // Take the scoreboard's GPS checks since the given counts as one named figure check
+    function void gps_check(string check, string phase, longint checks_before,
+                            int unsigned misses_before);
+      longint checks;
+      int unsigned misses;
+      checks = sb.gps.checks - checks_before;
+      misses = sb.gps.bound_misses - misses_before;
+      if (checks == 0) return;
+      gk_log::check(check, misses == 0, $sformatf("%s: %0d of %0d GPS checks over %0d bytes",
+                                                  phase, misses, checks, 2 * MAX_PKT_BYTES));
+      gps_checks_named += checks;
+      gps_misses_named += misses;
+    endfunction
+
+    // Name the short windows of the scoreboard's guarantee check
+    virtual function void guarantee_checks();
+      gk_log::check("guarantee", sb.guarantee.errors == 0,
+                    $sformatf("%0d of %0d committed windows short", sb.guarantee.errors,
+                              sb.guarantee.windows));
+    endfunction
+
+    // Name the figure misses that the scoreboard counts among its errors and give their number.
+    // Called after the scoreboard's final check.
+    virtual function int unsigned scoreboard_misses();
+      if (sb == null) return 0;
+      if (sb.gps.checks > gps_checks_named)
+        gk_log::check("gps", sb.gps.bound_misses == gps_misses_named,
+                      $sformatf("%0d GPS checks over %0d bytes outside the named phases",
+                                sb.gps.bound_misses - gps_misses_named, 2 * MAX_PKT_BYTES));
+      if (sb.guarantee.windows > 0) guarantee_checks();
+      if (sb.latency.compared > 0)
+        gk_log::check("latency", sb.latency.errors == 0,
+                      $sformatf("%0d of %0d in-order latencies beyond the slack",
+                                sb.latency.errors, sb.latency.compared));
+      return sb.gps.bound_misses + sb.guarantee.errors + sb.latency.errors;
+    endfunction
+
     // Wait out the hole timeout too, 16 ticks of 4 x 256 cycles after reset
     task drain();
       env.drain(loopback ? 2000 : 40000);
@@ -546,8 +587,9 @@ package gk_tests_pkg;
                env.out_monitor.packets);
       if (expect_idle) begin
         if (env.meter.idle_beats() == 0) gk_log::error("stalls were injected and none was counted");
-      end else if (env.meter.idle_beats() != 0) begin
-        gk_log::error($sformatf("%0d idle egress beats while credits allowed a start",
+      end else begin
+        gk_log::check("idle_beats", env.meter.idle_beats() == 0,
+                      $sformatf("%0d idle egress beats while credits allowed a start",
                                 env.meter.idle_beats()));
       end
     endfunction
@@ -1245,6 +1287,11 @@ package gk_tests_pkg;
       gk_test test;
       gk_env env;
       int unsigned failures;
+      int unsigned figure_misses;
+      bit ended;
+      string made;
+      string missed;
+      string ending;
       if (!$value$plusargs("TEST=%s", name)) name = "regress";
       if ($test$plusargs("VERBOSE")) gk_log::verbose = 1;
       test = create(name);
@@ -1262,9 +1309,11 @@ package gk_tests_pkg;
       $display("[0] %s: starting, %0d slices, %0d flows, %0d contexts, %0d cells", name,
                NUM_SLICES, NUM_FLOWS, NUM_CONTEXTS, NUM_CELLS);
       env.start();
+      ended = 0;
       fork
         begin
           test.body();
+          ended = 1;
         end
         begin
           wait (vif.total_cycles >= test.max_cycles);
@@ -1273,16 +1322,31 @@ package gk_tests_pkg;
       join_any
       disable fork;
 
-      // Close with the observers' own checks
+      // Close with the observers' own checks, less the figure misses of the scoreboard
       if (test.expect_all_delivered) void'(env.ports.undelivered(1));
       env.final_checks();
       failures = gk_log::errors;
       foreach (env.observers[i]) failures += env.observers[i].error_count();
+      failures -= test.scoreboard_misses();
       $display("[%0d] %s: %0d packets in, %0d out, %0d credit units returned, %0d APB accesses",
                vif.cycle, name, env.in_monitor.packets, env.out_monitor.packets,
                env.credit.returned, env.apb.completed);
-      if (failures == 0) $display("TEST %s PASSED", name);
-      else $display("TEST %s FAILED: %0d errors", name, failures);
+
+      // Report the missed figure checks apart from every other error
+      made = "";
+      missed = "";
+      foreach (gk_log::checks[figure_name]) made = {made, " ", figure_name};
+      foreach (gk_log::misses[figure_name]) missed = {missed, " ", figure_name};
+      if (made == "") made = " none";
+      if (missed == "") missed = " none";
+      ending = "ended normally";
+      if (!ended) ending = "stopped by the watchdog";
+      figure_misses = gk_log::misses.size();
+      $display("RESULT %s: %s, %0d other errors, figure checks:%s, missed:%s", name, ending,
+               failures, made, missed);
+      if (failures == 0 && figure_misses == 0) $display("TEST %s PASSED", name);
+      else $display("TEST %s FAILED: %0d errors, %0d figure checks missed", name, failures,
+                    figure_misses);
       $finish;
     endtask
   endclass

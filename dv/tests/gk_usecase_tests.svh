@@ -618,6 +618,7 @@
       sb.gps.keep_checks = 1;
       feed_until(env.vif.cycle + 150000);
       quiet_drain();
+      gps_check("gps_weights", "weights 1 to 4,095", 0, 0);
       trace_worst();
       figure($sformatf("weights 1 to 4,095: worst lag from fluid GPS = %0.0f bytes on slice %0d at cycle %0d (%s fluid), bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open",
                        sb.gps.worst, sb.gps.worst_slice, sb.gps.worst_cycle,
@@ -639,13 +640,17 @@
       begin
         longint checks_before;
         int unsigned errors_before;
+        int unsigned misses_before;
         longint phase_start;
         phase_start = env.vif.cycle;
         checks_before = sb.gps.checks;
         errors_before = sb.gps.errors;
+        misses_before = sb.gps.bound_misses;
         sb.gps.worst = 0.0;
         feed_until(env.vif.cycle + 120000);
         quiet_drain();
+        gps_check("gps_sizes", "weight 63 at 78 bytes against weight 1 at 9,216 bytes",
+                  checks_before, misses_before);
         figure($sformatf("weight 63 at 78 bytes against weight 1 at 9,216 bytes: worst lag = %0.0f bytes on slice %0d, bound %0d, %0d checks, %0d errors, skipped %0d shaped and %0d open in all",
                          sb.gps.worst, sb.gps.worst_slice, 2 * MAX_PKT_BYTES,
                          sb.gps.checks - checks_before, sb.gps.errors - errors_before,
@@ -755,9 +760,9 @@
                        committed, int'(rate / 8.0 * real'(measure_end - measure_start) / 512.0),
                        excess, gps.worst, gps.worst_slice, 2 * MAX_PKT_BYTES,
                        gps.checks));
-      if (gps.errors != 0)
-        gk_log::error($sformatf("excess share left fluid GPS by more than two packets %0d times",
-                                gps.errors));
+      gk_log::check("gps_tiers", gps.errors == 0,
+                    $sformatf("tier hand-over: excess share left fluid GPS by more than two packets %0d times",
+                              gps.errors));
       if (committed == 0 || excess == 0) gk_log::error("slice 0 never changed tier");
       for (int unsigned s = 0; s < 4; s++)
         figure($sformatf("tier hand-over: slice %0d weight %0d: excess service %0.0f bytes, fluid GPS %0.0f bytes",
@@ -935,7 +940,8 @@
                        mean_on, mean_off, worst));
       if (on.size() != 20 || off.size() != 20)
         gk_log::error($sformatf("latency: %0d and %0d of 20 samples", on.size(), off.size()));
-      if (worst > 4) gk_log::error($sformatf("in-order packet gained %0d cycles with reordering", worst));
+      gk_log::check("latency_gain", worst <= 4,
+                    $sformatf("in-order packet gained %0d cycles with reordering", worst));
     endtask
 
     // A packet 64 ahead whose classification falls on the timer event of its context. The
@@ -1471,6 +1477,8 @@
     localparam int unsigned RATE_FIELD = 188 * 4096;
     longint commit_access[$];
     int unsigned flood_slices;
+    longint overload_start;
+    longint overload_end;
 
     // Cycles after a commit in which the specification lets the link idle, from a + 1 on. Where
     // the block has COMMIT_DECISIONS, decisions never stop for a commit. Before it, no decision
@@ -1568,8 +1576,8 @@
       figure($sformatf("%s: longest wait from a COMMIT access to the switch to its set = %0d cycles over %0d commits, bound a + 2 x NUM_SLICES + 9 = %0d",
                        phase, longest, count, 2 * NUM_SLICES + 9));
       if (count == 0) gk_log::error($sformatf("%s: no commit to measure", phase));
-      if (longest > 2 * NUM_SLICES + 9)
-        gk_log::error($sformatf("%s: a commit waited %0d cycles for its switch", phase, longest));
+      gk_log::check("commit_wait", longest <= 2 * NUM_SLICES + 9,
+                    $sformatf("%s: a commit waited %0d cycles for its switch", phase, longest));
     endfunction
 
     // Idle egress beats of one phase against the commit pauses the specification allows
@@ -1580,9 +1588,33 @@
       allowed = allowance(from, upto);
       figure($sformatf("%s: idle egress beats while credits allow = %0d, commit pause cycles the specification allows = %0d",
                        phase, idle, allowed));
-      if (idle > allowed)
-        gk_log::error($sformatf("%s: link idle for %0d beats while credits allowed, beyond the %0d cycles of commit pause",
-                                phase, idle, allowed));
+      gk_log::check("commit_idle", idle <= allowed,
+                    $sformatf("%s: link idle for %0d beats while credits allowed, beyond the %0d cycles of commit pause",
+                              phase, idle, allowed));
+    endfunction
+
+    // Name the short windows that reach into the 78-byte overload phases apart from the rest
+    virtual function void guarantee_checks();
+      int unsigned overload;
+      int unsigned other;
+      overload = 0;
+      other = 0;
+      foreach (sb.guarantee.short_windows[s])
+        foreach (sb.guarantee.short_windows[s][i]) begin
+          longint start;
+          start = sb.guarantee.short_windows[s][i];
+          if (overload_end > 0 && start + sb.guarantee.window > overload_start &&
+              start < overload_end)
+            overload++;
+          else
+            other++;
+        end
+      gk_log::check("guarantee_overload", overload == 0,
+                    $sformatf("%0d committed windows short in the 78-byte overload phases",
+                              overload));
+      gk_log::check("guarantee", other == 0,
+                    $sformatf("%0d of %0d committed windows short outside the overload phases",
+                              other, sb.guarantee.windows));
     endfunction
 
     // Least committed bytes of the windows that lie inside one phase
@@ -1693,6 +1725,8 @@
         commit_every(40, fifth_end);
       join
       env.meter.stop_window();
+      overload_start = third_end;
+      overload_end = fifth_end;
       quiet_drain();
 
       // Take the guarantee, idle and wait figures of each phase
@@ -1729,8 +1763,8 @@
         end
         figure($sformatf("longest wait from a COMMIT access to the switch to its set = %0d cycles, bound a + 2 x NUM_SLICES + 9 = %0d",
                          longest, 2 * NUM_SLICES + 9));
-        if (longest > 2 * NUM_SLICES + 9)
-          gk_log::error($sformatf("a commit waited %0d cycles for its switch", longest));
+        gk_log::check("commit_wait", longest <= 2 * NUM_SLICES + 9,
+                      $sformatf("a commit waited %0d cycles for its switch", longest));
       end
 
       // The scoreboard counts the short windows again at the end

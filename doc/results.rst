@@ -1140,7 +1140,8 @@ Known issues
 ------------
 
 These stand open. Each failing top-level test stays in the suite and is listed in
-``dv/tests/known_issues.txt``, so it is reported but does not fail ``make test``. The findings of
+``dv/tests/known_issues.txt`` with the figure checks that it misses. Those misses are reported but
+do not fail ``make test``, and the header of that file gives the rule. The findings of
 the review of the settings boundaries and the scheduler changes (R17 to R24), of the committed tier
 at the link rate (S3 and V1 to V11) and of the scheduler revision (S1 to S5 and W1 to W9) are in the
 Design review, where V1 to V3, S5, W2 and W5 stay open. The scheduler's S range holds in every

@@ -45,7 +45,7 @@ TB_LONGEST := uc5_commit_spacing uc3_share uc2_guarantee backpressure uc5_reconf
               guarantee_edge_2 guarantee_edge_deep guarantee_y4
 TB_ORDERED := $(filter $(TB_TESTS),$(TB_LONGEST)) $(filter-out $(TB_LONGEST),$(TB_TESTS))
 
-.PHONY: tb-venv tb-corpora tb-build tb-loop tb-test tb-long tb-regress
+.PHONY: tb-venv tb-corpora tb-build tb-loop tb-verdict tb-test tb-long tb-regress
 
 # Install scapy for the corpora and the egress check
 $(TB_PY):
@@ -77,8 +77,23 @@ tb-build: $(TB_OUT)/$(BUILD)/Vtb_top
 tb-loop: $(TB_PY) $(TB_OUT)/loop/Vtb_top
 	$(TB_RUN) $(addprefix loop:,$(TB_LOOP_TESTS))
 
+# Verdict rule of the known-issues list, on crafted logs of a stand-in simulator. A listed test
+# passes the suite only when its sole misses are the figure checks its entry names.
+TB_VERDICT := $(TB_PY) dv/scripts/run_tests.py --out $(TB_OUT) --known dv/tests/cases/verdict/known_issues.txt
+TB_VERDICT_FAILS := scoreboard_error unnamed_miss assertion
+
+tb-verdict: $(TB_PY)
+	@mkdir -p $(TB_OUT)/verdict
+	@ln -sf $(abspath dv/tests/cases/verdict/simulator.sh) $(TB_OUT)/verdict/Vtb_top
+	$(TB_VERDICT) verdict:named_miss
+	@for test in $(TB_VERDICT_FAILS); do \
+	  echo "tb-verdict: $$test must fail the suite"; \
+	  if $(TB_VERDICT) verdict:$$test; then echo "tb-verdict: FAIL, $$test passed"; exit 1; fi; \
+	done
+	@echo "tb-verdict: a listed test passes only on the misses its entry names"
+
 # Full suite at the default build and the short regression at the reduced builds
-tb-test: $(TB_PY) $(TB_OUT)/default/Vtb_top $(TB_OUT)/small/Vtb_top $(TB_OUT)/mid/Vtb_top
+tb-test: tb-verdict $(TB_PY) $(TB_OUT)/default/Vtb_top $(TB_OUT)/small/Vtb_top $(TB_OUT)/mid/Vtb_top
 	$(TB_RUN) $(addprefix default:,$(TB_ORDERED)) $(addprefix small:,$(TB_REDUCED_TESTS)) \
 	  $(addprefix mid:,$(TB_REDUCED_TESTS) $(TB_MID_TESTS))
 

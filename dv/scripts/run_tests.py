@@ -2,29 +2,52 @@
 """Top-level test runner.
 
 A test passes when its log has "TEST <name> PASSED" and, for captured tests, the
-egress capture checks clean. Tests in the known-issues file do not fail the suite.
+egress capture checks clean. A test in the known-issues file fails as a known
+failure only when it misses the figure checks its entry names and nothing else.
 """
 
 import argparse
 import concurrent.futures
 import os
+import re
 import subprocess
 import sys
 import time
 
 CAPTURED = {"drops", "jumbo", "regress", "loop_traffic"}
+CHECK_NAMES = re.compile(r"^[a-z][a-z0-9_]*(,[a-z][a-z0-9_]*)*$")
+RESULT = re.compile(r"^RESULT (\S+): (ended normally|stopped by the watchdog), (\d+) other errors, "
+                    r"figure checks: (.*), missed: (.*)$")
+SIMULATOR_ERROR = re.compile(r"%(Error|Fatal)")
 
 
 def load_known(path):
+    """Entries by key, each with the figure checks it excuses and its reasons."""
     known = {}
-    if path and os.path.exists(path):
-        for line in open(path):
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            name, _, reason = line.partition(" ")
-            known[name] = reason.strip()
+    if not path or not os.path.exists(path):
+        return known
+    for number, line in enumerate(open(path), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3 or not CHECK_NAMES.match(fields[1]):
+            sys.exit(f"run_tests: {path} line {number} names no figure check: {line[:80]}")
+        checks, reasons = known.setdefault(fields[0], (set(), []))
+        checks.update(fields[1].split(","))
+        reasons.append(fields[2])
     return known
+
+
+def parse_result(text, test):
+    """Ending, other errors, figure checks made and missed, or None without a result line."""
+    for line in text:
+        match = RESULT.match(line.strip())
+        if match and match.group(1) == test:
+            made = set(match.group(4).split()) - {"none"}
+            missed = set(match.group(5).split()) - {"none"}
+            return match.group(2) == "ended normally", int(match.group(3)), made, missed
+    return None
 
 
 def run_one(job, args):
@@ -39,32 +62,55 @@ def run_one(job, args):
         cmd.append(f"+CAPTURE={prefix}")
     start = time.time()
     if not os.path.exists(binary):
-        return job, False, f"no simulator at {binary}", 0.0, []
+        return job, False, f"no simulator at {binary}", 0.0, [], None
     with open(log, "w") as f:
         try:
             rc = subprocess.run(cmd, stdout=f, stderr=subprocess.STDOUT,
                                 timeout=args.timeout).returncode
         except subprocess.TimeoutExpired:
-            return job, False, f"wall-clock limit of {args.timeout} s", time.time() - start, []
+            return job, False, f"wall-clock limit of {args.timeout} s", time.time() - start, [], None
     text = open(log).read().splitlines()
     figures = [line for line in text if line.startswith("FIGURE")]
     passed = any(line.strip() == f"TEST {test} PASSED" for line in text)
     detail = next((line for line in text if line.startswith(f"TEST {test}")), "no result line")
-    if rc != 0 and passed:
-        passed, detail = False, f"exit code {rc}"
+    result = parse_result(text, test)
+
+    # Treat a nonzero exit or a simulator error as a design assertion, never a figure miss
+    stopped = [line.strip() for line in text if SIMULATOR_ERROR.search(line)]
+    if rc != 0 or stopped:
+        passed, result = False, None
+        detail = "; ".join([detail] + ([f"exit code {rc}"] if rc else []) + stopped[:2])
     if passed and test in CAPTURED:
         check = subprocess.run([sys.executable, args.checker, prefix + "_ingress.pcap",
                                 prefix + "_egress.pcap"], capture_output=True, text=True)
         with open(log, "a") as f:
             f.write(check.stdout + check.stderr)
         if check.returncode != 0:
-            passed, detail = False, "egress capture check failed"
+            passed, result, detail = False, None, "egress capture check failed"
         else:
             detail += ", " + check.stdout.strip().splitlines()[-1]
     if not passed:
-        errors = [line for line in text if "ERROR" in line or "%Error" in line][:3]
+        errors = [line for line in text if "ERROR" in line or "MISS" in line][:3]
         detail = "; ".join([detail] + errors)
-    return job, passed, detail, time.time() - start, figures
+    return job, passed, detail, time.time() - start, figures, result
+
+
+def known_verdict(result, excused):
+    """Reason a listed test's failure is more than the misses its entry excuses, or None."""
+    if result is None:
+        return "no result line or the simulator stopped"
+    ended, others, made, missed = result
+    if not ended:
+        return "did not end normally"
+    if others:
+        return f"{others} errors beside the figure checks"
+    if not missed:
+        return "failed with no figure check missed"
+    if excused - made:
+        return f"listed for {','.join(sorted(excused - made))}, which the test does not check"
+    if missed - excused:
+        return f"missed {','.join(sorted(missed - excused))}, which the list does not name"
+    return None
 
 
 def main():
@@ -87,7 +133,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs_parallel) as pool:
         futures = [pool.submit(run_one, job, args) for job in args.jobs]
         for future in concurrent.futures.as_completed(futures):
-            job, ok, detail, seconds, figures = future.result()
+            job, ok, detail, seconds, figures, result = future.result()
             test = job.split(":")[1]
             listed = [key for key in (f"{job}@{args.seed}", f"{test}@{args.seed}", job, test) if key in known]
             for line in figures:
@@ -98,8 +144,14 @@ def main():
                 if listed:
                     status = "PASS (listed as a known issue, remove it from the list)"
             elif listed:
-                known_failed += 1
-                status = f"KNOWN FAILURE ({known[listed[0]]})"
+                excused, reasons = known[listed[0]]
+                reason = known_verdict(result, excused)
+                if reason is None:
+                    known_failed += 1
+                    status = f"KNOWN FAILURE (missed {','.join(sorted(result[3]))}: {reasons[0]})"
+                else:
+                    failed += 1
+                    status = f"FAIL (listed for {','.join(sorted(excused))}, but {reason})"
             else:
                 failed += 1
                 status = "FAIL"

@@ -56,46 +56,64 @@ module gk_rtimer
   logic [NUM_BUCKETS-1:0][CTX_W-1:0] bucket_head_q;
   logic [NUM_BUCKETS-1:0][CTX_W-1:0] bucket_tail_q;
 
-  // Due list and the bucket waiting to join it
+  // Due list
   logic due_valid_q;
   logic [CTX_W-1:0] due_head_q;
   logic [CTX_W-1:0] due_tail_q;
   logic due_wait_q;
-  logic join_pending_q;
-  logic [BUCKET_W-1:0] join_bucket_q;
-  logic join_now;
-  logic join_link;
   logic pop_next;
-
-  // Link RAM
-  logic link_wr_en;
-  logic [CTX_W-1:0] link_wr_addr;
-  logic [CTX_W-1:0] link_wr_data;
-  logic [CTX_W-1:0] link_rd_data;
-  logic insert_link;
-
-  assign insert_link = insert_valid_i && bucket_valid_q[insert_bucket_i];
-
-  // Join a due bucket in a cycle free of insertions and pops, as both use the link RAM
-  assign join_now = join_pending_q && !insert_valid_i && !due_pop_i && !due_wait_q;
-  assign join_link = join_now && due_valid_q && bucket_valid_q[join_bucket_q];
 
   assign pop_next = due_pop_i && (due_head_q != due_tail_q);
 
-  always_comb begin
-    link_wr_en   = 1'b0;
-    link_wr_addr = '0;
-    link_wr_data = '0;
-    if (insert_link) begin
-      link_wr_en   = 1'b1;
-      link_wr_addr = bucket_tail_q[insert_bucket_i];
-      link_wr_data = insert_ctx_i;
-    end else if (join_link) begin
-      link_wr_en   = 1'b1;
-      link_wr_addr = due_tail_q;
-      link_wr_data = bucket_head_q[join_bucket_q];
+  // Queue of due buckets, in tick order, each holding contexts when its tick started
+  logic [NUM_BUCKETS-1:0][BUCKET_W-1:0] queue_bucket_q;
+  logic [BUCKET_W-1:0] queue_wr_q;
+  logic [BUCKET_W-1:0] queue_rd_q;
+  logic [BUCKET_W:0] queue_count_q;
+  logic [BUCKET_W-1:0] new_bucket;
+  logic queue_push;
+  logic [BUCKET_W-1:0] join_bucket;
+  logic join_hit;
+  logic join_now;
+  logic [CTX_W-1:0] join_head;
+  logic [CTX_W-1:0] join_tail;
+
+  assign new_bucket = BUCKET_W'(tick_q + TICK_W'(1));
+  assign queue_push = tick_end && (bucket_valid_q[new_bucket] ||
+                                   (insert_valid_i && (insert_bucket_i == new_bucket)));
+
+  // A bucket joins by its registers alone, so no pop or insert of the link RAM holds it back.
+  // It becomes the due list once the list is empty, and an insert into it in that cycle goes
+  // along.
+  assign join_bucket = queue_bucket_q[queue_rd_q];
+  assign join_hit = insert_valid_i && (insert_bucket_i == join_bucket);
+  assign join_now = (queue_count_q != '0) && !due_valid_q;
+  assign join_head = bucket_valid_q[join_bucket] ? bucket_head_q[join_bucket] : insert_ctx_i;
+  assign join_tail = join_hit ? insert_ctx_i : bucket_tail_q[join_bucket];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_bucket_q <= '0;
+      queue_wr_q <= '0;
+      queue_rd_q <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_bucket_q[queue_wr_q] <= new_bucket;
+        queue_wr_q <= queue_wr_q + BUCKET_W'(1);
+      end
+      if (join_now) begin
+        queue_rd_q <= queue_rd_q + BUCKET_W'(1);
+      end
+      queue_count_q <= queue_count_q + (BUCKET_W + 1)'(queue_push) - (BUCKET_W + 1)'(join_now);
     end
   end
+
+  // Link RAM
+  logic link_wr_en;
+  logic [CTX_W-1:0] link_rd_data;
+
+  assign link_wr_en = insert_valid_i && bucket_valid_q[insert_bucket_i];
 
   gk_ram_1r1w #(
       .DEPTH(NUM_CONTEXTS),
@@ -106,8 +124,8 @@ module gk_rtimer
       .rd_addr_i(due_head_q),
       .rd_data_o(link_rd_data),
       .wr_en_i  (link_wr_en),
-      .wr_addr_i(link_wr_addr),
-      .wr_data_i(link_wr_data)
+      .wr_addr_i(bucket_tail_q[insert_bucket_i]),
+      .wr_data_i(insert_ctx_i)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,8 +137,6 @@ module gk_rtimer
       due_head_q <= '0;
       due_tail_q <= '0;
       due_wait_q <= 1'b0;
-      join_pending_q <= 1'b0;
-      join_bucket_q <= '0;
     end else begin
       // Insert at a bucket tail
       if (insert_valid_i) begin
@@ -131,31 +147,18 @@ module gk_rtimer
         end
       end
 
-      // Mark the bucket of the new tick due
-      if (tick_end) begin
-        join_pending_q <= 1'b1;
-        join_bucket_q  <= BUCKET_W'(tick_q + TICK_W'(1));
-      end
-
-      // Move a due bucket onto the due list
+      // Take the oldest due bucket off the wheel
       if (join_now) begin
-        join_pending_q <= tick_end;
-        if (bucket_valid_q[join_bucket_q]) begin
-          bucket_valid_q[join_bucket_q] <= 1'b0;
-          due_tail_q <= bucket_tail_q[join_bucket_q];
-          if (!due_valid_q) begin
-            due_valid_q <= 1'b1;
-            due_head_q  <= bucket_head_q[join_bucket_q];
-          end
-        end
+        bucket_valid_q[join_bucket] <= 1'b0;
+        due_valid_q <= 1'b1;
+        due_head_q <= join_head;
+        due_tail_q <= join_tail;
       end
 
       // Pop the head, the next one arrives from the link RAM
       due_wait_q <= pop_next;
-      if (due_pop_i) begin
-        if (!pop_next) begin
-          due_valid_q <= 1'b0;
-        end
+      if (due_pop_i && !pop_next) begin
+        due_valid_q <= 1'b0;
       end
       if (due_wait_q) begin
         due_head_q <= link_rd_data;
@@ -167,7 +170,14 @@ module gk_rtimer
   assign due_ctx_o   = due_head_q;
 
   `GK_ASSERT(rtimer_pop_valid, due_pop_i |-> due_valid_o)
-  `GK_ASSERT_NEVER(rtimer_join_missed, tick_end && join_pending_q && !join_now)
+
+  // A bucket still queued when its tick comes round again would read its deadlines as 64 ticks
+  // ahead and lose a turn
+  `GK_ASSERT_NEVER(rtimer_join_missed,
+                   tick_end && (queue_count_q != '0) && (join_bucket == new_bucket))
+  `GK_ASSERT(rtimer_join_filled, join_now |-> bucket_valid_q[join_bucket] || join_hit)
+  `GK_ASSERT_NEVER(rtimer_link_collide,
+                   pop_next && link_wr_en && (bucket_tail_q[insert_bucket_i] == due_head_q))
   `GK_ASSERT_KNOWN(rtimer_due_known, due_valid_o ? due_ctx_o : '0)
 
 endmodule

@@ -7,6 +7,9 @@ module tb_reorder;
   localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned QUIET_FACTOR = 255;
   localparam int unsigned QUIET_TICKS = 63;
+  // Hole timeout bound: a timeout sets TIMEOUT_SKIP at most 11 + 8n cycles after its tick starts
+  localparam int unsigned SKIP_FIRST = 11;
+  localparam int unsigned SKIP_EACH = 8;
 
   logic clk;
   logic rst_n;
@@ -319,6 +322,7 @@ module tb_reorder;
   int unsigned bench_ticks;
   longint open_origin;
   longint open_starts[$];
+  longint tick_start_cycle[int unsigned];
   int unsigned tick_errors;
   longint tick_checks;
 
@@ -343,6 +347,7 @@ module tb_reorder;
       if (bench_periods >= factor) begin
         bench_periods = 0;
         bench_ticks++;
+        tick_start_cycle[bench_ticks] = cycle + 1;
       end
     end else begin
       bench_phase++;
@@ -370,6 +375,7 @@ module tb_reorder;
       bench_ticks = 0;
       open_origin = -1;
       open_starts.delete();
+      tick_start_cycle.delete();
     end else begin
       bench_tick_step();
       open_tick_step();
@@ -924,6 +930,133 @@ module tb_reorder;
     end_case("bursts of 64-handle releases", eb);
   endtask
 
+  // Wait for the next tick of the bench wheel
+  task automatic next_tick(output int unsigned tick);
+    int unsigned from = bench_ticks;
+    while (bench_ticks == from) @(posedge clk);
+    tick = bench_ticks;
+  endtask
+
+  // Arm contexts one after the other, each with a hole behind its first number
+  task automatic arm_holes(int first, int count);
+    for (int c = first; c < first + count; c++) begin
+      send(c, 100 + c);
+      send(c, 102 + c);
+    end
+  endtask
+
+  // Check each TIMEOUT_SKIP, in wheel order, against the start of its tick. An entry counts as
+  // ahead while its own skip had not been seen when that tick started.
+  task automatic check_skip_times(longint edges[$], string what);
+    longint worst = -1;
+    longint worst_at = 0;
+    check(skip_cycles.size() == edges.size(), $sformatf(
+          "%s: %0d timeout skips, expected %0d", what, skip_cycles.size(), edges.size()));
+    for (int i = 0; i < edges.size() && i < skip_cycles.size(); i++) begin
+      int ahead = 0;
+      longint late;
+      for (int j = 0; j < i; j++) begin
+        if (skip_cycles[j] >= edges[i]) ahead++;
+      end
+      late = skip_cycles[i] - edges[i] - longint'(SKIP_EACH) * ahead;
+      check(skip_cycles[i] >= edges[i], $sformatf(
+            "%s: timeout %0d at cycle %0d, before its tick started at %0d", what, i,
+            skip_cycles[i], edges[i]));
+      check(late <= longint'(SKIP_FIRST), $sformatf(
+            "%s: timeout %0d at cycle %0d, %0d cycles after its tick with %0d ahead, bound %0d",
+            what, i, skip_cycles[i], skip_cycles[i] - edges[i], ahead,
+            SKIP_FIRST + SKIP_EACH * ahead));
+      if (late > worst) begin
+        worst = late;
+        worst_at = i;
+      end
+    end
+    $display("[%0d] %s: %0d timeouts, worst at %0d + %0d n cycles after the tick (timeout %0d)",
+             cycle, what, skip_cycles.size(), worst, SKIP_EACH, worst_at);
+  endtask
+
+  // Wait for the skips or until the bound has passed
+  task automatic wait_skips(int count, longint limit);
+    while (skip_cycles.size() < count && cycle <= limit) @(posedge clk);
+  endtask
+
+  // A long due list spans two tick edges while the buckets of those ticks hold contexts too
+  task automatic case_due_buckets_behind();
+    int eb;
+    int unsigned armed_tick;
+    int unsigned tick;
+    int batch = (NUM_CONTEXTS - 18 < 320) ? NUM_CONTEXTS - 18 : 320;
+    int total = batch + 18;
+    longint edges[$];
+    longint limit;
+    begin_case("due buckets behind a long due list", eb);
+    skip_cycles.delete();
+    set_timer(8, 3);
+    next_tick(armed_tick);
+    arm_holes(0, batch);
+    idle(40);
+    check(bench_ticks == armed_tick, $sformatf("%0d contexts armed over more than one tick",
+                                               batch));
+    set_timer(1, 3);
+    for (int group = 0; group < 3; group++) begin
+      next_tick(tick);
+      arm_holes(batch + 6 * group, 6);
+    end
+    idle(2);
+    $display("[%0d] %0d contexts armed in tick %0d, then 6 in each of the next three", cycle,
+             batch, armed_tick);
+    for (int c = 0; c < total; c++) model_timeout(c);
+    limit = tick_start_cycle[armed_tick+1] + 6 * 256 + SKIP_FIRST + SKIP_EACH * total + 256;
+    wait_skips(total, limit);
+    for (int c = 0; c < total; c++) begin
+      int unsigned due_tick = armed_tick + 4 + ((c < batch) ? 0 : (c - batch) / 6 + 1);
+      edges.push_back(tick_start_cycle.exists(due_tick) ? tick_start_cycle[due_tick] : limit);
+    end
+    check_skip_times(edges, "due buckets behind");
+    for (int group = 0; group < 3 && skip_cycles.size() == total; group++) begin
+      int first = batch + 6 * group;
+      $display("[%0d] tick %0d: first of its 6 timeouts %0d cycles after the tick started", cycle,
+               armed_tick + 5 + group, skip_cycles[first] - edges[first]);
+    end
+    drain();
+    set_timer(QUIET_FACTOR, QUIET_TICKS);
+    end_case("due buckets behind a long due list", eb);
+  endtask
+
+  // Arrivals keep the input FIFO busy, so each timer event waits for three of them
+  task automatic case_timer_between_arrivals();
+    int eb;
+    int unsigned armed_tick;
+    int count = (NUM_CONTEXTS > 40) ? 32 : NUM_CONTEXTS / 2;
+    int filler = NUM_CONTEXTS - 1;
+    longint edge_cycle;
+    longint edges[$];
+    begin_case("timer events between arrivals", eb);
+    skip_cycles.delete();
+    set_timer(1, 2);
+    send(filler, 1000);
+    next_tick(armed_tick);
+    arm_holes(0, count);
+    idle(40);
+    check(bench_ticks == armed_tick, "contexts armed over more than one tick");
+    for (int c = 0; c < count; c++) model_timeout(c);
+
+    // Late packets from just before the edge, which the engine drops without a release
+    edge_cycle = tick_start_cycle[armed_tick] + 3 * 256;
+    while (cycle < edge_cycle - 24) @(posedge clk);
+    for (int n = 0; n < 3 * count + 24; n++) begin
+      queue_with(filler, 800, 0, 1, NUM_CELLS, 2);
+    end
+    wait_skips(count, edge_cycle + SKIP_FIRST + SKIP_EACH * count + 256);
+    for (int c = 0; c < count; c++) edges.push_back(edge_cycle);
+    check(tick_start_cycle.exists(armed_tick + 3) && tick_start_cycle[armed_tick+3] == edge_cycle,
+          "timeout tick did not start 768 cycles after the arming tick");
+    check_skip_times(edges, "between arrivals");
+    drain();
+    set_timer(QUIET_FACTOR, QUIET_TICKS);
+    end_case("timer events between arrivals", eb);
+  endtask
+
   // Murphi traces replayed at full width
   task automatic case_model_traces();
     int eb;
@@ -1047,6 +1180,8 @@ module tb_reorder;
     $display("[%0d] init done", cycle);
 
     case_in_order_latency();
+    case_due_buckets_behind();
+    case_timer_between_arrivals();
     case_displaced();
     case_duplicates();
     case_late();

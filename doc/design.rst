@@ -281,10 +281,29 @@ checks that ticks 1 to 3 of the second wheel start exactly 256, 512 and 768 cycl
 the case "64 ahead at the timeout" still meets its context's timeout. A context is on
 the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1 and appends the context
 to bucket deadline mod 64 if it is not on the wheel. At every tick edge the bucket of the new
-tick joins the due list, and due contexts are issued as timer events in list order.
+tick is placed in a 64-entry queue of due buckets if it holds contexts, including one inserted in
+that cycle. The oldest queued bucket becomes the due list once that list is empty, by copying its
+head and tail registers, and an insert into it in the same cycle goes along. A join never writes
+the link RAM, so back-to-back timer events and inserts cannot hold it back. The link RAM sees at
+most one read (the next due context) and one write (an insert) per cycle, and a join costs no
+issue slot, so timer events still follow each other every second cycle across bucket ends. Due
+contexts are issued as timer events in list order. A queued bucket waits only for the entries
+ahead of it, at most NUM_CONTEXTS − 1 events of at most 8 cycles each, which is 32 ticks of 256
+cycles at the default build. The assertion ``rtimer_join_missed`` checks that no tick comes
+round to a bucket that is still queued, whose deadlines would then read as 64 ticks ahead.
 Cancellation is lazy. A timer event finds a context that is no longer armed and takes it off the
 wheel, or finds a later deadline and puts it back in that bucket. The link RAM is always written
-before it is read, so it needs no sweep.
+before it is read, so it needs no sweep, and ``rtimer_link_collide`` checks that a read and a
+write never meet on one address.
+
+A timer event is issued at most 8 + 8n cycles after the first cycle of its tick, where n counts
+the entries ahead of it that were not issued by then. A bucket queued at the tick edge joins in
+that first cycle if the due list is empty, its head is valid in the next cycle, an issue slot
+comes within two cycles of the join, and the guard lets at most three arrivals go first. Each
+entry ahead adds at most 8 cycles in the same way. TIMEOUT_SKIP follows the issue by 3 cycles,
+which gives the bound in the interface specification (Reordering, Timing). The reorder unit
+bench reaches that bound exactly while its input FIFO stays busy (case "timer events between
+arrivals").
 
 Model checking and proof
 ~~~~~~~~~~~~~~~~~~~~~~~~

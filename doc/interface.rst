@@ -617,14 +617,26 @@ its E while it still holds packets. The context then takes the TIMEOUT_TICKS car
 of that classification and keeps it until a later classification arms it again. A timeout that
 arms the context again uses the value the context keeps. With T the value the context keeps, a
 timeout fires more than T ticks and at most T + 1 ticks after the classification that armed the
-context, plus the time needed to issue the timer event. That event waits for the
-contexts due ahead of it and gives way to at most 3 descriptors in a row, so it is issued within
-about 4 + 8n cycles of the tick edge, where n is the number of contexts due ahead of it. The
-arming classification follows the issue of its descriptor, 1 to 70 cycles after the descriptor
-arrives. A timeout moves E
-to the first held number, releases the held run from there and sets the TIMEOUT_SKIP interrupt
-bit. The context is armed again if it still holds packets. When TIMEOUT_TICKS is lowered, a
-context that was armed before can still fire as late as the old timeout.
+context, plus the time needed to issue the timer event. The arming classification follows the
+issue of its descriptor, 1 to 70 cycles after the descriptor arrives. A timeout moves E to the
+first held number, releases the held run from there and sets the TIMEOUT_SKIP interrupt bit. The
+context is armed again if it still holds packets. When TIMEOUT_TICKS is lowered, a context that
+was armed before can still fire as late as the old timeout.
+
+Timer events come from a wheel. An armed context that has no wheel entry is placed on the wheel
+for the tick in which its timeout is due. Cancellation is lazy. A context that empties, is
+flushed or is armed again for a later tick keeps its entry until the entry's tick, and the entry
+then takes a timer event of its own. That event removes the entry, and it fires the timeout if
+the context is due or places the context again for its later tick. Timer events are issued in
+the order of their ticks, and within one tick in the order in which the contexts were placed.
+Each event waits for the wheel entries ahead of it and gives way to at most 3 descriptors in a
+row. The Timing table below bounds the TIMEOUT_SKIP event of a timeout that fires, where n is
+the number of wheel entries ahead of its event. These are the contexts placed on the wheel for
+the same tick before it, or for an earlier tick, whose timer events had not been issued when its
+tick started. They include contexts that have since emptied, been flushed or been armed again
+for a later tick. A context placed for a tick 64 ticks ahead, while contexts placed for the
+current tick still wait behind timer events of earlier ticks, counts as placed for the current
+tick.
 
 An arrival and a timer event for one context that meet are applied arrival first. If the arrival
 moves E and the context still holds packets, the context is armed again and the timeout does not
@@ -650,6 +662,9 @@ Timing
      - The cycle before ``s_axis_tready_o`` first goes high after reset (cycle t0)
    * - Tick k starts, with one TICK_FACTOR F in force since reset
      - t0 + 256 × F × k
+   * - TIMEOUT_SKIP event of a timeout (see Interrupts), with n wheel entries ahead of its timer
+       event
+     - At most 11 + 8n cycles after the first cycle of the tick of its wheel entry
 
 An in-order packet on a context with reordering on takes the same path as a packet with reordering
 off and gains no latency over it. The latency is counted from the ``tlast`` beat on ``s_axis`` to

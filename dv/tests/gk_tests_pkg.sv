@@ -1124,6 +1124,7 @@ package gk_tests_pkg;
   `include "gk_class_tests.svh"
   `include "gk_timer_tests.svh"
   `include "gk_credit_tests.svh"
+  `include "gk_queue_tests.svh"
 
   // Test selection and result
   class gk_test_runner;
@@ -1235,6 +1236,7 @@ package gk_tests_pkg;
           if (t == null) t = class_test(name);
           if (t == null) t = timer_test(name);
           if (t == null) t = credit_test(name);
+          if (t == null) t = queue_test(name);
           return t;
         end
       endcase

@@ -197,10 +197,158 @@
     endtask
   endclass
 
+  // A long due list of the hole timer drains while later buckets fall due. Contexts are armed
+  // in one long tick, the tick is then cut to one period, and a few more contexts are armed in
+  // each of the next ticks. Every held packet must leave inside the window of its own arming
+  // tick, after the timer events of the contexts due ahead of it.
+  class gk_test_timer_drain extends gk_test_tick_start;
+    localparam int unsigned LONG_FACTOR = 8;
+    localparam int unsigned SHORT_FACTOR = 1;
+    localparam int unsigned DRAIN_TIMEOUT = 3;
+    localparam int unsigned FULL_BATCH = 320;
+    localparam int unsigned LATE_TICKS = 3;
+    localparam int unsigned LATE_CONTEXTS = 6;
+    localparam int unsigned SHORT_BYTES = 60;
+    localparam int unsigned FIRST_FLOW = 100;
+    // The path from a timer event to the first beat of its packet on m_axis is not specified.
+    // The release takes about 11 cycles and a decision 9 more, so 64 cycles leave room for the
+    // fetch of the head packet and stay far below the 256 cycles of a tick.
+    localparam longint RELEASE_PATH = 64;
+    gk_packet held[$];
+    int unsigned batch_of[$];
+    int unsigned next_context;
+
+    // Send a sync packet and a packet past a one-number hole on each of count new contexts
+    task arm_batch(int unsigned count, int unsigned batch);
+      for (int unsigned i = 0; i < count; i++) begin
+        int unsigned ctx;
+        int unsigned flow;
+        gk_packet p;
+        ctx = next_context++;
+        flow = FIRST_FLOW + ctx;
+        env.source.push(sequenced(flow, flow % NUM_SLICES, ctx, 1000 + ctx, SHORT_BYTES));
+        p = sequenced(flow, flow % NUM_SLICES, ctx, 1002 + ctx, SHORT_BYTES);
+        env.source.push(p);
+        held.push_back(p);
+        batch_of.push_back(batch);
+      end
+      wait_source_idle();
+    endtask
+
+    task commit_timer(int unsigned factor);
+      longint access;
+      regs.write(REG_TICK_FACTOR, factor);
+      regs.commit_write(access);
+      regs.poll(REG_STATUS, STATUS_COMMIT_BUSY, 0);
+      factor_from.push_back(access + 1);
+      factor_value.push_back(factor);
+      progress($sformatf("TICK_FACTOR %0d committed in cycle %0d", factor, access));
+    endtask
+
+    // Check every held packet against the edges of its arming window
+    function void check_departures();
+      longint started[int unsigned];
+      longint due_first[$];
+      longint due_last[$];
+      longint worst_late[int unsigned];
+      int unsigned failures;
+      foreach (probe.sent[i]) started[probe.sent[i].id] = probe.sent[i].first_cycle;
+
+      // The descriptor arrives at tlast + 26 and is classified 1 to 70 cycles later
+      foreach (held[i]) begin
+        longint last_in;
+        last_in = probe.received[held[i].id].last_cycle;
+        due_first.push_back(edge_after(last_in + 27, DRAIN_TIMEOUT + 1));
+        due_last.push_back(edge_after(last_in + 96, DRAIN_TIMEOUT + 1));
+      end
+      failures = 0;
+      foreach (held[i]) begin
+        int unsigned ahead;
+        longint limit;
+        longint first;
+        ahead = 0;
+        foreach (held[j]) if (j != i && due_first[j] <= due_last[i]) ahead++;
+        limit = due_last[i] + 4 + 8 * longint'(ahead) + RELEASE_PATH;
+        if (!started.exists(held[i].id)) begin
+          failures++;
+          if (failures <= 10)
+            gk_log::error($sformatf("context %0d (batch %0d) held packet never left, due at the edge in cycle %0d",
+                                    held[i].ctx, batch_of[i], due_last[i]));
+          continue;
+        end
+        first = started[held[i].id];
+        if (!worst_late.exists(batch_of[i]) || first - due_last[i] > worst_late[batch_of[i]])
+          worst_late[batch_of[i]] = first - due_last[i];
+        if (first < due_first[i] || first > limit) begin
+          failures++;
+          if (failures <= 10)
+            gk_log::error($sformatf("context %0d (batch %0d) timed out with its first beat in cycle %0d, expected %0d to %0d (edge, %0d contexts due ahead)",
+                                    held[i].ctx, batch_of[i], first, due_first[i], limit, ahead));
+        end
+      end
+      foreach (worst_late[b])
+        figure($sformatf("batch %0d: latest held packet started %0d cycles after its due edge",
+                         b, worst_late[b]));
+      figure($sformatf("%0d of %0d held packets outside the timeout window", failures,
+                       held.size()));
+    endfunction
+
+    virtual task body();
+      int unsigned full_batch;
+      longint start_edge;
+      longint next_edge;
+      max_cycles = 400000;
+      expect_all_delivered = 1;
+      env.source.rate = 0.0;
+      env.credit.drain = gk_credit_model::DRAIN_FAST;
+      full_batch = NUM_CONTEXTS >= FULL_BATCH + LATE_TICKS * LATE_CONTEXTS ? FULL_BATCH :
+          NUM_CONTEXTS - LATE_TICKS * LATE_CONTEXTS;
+      watch_ready();
+      start_test();
+      while (first_ready < 0 && env.vif.cycle < NUM_FLOWS + 1000) env.wait_cycles(1);
+      if (first_ready < 0) begin
+        gk_log::error("s_axis_tready_o never rose after reset");
+        return;
+      end
+      origin = first_ready - 1;
+      regs.write(REG_TIMEOUT_TICKS, DRAIN_TIMEOUT);
+      commit_timer(LONG_FACTOR);
+
+      // Arm the long batch right after a tick edge, inside that tick
+      start_edge = edge_after(env.vif.cycle + 16, 1);
+      next_edge = edge_after(start_edge, 1);
+      while (env.vif.cycle < start_edge) env.wait_cycles(1);
+      progress($sformatf("%0d contexts armed from the tick edge in cycle %0d", full_batch,
+                         start_edge));
+      arm_batch(full_batch, 0);
+      env.wait_cycles(100);
+      if (env.vif.cycle >= next_edge)
+        gk_log::error($sformatf("the long batch was armed past the tick edge in cycle %0d",
+                                next_edge));
+      commit_timer(SHORT_FACTOR);
+
+      // Arm a few contexts in each of the next short ticks
+      for (int unsigned k = 1; k <= LATE_TICKS; k++) begin
+        start_edge = edge_after(env.vif.cycle, 1);
+        while (env.vif.cycle < start_edge) env.wait_cycles(1);
+        progress($sformatf("%0d contexts armed from the tick edge in cycle %0d", LATE_CONTEXTS,
+                           start_edge));
+        arm_batch(LATE_CONTEXTS, k);
+      end
+      wait_source_idle();
+      env.drain(60000);
+      check_departures();
+      figure($sformatf("%0d timeouts in the model, %0d contexts armed", sb.model.timeouts_fired,
+                       held.size()));
+      drain();
+    endtask
+  endclass
+
   // Hole timer tests by name
   function automatic gk_test timer_test(string name);
     case (name)
       "tick_start": begin gk_test_tick_start t = new(); return t; end
+      "timer_drain": begin gk_test_timer_drain t = new(); return t; end
       default: return null;
     endcase
   endfunction

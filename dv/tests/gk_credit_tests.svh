@@ -332,10 +332,87 @@
     endtask
   endclass
 
+  // One-beat packets decided while no credit has come back, then one return of 255 units. The
+  // decided packets leave back to back, and the rest follow at the decision rate.
+  class gk_test_egress_head extends gk_uc_test;
+    localparam int unsigned SHORT_BYTES = 60;
+    localparam longint RETURN_DELAY = 300;
+    localparam int unsigned RETURN_UNITS = 255;
+    // One-beat packets are limited to one start every two cycles by the decisions
+    localparam longint DECISION_SPACING = 2;
+    int unsigned packets = 64;
+    int unsigned flows = 8;
+
+    virtual task body();
+      longint last_in;
+      longint returned_at;
+      longint starts[$];
+      longint widest;
+      int unsigned back_to_back;
+      max_cycles = 100000;
+      expect_all_delivered = 1;
+      env.ports.in_order = 1;
+      env.source.rate = 0.0;
+      env.credit.pool = 0;
+      start_test();
+
+      // Send every packet back to back with the credit counter at zero
+      progress($sformatf("%0d packets of %0d bytes on %0d flows, no credit returned", packets,
+                         SHORT_BYTES, flows));
+      for (int unsigned i = 0; i < packets; i++) begin
+        int unsigned flow;
+        flow = i % flows;
+        env.source.push(make_packet(flow, flow % NUM_SLICES, 2, SHORT_BYTES, next_id++));
+      end
+      wait_source_idle();
+      last_in = 0;
+      foreach (probe.received[id])
+        if (probe.received[id].last_cycle > last_in) last_in = probe.received[id].last_cycle;
+      while (env.vif.cycle < last_in + RETURN_DELAY) env.wait_cycles(1);
+      if (env.out_monitor.packets != 0)
+        gk_log::error($sformatf("%0d packets left with no credit returned", env.out_monitor.packets));
+
+      // Return the units in one transfer
+      env.meter.start_window();
+      returned_at = env.vif.cycle;
+      env.credit.pending += RETURN_UNITS;
+      progress($sformatf("last packet accepted in cycle %0d, %0d units returned at once",
+                         last_in, RETURN_UNITS));
+      while (env.out_monitor.packets < packets && env.vif.cycle < returned_at + 4 * packets + 1000)
+        env.wait_cycles(1);
+      env.meter.stop_window();
+
+      // Check the spacing of the starts after the return
+      foreach (probe.sent[i]) starts.push_back(probe.sent[i].first_cycle);
+      widest = 0;
+      back_to_back = starts.size() > 0 ? 1 : 0;
+      for (int i = 1; i < starts.size(); i++) begin
+        if (starts[i] - starts[i-1] > widest) widest = starts[i] - starts[i-1];
+        if (starts[i] - starts[i-1] == 1 && back_to_back == i) back_to_back++;
+      end
+      env.meter.evaluate();
+      figure($sformatf("%0d of %0d packets left, first start %0d cycles after the return, %0d back to back, widest gap between starts %0d cycles (at most %0d), %0d idle beats counted by the meter",
+                       starts.size(), packets, starts.size() > 0 ? starts[0] - returned_at : -1,
+                       back_to_back, widest, DECISION_SPACING, env.meter.idle_beats()));
+      if (starts.size() != packets)
+        gk_log::error($sformatf("%0d of %0d packets left after the return", starts.size(), packets));
+      if (widest > DECISION_SPACING)
+        gk_log::error($sformatf("a gap of %0d cycles between starts while credits allowed", widest));
+      drain();
+    endtask
+  endclass
+
   // Cost order and credit tests by name
   function automatic gk_test credit_test(string name);
     case (name)
       "cost_order": begin gk_test_cost_order t = new(); return t; end
+      "egress_head": begin gk_test_egress_head t = new(); return t; end
+      "egress_head_flow": begin
+        gk_test_egress_head t = new();
+        t.packets = 56;
+        t.flows = 1;
+        return t;
+      end
       "mac_jumbo_short": begin
         gk_test_mac_jumbo_short t = new();
         t.target = "tb-mac_jumbo_short";

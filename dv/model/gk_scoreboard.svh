@@ -350,10 +350,11 @@ class gk_scoreboard;
     egress_first.push_back(p.first_cycle);
     egress_last.push_back(p.last_cycle);
     egress_cells.push_back(cells_for_len(p.length));
-    // every arrival before the first beat is known, later ones queue behind it
-    gps.dequeue(p.first_cycle, mp.slice, p.length, taken_open);
-    gps.advance(p.first_cycle);
-    guarantee.add(mp.slice, mp.release_cycle, p.first_cycle, p.length);
+    // every arrival before the first beat is known, later ones queue behind it. Both
+    // references start a packet when its first beat is first valid, not when it is accepted.
+    gps.dequeue(p.valid_cycle, mp.slice, p.length, taken_open);
+    gps.advance(p.valid_cycle);
+    guarantee.add(mp.slice, mp.release_cycle, p.valid_cycle, p.length);
     // latency samples only where the interface specification gives the figure: a packet alone
     // in the block, credits in hand and m_axis ready from its tlast to its first beat
     if (mp.in_order && last_egress_end < mp.pkt.first_cycle &&

@@ -102,6 +102,7 @@ module tb_model;
     e.length = p.length;
     e.id = p.id;
     e.first_cycle = start;
+    e.valid_cycle = start;
     e.last_cycle = start + p.keep.size() - 1;
     return e;
   endfunction

@@ -747,6 +747,7 @@ package gk_tb_pkg;
     longint unsigned bytes;
     longint last_beat_cycle;
     longint ready_since;
+    longint valid_since = -1;
 
     function new(gk_vif vif);
       this.vif = vif;
@@ -759,9 +760,11 @@ package gk_tb_pkg;
           current = null;
           last_beat_cycle = 0;
           ready_since = 0;
+          valid_since = -1;
           continue;
         end
         if (!vif.m_tready) ready_since = vif.cycle + 1;
+        if (vif.m_tvalid && current == null && valid_since < 0) valid_since = vif.cycle;
         if (vif.m_tvalid && vif.m_tready) sample();
       end
     endtask
@@ -773,7 +776,9 @@ package gk_tb_pkg;
         current = new();
         current.set_tuser_out(vif.m_tuser);
         current.first_cycle = vif.cycle;
+        current.valid_cycle = valid_since;
         current.ready_since = ready_since;
+        valid_since = -1;
         beat_index = 0;
         if (vif.m_tuser[TUSER_OUT_W-1-:3] != 0)
           gk_log::error($sformatf("egress tuser bits 39:37 not zero at cycle %0d", vif.cycle));

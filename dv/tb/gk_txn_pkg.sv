@@ -18,6 +18,9 @@ package gk_txn_pkg;
     longint first_cycle;
     longint decision_cycle;
     longint last_cycle;
+    // Cycle in which the first beat was first valid, egress only. It is earlier than
+    // first_cycle when the beat waited for tready.
+    longint valid_cycle;
     // First cycle of the unbroken run of tready high that ends with the first beat, egress only
     longint ready_since;
     // Stimulus bookkeeping
@@ -84,6 +87,7 @@ package gk_txn_pkg;
       p.first_cycle = first_cycle;
       p.decision_cycle = decision_cycle;
       p.last_cycle = last_cycle;
+      p.valid_cycle = valid_cycle;
       p.ready_since = ready_since;
       p.id = id;
       p.has_seq = has_seq;

@@ -13,6 +13,7 @@
     int unsigned flow;
     int unsigned length;
     longint first_cycle;
+    longint valid_cycle;
     longint last_cycle;
   endclass
 
@@ -46,6 +47,7 @@
       b.flow = p.flow;
       b.length = p.length;
       b.first_cycle = p.first_cycle;
+      b.valid_cycle = p.valid_cycle;
       b.last_cycle = p.last_cycle;
       sent.push_back(b);
     endfunction
@@ -743,10 +745,10 @@
         if (b.first_cycle < measure_start || b.first_cycle > measure_end) continue;
         if (b.slice > 3) continue;
         if (is_committed) begin
-          gps.dequeue(b.first_cycle, b.slice, b.length, 1'b0, 1'b1);
+          gps.dequeue(b.valid_cycle, b.slice, b.length, 1'b0, 1'b1);
           committed++;
         end else begin
-          gps.dequeue(b.first_cycle, b.slice, b.length);
+          gps.dequeue(b.valid_cycle, b.slice, b.length);
           excess++;
         end
       end

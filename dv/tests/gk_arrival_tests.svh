@@ -975,8 +975,38 @@
     endtask
   endclass
 
-  // STATUS.INIT_DONE, its interrupt bit and the first rise of s_axis_tready_o after each reset
+  // STATUS.INIT_DONE, its interrupt bit and the first rise of s_axis_tready_o after each reset,
+  // and FREE_CELLS across the end of the free-list sweep
   class gk_test_init_status extends gk_test;
+    int unsigned free_reads;
+    int unsigned free_misses;
+    string free_seen;
+
+    // FREE_CELLS of a block that holds no packet, by the setup cycle of the read. It reads
+    // NUM_CELLS up to cycle NUM_CELLS + 1, then one less a cycle down to NUM_CELLS - 16 in cycle
+    // NUM_CELLS + 17, as the ingress fills its cache.
+    function int unsigned idle_free_cells(longint setup);
+      longint taken;
+      taken = setup - (NUM_CELLS + 1);
+      if (taken < 0) taken = 0;
+      if (taken > INGRESS_SPARE_CELLS) taken = INGRESS_SPARE_CELLS;
+      return NUM_CELLS - int'(taken);
+    endfunction
+
+    task read_free_cells(gk_apb_direct direct);
+      gk_apb_txn t;
+      longint setup;
+      direct.read(REG_FREE_CELLS, t);
+      setup = t.cycle - 1 - t.wait_states;
+      free_seen = {free_seen, $sformatf(" %0d:%0d", setup, t.rdata[15:0])};
+      free_reads++;
+      if (t.slverr || t.rdata[15:0] != idle_free_cells(setup)) begin
+        free_misses++;
+        gk_log::error($sformatf("FREE_CELLS reads %0d with setup cycle %0d, expected %0d",
+                                t.rdata[15:0], setup, idle_free_cells(setup)));
+      end
+    endtask
+
     virtual task body();
       bit [15:0] addr[4] = '{REG_STATUS, REG_STATUS, REG_INT_STATUS, REG_INT_STATUS};
       int unsigned index[4] = '{STATUS_INIT_DONE, STATUS_INIT_DONE, INT_INIT_DONE, INT_INIT_DONE};
@@ -1017,6 +1047,29 @@
           gk_log::error($sformatf("s_axis_tready_o first high in cycle %0d, expected %0d", ready_at,
                                   ready_want));
       end
+
+      // Read FREE_CELLS in every setup cycle around the end of the free-list sweep. Back-to-back
+      // reads set up every other cycle, so two resets cover the odd and the even cycles.
+      for (int phase = 0; phase < 2; phase++) begin
+        env.reset();
+        free_seen = "";
+
+        // Read at the start and in the middle of the sweep
+        direct.edge_ending(phase);
+        read_free_cells(direct);
+        direct.edge_ending(NUM_CELLS / 2 + phase);
+        read_free_cells(direct);
+
+        // Read back to back across the end of the sweep and the cache fill
+        direct.edge_ending(NUM_CELLS - 4 + phase);
+        while (env.vif.cycle < NUM_CELLS + 20) read_free_cells(direct);
+
+        // Read once after INIT_DONE
+        direct.edge_ending(NUM_FLOWS + 40 + phase);
+        read_free_cells(direct);
+        progress($sformatf("FREE_CELLS by setup cycle after reset %0d:%s", 4 + phase, free_seen));
+      end
+      progress($sformatf("FREE_CELLS: %0d reads, %0d off the rule", free_reads, free_misses));
 
       // Traffic after the last reset
       begin

@@ -665,7 +665,7 @@ class gk_commit_condition;
   localparam real SAMPLING_CYCLES = 16.0;
   localparam real OPENING_CYCLES = 50.0;
   localparam real WINDOW_CYCLES = 65536.0;
-  int unsigned decided_cells = 30;
+  int unsigned decided_cells = 32;
   int unsigned rate[$];
   int unsigned shortest[$];
   int unsigned longest[$];

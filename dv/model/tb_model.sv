@@ -1458,7 +1458,7 @@ module tb_model;
       longint least_bytes;
       real least_need;
 
-      // Rates at the edge for 30 cells decided ahead, the limit the conditions are stated for
+      // Rates at the edge for 30 cells decided ahead, as in the guarantee edge tests
       model = new();
       cfg = model.history[0];
       cond = new();

@@ -186,6 +186,7 @@
   // a slice at the lowest rate with a full deep bucket and maximum packets is added. With y4,
   // review case Y4 is run instead, which lies outside the conditions.
   class gk_test_guarantee_edge extends gk_test_guarantee_full;
+    localparam int unsigned EDGE_CELLS = 30;
     int unsigned len_min = 1024;
     int unsigned len_max = 1518;
     bit deep;
@@ -237,6 +238,7 @@
       real offered;
       real committed_share;
       longint unsigned least_all;
+      int unsigned limit;
       max_cycles = 700000;
       expect_all_delivered = 0;
       env.source.rate = 1.2;
@@ -268,7 +270,12 @@
       end else begin
         if (deep) cond.add(COMMIT_RATE_MIN, MAX_PKT_BYTES, MAX_PKT_BYTES);
         for (int unsigned k = 0; k < committed; k++) cond.add(0, len_min, len_max);
+
+        // Take the edge rates at 30 decided cells and judge them at the scheduler's limit
+        limit = cond.decided_cells;
+        cond.decided_cells = EDGE_CELLS;
         void'(cond.edge_rate(deep ? 1 : 0));
+        cond.decided_cells = limit;
         for (int unsigned k = 0; k < committed; k++) begin
           rate[first + k] = cond.rate[deep ? k + 1 : k];
           shortest[first + k] = len_min;

@@ -505,15 +505,21 @@ four multipliers per slice.
 A write that lands in the switch cycle stores its costs under the recomputed set in both fields,
 as every other write does.
 
-Each slice also keeps the descriptor of its head in a register, without its length and slice.
-The length is the front's and the slice is the FIFO's own, and both are put back on the outputs.
-The register keeps the decided packet in the cycle after a pop, which is where the output FIFO
-and the ahead count read it, and the length of that packet is then read from the front slot it
-has just left. No arrival writes that slot in the pop cycle, because it is taken until the pop.
-In the cycle after the pop the descriptor of the new head is read from the descriptor RAM, and it
-is loaded one cycle later. A push into an empty FIFO loads the register directly. The ``head`` output to the
-leaves therefore carries the new head's length at once and the rest of its descriptor from the
-second cycle after the pop. The leaves read only the length.
+Each slice also keeps the descriptor of its head in a register, without its length, which is the
+front's and is put back on the outputs. The register keeps the decided packet in the cycle after a
+pop, which is where the output FIFO and the ahead count read it, and the length of that packet is
+then read from the front slot it has just left. No arrival writes that slot in the pop cycle,
+because it is taken until the pop. In the cycle after the pop the descriptor of the new head is
+read from the descriptor RAM, and it is loaded one cycle later. A push into an empty FIFO loads the
+register directly. The ``head`` output to the leaves therefore carries the new head's length at
+once and the rest of its descriptor from the second cycle after the pop. The leaves read only the
+length.
+
+The register holds the packet's own slice, which goes with the decision to gk_egress. A packet
+that joined a flow bound to another slice waits in the FIFO of the binding slice, so its own slice
+can differ from the FIFO index. The FIFO index is used only for scheduling (tiers, buckets, class
+caps and WF2Q+ state). gk_egress takes the slice of the decision for ``tuser``, the admission
+release and the transmit counters, as the interface specification requires (Queues).
 
 A read never meets a write on one row, because a push writes the slot behind the last entry of
 its slice and every read is of a slot in front of it. The FIFO checks are:
@@ -538,8 +544,8 @@ its slice and every read is of a slot in front of it. The FIFO checks are:
    * - ``desc_read_back_a``, ``len_read_back_a``
      - Every RAM read returns what was pushed into that row (simulation only)
    * - ``desc_len_a``, ``desc_slice_a``
-     - A whole copy of the head descriptor agrees with the front length and the slice from the
-       second cycle after a pop (simulation only)
+     - A whole copy of the head descriptor agrees with the front length and the stored slice from
+       the second cycle after a pop (simulation only)
    * - ``popped_whole_a``
      - The decided packet equals the whole copy in the cycle after its pop (simulation only)
    * - ``desc_collide_a``, ``len_collide_a``

@@ -109,13 +109,14 @@ module gk_sched_head
     return bits & ~below;
   endfunction
 
-  // The length and slice of a held descriptor are dropped here
+  // The length of a held descriptor is dropped here
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic gk_head_desc_t desc_keep(gk_pkt_t pkt);
     return
     '{
         head: pkt.head,
         flow : pkt.info.flow,
+        slice: pkt.info.slice,
         cls: pkt.info.cls,
         tail: pkt.info.tail,
         ncells: pkt.info.ncells
@@ -124,14 +125,13 @@ module gk_sched_head
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic gk_pkt_t desc_full(gk_head_desc_t desc, logic [SLICE_W-1:0] slice,
-                                        logic [LEN_W-1:0] len);
+  function automatic gk_pkt_t desc_full(gk_head_desc_t desc, logic [LEN_W-1:0] len);
     gk_pkt_t pkt;
     pkt.head = desc.head;
     pkt.info = '{
         len: len,
         flow : desc.flow,
-        slice: slice,
+        slice: desc.slice,
         cls: desc.cls,
         tail: desc.tail,
         ncells: desc.ncells
@@ -387,15 +387,15 @@ module gk_sched_head
     // The descriptor of a new head follows its length by two cycles. The leaves read only the
     // length, and a slice wins at most every second cycle. A popped descriptor is read in the
     // cycle after its pop, when the front still holds its length in the slot it left.
-    assign head_o[s]   = '{pkt: desc_full(desc_q[s], SLICE_W'(s), head_len), cost: head_cost};
-    assign popped_o[s] = desc_full(desc_q[s], SLICE_W'(s), last_len[s]);
+    assign head_o[s]   = '{pkt: desc_full(desc_q[s], head_len), cost: head_cost};
+    assign popped_o[s] = desc_full(desc_q[s], last_len[s]);
     assign count_o[s]  = count_q[s];
 
     // Refills keep a next packet in the front for a slice that wins every decision
     `GK_ASSERT(front_keep_a, count_q[s] > HEAD_CNT_W'(1) |-> next_valid_o[s])
 
 `ifndef SYNTHESIS
-    // Keep every head descriptor whole, to check the length and slice that are not stored. The
+    // Keep every head descriptor whole, to check the stored slice and the length that is not. The
     // descriptor of a head agrees with its length from the second cycle after a pop, and a popped
     // descriptor is whole in the cycle after its pop.
     logic [1:0] popped_q;
@@ -418,8 +418,9 @@ module gk_sched_head
     end
 
     `GK_ASSERT(desc_len_a, head_valid_o[s] && (popped_q == '0) |-> whole_q.info.len == head_len)
-    `GK_ASSERT(desc_slice_a,
-               head_valid_o[s] && (popped_q == '0) |-> whole_q.info.slice == SLICE_W'(s))
+    `GK_ASSERT(
+        desc_slice_a,
+        head_valid_o[s] && (popped_q == '0) |-> whole_q.info.slice == head_o[s].pkt.info.slice)
     `GK_ASSERT(popped_whole_a, popped_q[0] |-> popped_o[s] == whole_q)
 `endif
   end

@@ -135,10 +135,12 @@ package gk_sched_pkg;
     gk_cost_t cost_next;
   } gk_cost_pair_t;
 
-  // Head descriptor kept per slice. Its length is the one in the front and its slice the FIFO's.
+  // Head descriptor kept per slice. Its length is the one in the front. Its slice is the packet's
+  // own, which differs from the FIFO's when the packet joined a flow bound to another slice.
   typedef struct packed {
     logic [CELL_W-1:0]       head;
     logic [FLOW_W-1:0] flow;
+    logic [SLICE_W-1:0]      slice;
     logic [CLASS_W-1:0]      cls;
     logic [CELL_W-1:0]       tail;
     logic [PKT_CELLS_W-1:0]  ncells;

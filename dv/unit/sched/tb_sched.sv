@@ -27,10 +27,12 @@ module tb_sched;
   localparam longint unsigned LAG_UNITS = 64'd1 << 35;
   localparam longint unsigned MAX_LAG = LAG_UNITS + (64'd2 << TIME_FRAC);
 
-  // Packet in the queue model
+  // Packet in the queue model, scheduled in its slice and carrying its own slice, which differs
+  // when the packet joined a flow bound to another slice
   typedef struct {
     int unsigned id;
     int unsigned slice;
+    int unsigned own;
     int unsigned cls;
     int unsigned len;
     longint unsigned wcost;
@@ -173,6 +175,7 @@ module tb_sched;
   bit new_len[N];
   int unsigned last_len[N];
   int unsigned most_pending[N];
+  int unsigned foreign_percent[N];
   int unsigned pending[N];
   int unsigned decided[N];
 
@@ -181,6 +184,11 @@ module tb_sched;
   longint warmup_cycles;
   real link_bytes_per_cycle, link_backlog;
   longint link_idle, idle_start;
+
+  // Scheduling slice of every fetched packet, by the identity that its decision carries
+  localparam longint unsigned ID_MOD = 64'd1 << (CELL_W + FLOW_W);
+  int unsigned bound_slice[longint unsigned];
+  longint foreign_decisions;
 
   // Slices of the decisions in order, while asked for
   bit record_order;
@@ -351,6 +359,7 @@ module tb_sched;
       len_max[s] = 1518;
       new_len[s] = 1'b0;
       most_pending[s] = 0;
+      foreign_percent[s] = 0;
     end
     global_cfg = '0;
     link_limited = 1'b0;
@@ -382,6 +391,8 @@ module tb_sched;
     end
     rsp_pipe.delete();
     rsp_due.delete();
+    bound_slice.delete();
+    foreign_decisions = 0;
     record_order = 1'b0;
     sent_due.delete();
     sent_pending.delete();
@@ -437,7 +448,11 @@ module tb_sched;
     p.id = next_id;
     next_id++;
     p.slice = s;
+    p.own   = s;
     p.cls   = c;
+    if (N > 1 && $urandom_range(99, 0) < foreign_percent[s]) begin
+      p.own = (s + $urandom_range(N - 1, 1)) % N;
+    end
     p.len   = (len_min[s] == len_max[s]) ? len_min[s] : $urandom_range(len_max[s], len_min[s]);
 
     // Draw again where the slice must change its length on every packet
@@ -597,6 +612,7 @@ module tb_sched;
         p.rsp_cycle = cycle + 1;
         set_costs(p);
         responded[p.slice].push_back(p);
+        bound_slice[longint'(p.id) % ID_MOD] = p.slice;
         if (trace_on) begin
           $display("[%0d] response slice %0d class %0d length %0d, %0d fetched", cycle + 1,
                    p.slice, p.cls, p.len, responded[p.slice].size() - decided[p.slice]);
@@ -606,7 +622,7 @@ module tb_sched;
         pkt.info.flow = FLOW_W'(p.id >> CELL_W);
         pkt.info.len = LEN_W'(p.len);
         pkt.info.ncells = PKT_CELLS_W'((p.len + 255) / 256);
-        pkt.info.slice = SLICE_W'(p.slice);
+        pkt.info.slice = SLICE_W'(p.own);
         pkt.info.cls = CLASS_W'(p.cls);
         deq_rsp_valid <= 1'b1;
         deq_rsp <= pkt;
@@ -632,8 +648,16 @@ module tb_sched;
     if (rst_n && dec_valid && dec_ready) begin
       int unsigned s, id;
       packet_t p;
-      s  = int'(dec.info.slice);
       id = {dec.info.flow, dec.head};
+
+      // Find the slice that fetched the packet, which need not be the slice it carries
+      if (bound_slice.exists(id)) begin
+        s = bound_slice[id];
+        bound_slice.delete(id);
+      end else begin
+        s = int'(dec.info.slice);
+        fail($sformatf("decision of id %0d that was never fetched", id));
+      end
       if (responded[s].size() == 0) begin
         fail($sformatf("decision for slice %0d with nothing outstanding", s));
       end else begin
@@ -641,6 +665,11 @@ module tb_sched;
         if ((p.id % (1 << (CELL_W + FLOW_W))) != id || p.len != int'(dec.info.len)) begin
           fail($sformatf("slice %0d decided id %0d, expected id %0d", s, id, p.id));
         end
+        if (int'(dec.info.slice) != p.own || int'(dec.info.cls) != p.cls) begin
+          fail($sformatf("id %0d scheduled in slice %0d left with slice %0d class %0d, its own are slice %0d class %0d",
+                         id, s, dec.info.slice, dec.info.cls, p.own, p.cls));
+        end
+        if (p.own != s) foreign_decisions++;
         decisions++;
         if (record_order) order.push_back(s);
         if (decided[s] != 0) decided[s]--;
@@ -3091,6 +3120,45 @@ module tb_sched;
   // commits change its weight and committed inverse rate. The model checks F and the committed
   // key of its head in every decision and S, F and D after every win, so a cost written one place
   // off or split over two packets by a switch is seen at the packet that takes it.
+  // Packets that joined flows bound to another slice, one at a time and backlogged. Each must be
+  // scheduled in the binding slice and leave with its own slice.
+  task automatic test_own_slice();
+    bit ok;
+    longint start;
+    start_test("own_slice");
+    set_defaults();
+    for (int s = 0; s < N; s++) begin
+      slice_cfg[s].inv_weight = inv_for_weight($urandom_range(4095, 1));
+      foreign_percent[s] = 50;
+    end
+    reset_all();
+    start = 0;
+    for (int phase = 0; phase < 6; phase++) begin
+      int unsigned target;
+      target = $urandom_range(N - 1, 0);
+
+      // Apply one packet at a time, two at a time and a backlog, to one slice and then to all
+      for (int s = 0; s < N; s++) begin
+        if (phase < 3 && s != target) continue;
+        most_pending[s] = (phase % 3 == 2) ? 0 : phase % 3 + 1;
+        backlog_target[s][2+s%NUM_DRR_CLASSES] = (phase % 3 == 2) ? 12 : 1;
+      end
+      rsp_latency = 6 + phase % 3;
+      $display("[%0d] phase %0d: %s, %s, response latency %0d", cycle, phase,
+               (phase < 3) ? $sformatf("slice %0d", target) : "every slice",
+               (phase % 3 == 2) ? "backlogged" : (phase % 3 == 0) ? "one packet at a time" : "two packets at a time",
+               rsp_latency);
+      run_cycles(1500);
+      drain();
+      for (int s = 0; s < N; s++) most_pending[s] = 0;
+    end
+    $display("[%0d] %0d decisions, %0d of them of packets whose own slice is another", cycle,
+             decisions, foreign_decisions);
+    ok = foreign_decisions > 0 && errors == 0;
+    if (foreign_decisions == 0) fail("no packet left a slice other than its own");
+    finish_test(ok);
+  endtask
+
   task automatic test_single_slice_costs();
     localparam int unsigned COMMITS = 96;
     bit ok;
@@ -3233,6 +3301,7 @@ module tb_sched;
     if (only == "" || only == "churn") test_excess_churn();
     if (only == "" || only == "weight_raise") test_weight_raise();
     if (only == "" || only == "single_costs") test_single_slice_costs();
+    if (only == "" || only == "own_slice") test_own_slice();
     if (known_issues != 0) $display("%0d known issues", known_issues);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -30,11 +30,14 @@ TB_TESTS += weight_raise weight_random16
 TB_TESTS += cost_order mac_jumbo_short
 TB_TESTS += guarantee_edge_2 guarantee_edge_8 guarantee_edge_64 guarantee_edge_deep guarantee_y4
 TB_TESTS += slice_join timer_drain egress_head egress_head_flow
+TB_TESTS += gps_mix8 gps_switch4
 TB_LONG_TESTS := uc1_imix uc1_dup
 TB_REDUCED_TESTS := regs drops regress reorder_burst_release admit_alpha irq_credit reg_access peak_bound init_status cap_timing \
                     class_priority tick_start slice_join timer_drain egress_head egress_head_flow
 # Tests that need 16 slices run at the mid build as well
 TB_MID_TESTS := weight_random16
+# Weighted-share tests that also run on the eight slices of the small build
+TB_SMALL_TESTS := gps_mix8 gps_switch4
 TB_LOOP_TESTS := gen_check loop_traffic loop_corpora loop_reset loop_meter loop_meter_stall
 TB_RUN := $(TB_PY) dv/scripts/run_tests.py --out $(TB_OUT) --seed $(TB_SEED) -j $(TB_JOBS)
 
@@ -43,7 +46,7 @@ TB_RUN := $(TB_PY) dv/scripts/run_tests.py --out $(TB_OUT) --seed $(TB_SEED) -j 
 TB_LONGEST := uc5_commit_spacing uc3_share uc2_guarantee backpressure uc5_reconfig uc1_78 \
               guarantee_fit_8 guarantee_full_8 guarantee_fit_2 guarantee_fit_low guarantee_full_2 \
               weight_random16 weight_rejoin weight_join weight_raise guarantee_edge_64 guarantee_edge_8 \
-              guarantee_edge_2 guarantee_edge_deep guarantee_y4
+              guarantee_edge_2 guarantee_edge_deep guarantee_y4 gps_mix8 gps_switch4
 TB_ORDERED := $(filter $(TB_TESTS),$(TB_LONGEST)) $(filter-out $(TB_LONGEST),$(TB_TESTS))
 
 .PHONY: tb-venv tb-corpora tb-build tb-loop tb-test tb-long tb-regress
@@ -80,7 +83,7 @@ tb-loop: $(TB_PY) $(TB_OUT)/loop/Vtb_top
 
 # Full suite at the default build and the short regression at the reduced builds
 tb-test: $(TB_PY) $(TB_OUT)/default/Vtb_top $(TB_OUT)/small/Vtb_top $(TB_OUT)/mid/Vtb_top
-	$(TB_RUN) $(addprefix default:,$(TB_ORDERED)) $(addprefix small:,$(TB_REDUCED_TESTS)) \
+	$(TB_RUN) $(addprefix default:,$(TB_ORDERED)) $(addprefix small:,$(TB_REDUCED_TESTS) $(TB_SMALL_TESTS)) \
 	  $(addprefix mid:,$(TB_REDUCED_TESTS) $(TB_MID_TESTS))
 
 # Line-rate runs of 100,000 packets of 78 to 1,518 bytes, too long for the CI test target

@@ -791,6 +791,216 @@
     endtask
   endclass
 
+  // Eight slices of mixed weights and lengths under a MAC that returns each packet's units as it
+  // leaves a line-rate wire. Two slices stay on, the other six switch on and off, and every
+  // slice is offered a quarter of the line rate while it is on.
+  class gk_test_gps_mix8 extends gk_test_weight_share;
+    localparam int unsigned SLICES = 8;
+    localparam int unsigned ALWAYS_ON = 2;
+    localparam longint RUN_CYCLES = 300000;
+    localparam longint TOGGLE_MIN = 2000;
+    localparam longint TOGGLE_MAX = 6000;
+    localparam real SHARE_WHILE_ON = 0.25;
+    // Slice numbers of the default build, taken modulo the slices of the build
+    int unsigned numbers[SLICES] = '{8, 17, 58, 27, 4, 37, 54, 47};
+    int unsigned weights[SLICES] = '{1, 3118, 712, 472, 282, 1000, 17, 1593};
+    int unsigned shortest[SLICES] = '{1500, 64, 64, 1500, 64, 64, 1500, 64};
+    int unsigned longest[SLICES] = '{9216, 1518, 200, 9216, 1518, 200, 9216, 1518};
+
+    virtual task body();
+      bit on[SLICES];
+      int unsigned slices[$];
+      int unsigned phases;
+      max_cycles = RUN_CYCLES + 400000;
+      expect_all_delivered = 0;
+      env.credit.drain = gk_credit_model::DRAIN_PACKET;
+      start_test();
+
+      // Commit the weights before any traffic
+      foreach (numbers[i]) begin
+        slices.push_back(numbers[i] % NUM_SLICES);
+        regs.slice_write(slices[i], S_INV_WEIGHT, inv_weight(weights[i]));
+        progress($sformatf("slice %0d: weight %0d, %0d to %0d bytes%s", slices[i], weights[i],
+                           shortest[i], longest[i], i < ALWAYS_ON ? ", always on" : ""));
+      end
+      regs.commit();
+
+      // Toggle each of the switching slices with even odds at the end of every phase
+      begin_phase();
+      foreach (on[i]) on[i] = i < ALWAYS_ON || $urandom_range(1) == 1;
+      phases = 0;
+      while (env.vif.cycle < phase_start + RUN_CYCLES) begin
+        string listed;
+        mix.clear();
+        listed = "";
+        foreach (on[i]) begin
+          if (!on[i]) continue;
+          mix.add(slices[i], 1.0, shortest[i], longest[i], 2);
+          listed = {listed, $sformatf(" %0d", slices[i])};
+        end
+        env.source.rate = SHARE_WHILE_ON * real'(mix.slices.size());
+        if (phases % 10 == 0) progress($sformatf("phase %0d: slices%s on", phases, listed));
+        feed_until(env.vif.cycle + $urandom_range(TOGGLE_MAX, TOGGLE_MIN));
+        for (int unsigned i = ALWAYS_ON; i < SLICES; i++) if ($urandom_range(1) == 1) on[i] = !on[i];
+        phases++;
+      end
+      quiet_drain();
+      end_phase($sformatf("eight slices, six switching in %0d phases", phases), slices);
+      end_run();
+    endtask
+  endclass
+
+  // Four backlogged slices under a MAC that returns each packet's units as it leaves a
+  // line-rate wire. Commits 6,000 cycles apart raise slice 0 from weight 1 to 4,095 and drop the
+  // others to 1 to 50, and give every slice a random weight, in turn.
+  class gk_test_gps_switch4 extends gk_test_weight_share;
+    localparam int unsigned SLICES = 4;
+    localparam int unsigned COMMITS = 6;
+    localparam longint COMMIT_SPACING = 6000;
+    localparam longint SETTLE_CYCLES = 12000;
+    // Line rate offered to every slice beyond its fluid share, so that each stays backlogged
+    localparam real SPARE_SHARE = 0.2;
+
+    // Draw a weight from 1 to 4,095 on a log scale
+    static function int unsigned random_weight();
+      int unsigned weight;
+      weight = int'($pow(4095.0, real'($urandom_range(1000)) / 1000.0));
+      return weight < 1 ? 1 : weight;
+    endfunction
+
+    // Commit the weights and offer each slice its fluid share of the line and the spare share
+    task set_weights(int unsigned weights[SLICES]);
+      string listed;
+      real total;
+      listed = "";
+      total = 0.0;
+      foreach (weights[s]) begin
+        regs.slice_write(s, S_INV_WEIGHT, inv_weight(weights[s]));
+        listed = {listed, $sformatf(" %0d", weights[s])};
+        total += effective_weight(inv_weight(weights[s]));
+      end
+      regs.commit();
+      mix.clear();
+      env.source.rate = 0.0;
+      foreach (weights[s]) begin
+        real share;
+        share = SPARE_SHARE + effective_weight(inv_weight(weights[s])) / total;
+        mix.add(s, share, 64, s == 0 ? MAX_PKT_BYTES : 1518, s == 0 ? 2 : 4);
+        env.source.rate += share;
+      end
+      progress($sformatf("weights of slices 0 to %0d:%s, %0.2f of the line rate offered",
+                         SLICES - 1, listed, env.source.rate));
+    endtask
+
+    virtual task body();
+      int unsigned weights[SLICES];
+      int unsigned slices[$];
+      max_cycles = 2000000;
+      expect_all_delivered = 0;
+      env.credit.drain = gk_credit_model::DRAIN_PACKET;
+      start_test();
+      for (int unsigned s = 0; s < SLICES; s++) slices.push_back(s);
+      weights = '{1, 4095, 4095, 4095};
+      set_weights(weights);
+      begin_phase();
+      feed_until(env.vif.cycle + COMMIT_SPACING);
+
+      // Alternate the raise of slice 0 with random weights on every slice
+      for (int unsigned k = 0; k < COMMITS; k++) begin
+        if (k % 2 == 0) begin
+          weights[0] = 4095;
+          for (int unsigned s = 1; s < SLICES; s++) weights[s] = $urandom_range(50, 1);
+        end else begin
+          foreach (weights[s]) weights[s] = random_weight();
+        end
+        set_weights(weights);
+        feed_until(env.vif.cycle + COMMIT_SPACING);
+      end
+      feed_until(env.vif.cycle + SETTLE_CYCLES);
+      quiet_drain();
+      end_phase($sformatf("four backlogged slices across %0d commits", COMMITS), slices);
+      end_run();
+    endtask
+  endclass
+
+  // One weight-63 slice of 78-byte packets beside 63 weight-1 slices of 9,216-byte packets,
+  // under a MAC that returns each packet's units as it leaves a line-rate wire. Every slice fills
+  // its reservation while the credits are held, so all are backlogged from the first start.
+  class gk_test_gps_light63 extends gk_test_weight_share;
+    localparam int unsigned SLICES = 64;
+    localparam int unsigned LIGHT_SLICE = 20;
+    localparam int unsigned LIGHT_WEIGHT = 63;
+    localparam int unsigned LIGHT_BYTES = 78;
+    localparam int unsigned HEAVY_BACKLOG = 2;
+    localparam longint RUN_CYCLES = 100000;
+    localparam int unsigned MAC_POOL = 256;
+
+    function gk_packet backlog_packet(int unsigned s, int unsigned k);
+      gk_packet p;
+      p = plain(uc_flow(s, s == LIGHT_SLICE ? k % 4 : 0), s,
+                s == LIGHT_SLICE ? LIGHT_BYTES : MAX_PKT_BYTES);
+      p.may_drop = 1;
+      return p;
+    endfunction
+
+    virtual task body();
+      int unsigned slices[$];
+      int unsigned waiting;
+      max_cycles = RUN_CYCLES + 400000;
+      expect_all_delivered = 0;
+      if (NUM_SLICES < SLICES) begin
+        gk_log::error($sformatf("the test needs %0d slices and this build has %0d", SLICES,
+                                NUM_SLICES));
+        return;
+      end
+      env.credit.drain = gk_credit_model::DRAIN_PACKET;
+      env.credit.pool = 0;
+      env.source.rate = 0.0;
+      start_test();
+
+      // Reserve an equal part of the buffer for every slice and leave no shared pool, so that no
+      // slice is kept out by the others while the credits are held
+      for (int unsigned s = 0; s < SLICES; s++) begin
+        regs.slice_write(s, S_INV_WEIGHT, inv_weight(s == LIGHT_SLICE ? LIGHT_WEIGHT : 1));
+        regs.slice_write(s, S_RESERVED_CELLS, NUM_CELLS / SLICES);
+        slices.push_back(s);
+      end
+      regs.commit();
+      progress($sformatf("slice %0d at weight %0d with %0d-byte packets, %0d slices at weight 1 with %0d-byte packets",
+                         LIGHT_SLICE, LIGHT_WEIGHT, LIGHT_BYTES, SLICES - 1, MAX_PKT_BYTES));
+
+      // Fill the reservations with the credits held
+      begin_phase();
+      for (int unsigned s = 0; s < SLICES; s++) begin
+        int unsigned count;
+        count = s == LIGHT_SLICE ? NUM_CELLS / SLICES : HEAVY_BACKLOG;
+        for (int unsigned k = 0; k < count; k++) env.source.push(backlog_packet(s, k));
+      end
+      wait_source_idle();
+      env.wait_cycles(200);
+      waiting = 0;
+      foreach (slices[s]) if (probe.last_in.exists(s)) waiting++;
+      if (waiting < SLICES)
+        gk_log::error($sformatf("only %0d of %0d slices had a packet in before the credits came",
+                                waiting, SLICES));
+      if (env.out_monitor.packets != 0)
+        gk_log::error($sformatf("%0d packets left before any credit", env.out_monitor.packets));
+
+      // Return the pool and keep every slice offered more than its fluid share
+      progress($sformatf("every slice has its backlog in, %0d credit units returned", MAC_POOL));
+      env.credit.pending += MAC_POOL;
+      env.source.rate = 1.5;
+      mix.clear();
+      for (int unsigned s = 0; s < SLICES; s++)
+        if (s == LIGHT_SLICE) mix.add(s, real'(SLICES - 1), LIGHT_BYTES, LIGHT_BYTES, 4);
+        else mix.add(s, 1.0, MAX_PKT_BYTES, MAX_PKT_BYTES, 1);
+      feed_until(env.vif.cycle + RUN_CYCLES);
+      quiet_drain();
+      end_phase("weight 63 of 78 bytes beside 63 slices of weight 1", slices);
+      end_run();
+    endtask
+  endclass
+
   // Scheduler tests by name
   function automatic gk_test sched_test(string name);
     case (name)
@@ -855,6 +1065,9 @@
       "weight_rejoin": begin gk_test_weight_rejoin t = new(); return t; end
       "weight_raise": begin gk_test_weight_raise t = new(); return t; end
       "weight_random16": begin gk_test_weight_random16 t = new(); return t; end
+      "gps_mix8": begin gk_test_gps_mix8 t = new(); return t; end
+      "gps_switch4": begin gk_test_gps_switch4 t = new(); return t; end
+      "gps_light63": begin gk_test_gps_light63 t = new(); return t; end
       default: return null;
     endcase
   endfunction

@@ -856,7 +856,7 @@
         phases++;
       end
       quiet_drain();
-      end_phase($sformatf("eight slices, six switching in %0d phases", phases), slices);
+      end_phase("gps_mix", $sformatf("eight slices, six switching in %0d phases", phases), slices);
       end_run();
     endtask
   endclass
@@ -929,7 +929,7 @@
       end
       feed_until(env.vif.cycle + SETTLE_CYCLES);
       quiet_drain();
-      end_phase($sformatf("four backlogged slices across %0d commits", COMMITS), slices);
+      end_phase("gps_switch", $sformatf("four backlogged slices across %0d commits", COMMITS), slices);
       end_run();
     endtask
   endclass
@@ -1007,7 +1007,7 @@
         else mix.add(s, 1.0, MAX_PKT_BYTES, MAX_PKT_BYTES, 1);
       feed_until(env.vif.cycle + RUN_CYCLES);
       quiet_drain();
-      end_phase("weight 63 of 78 bytes beside 63 slices of weight 1", slices);
+      end_phase("gps_light", "weight 63 of 78 bytes beside 63 slices of weight 1", slices);
       end_run();
     endtask
   endclass

@@ -1075,9 +1075,10 @@ whenever it has room for two more beats, and at most 64 packets can be between t
 read and their first beat. The room is reserved when a row is read, and the row is written two
 cycles later, when its data arrives, so rows in flight never overrun the FIFO. The packet info
 waits in a 64-entry FIFO (``gk_egress_ram_fifo``) whose body is a 1R1W RAM behind a two-entry flop
-head. A push goes straight to the head while the RAM holds nothing older, so an entry is visible
-in the cycle after its push, and the head is refilled from the RAM at one entry per cycle, so it
-never runs empty while entries wait.
+head. A push goes straight to the head while the RAM holds nothing older and the head has room,
+so an entry is visible in the cycle after its push. The head is refilled from the RAM at one entry
+per cycle. A push that meets the last RAM read as it lands is placed in the head behind it, so the
+head never runs empty while entries wait.
 
 A packet with an odd beat count costs one read slot more than its beats, so 3-beat packets get
 only 0.75 useful beats per cycle. After a long packet credits build up and are spent in a burst,

@@ -39,15 +39,15 @@ module gk_egress_ram_fifo #(
   logic             bypass;
   logic             body_push;
   logic             body_read;
-  logic             arrive;
   logic [      1:0] head_left;
+  logic [      1:0] head_filled;
 
-  assign head_left = head_count_q - 2'(pop_i);
-  assign head_room = (32'(head_left) + 32'(inflight_q)) < HEAD_DEPTH;
-  assign bypass    = push_i && (body_count_q == '0) && !inflight_q && head_room;
-  assign body_push = push_i && !bypass;
-  assign body_read = (body_count_q != '0) && head_room;
-  assign arrive    = bypass || inflight_q;
+  assign head_left   = head_count_q - 2'(pop_i);
+  assign head_filled = head_left + 2'(inflight_q);
+  assign head_room   = 32'(head_filled) < HEAD_DEPTH;
+  assign bypass      = push_i && (body_count_q == '0) && head_room;
+  assign body_push   = push_i && !bypass;
+  assign body_read   = (body_count_q != '0) && head_room;
 
   gk_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -83,11 +83,7 @@ module gk_egress_ram_fifo #(
     end
   end
 
-  // Shift the head on a pop and place the arriving entry behind it
-  logic [WIDTH-1:0] arriving;
-
-  assign arriving = bypass ? data_i : ram_rdata;
-
+  // Shift the head on a pop and place arriving entries behind it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_count_q <= '0;
@@ -95,12 +91,17 @@ module gk_egress_ram_fifo #(
         head_q[i] <= '0;
       end
     end else begin
-      head_count_q <= head_left + 2'(arrive);
+      head_count_q <= head_filled + 2'(bypass);
       if (pop_i) begin
         head_q[0] <= head_q[1];
       end
-      if (arrive) begin
-        head_q[head_left[0]] <= arriving;
+
+      // Keep a push behind the read that lands in the same cycle
+      if (inflight_q) begin
+        head_q[head_left[0]] <= ram_rdata;
+      end
+      if (bypass) begin
+        head_q[head_filled[0]] <= data_i;
       end
     end
   end
@@ -112,7 +113,7 @@ module gk_egress_ram_fifo #(
 
   `GK_ASSERT_NEVER(PushWhenFull, push_i && full_o)
   `GK_ASSERT_NEVER(PopWhenEmpty, pop_i && empty_o)
-  `GK_ASSERT_NEVER(HeadOverflow, arrive && (head_left == 2'(HEAD_DEPTH)))
+  `GK_ASSERT(HeadOverflow, 32'(head_filled) + 32'(bypass) <= HEAD_DEPTH)
   `GK_ASSERT(CountsAgree, 32'(count_q) == 32'(body_count_q) + 32'(inflight_q) + 32'(head_count_q))
   // The head must hold the oldest entry whenever the FIFO is not empty, so no pop waits on a read
   `GK_ASSERT(HeadFilled, (count_q != '0) |-> (head_count_q != '0))

@@ -8,6 +8,7 @@ module tb_egress;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned MAC_POOL = 256;
   localparam int unsigned FIRST_BEAT_CYCLES = 6;
+  localparam int unsigned DECIDED_LIMIT = 32;
 
   // Credit return patterns
   typedef enum int {
@@ -127,6 +128,7 @@ module tb_egress;
   tb_pkt_t release_expect[$];
 
   int unsigned dec_rate = 100;
+  int unsigned dec_limit = 0;
   bit preload_decision = 1'b0;
   longint unsigned first_beat_latency;
   int unsigned ready_rate = 100;
@@ -250,7 +252,8 @@ module tb_egress;
         sent.push_back(p);
       end
       if (!dec_valid || dec_ready) begin
-        if ((to_send.size() > 0) && ($urandom_range(99) < dec_rate)) begin
+        if ((to_send.size() > 0) && ($urandom_range(99) < dec_rate) &&
+            ((dec_limit == 0) || (sent.size() + 32'(in_packet) < dec_limit))) begin
           dec_valid <= 1'b1;
           dec       <= to_send[0].pkt;
         end else begin
@@ -682,6 +685,35 @@ module tb_egress;
     finish_test("credit overflow", errors_before);
   endtask
 
+  // One-beat backlog held back by credits, then one large return. Decisions are offered only
+  // while fewer than DECIDED_LIMIT packets wait, as the scheduler does with one-cell packets,
+  // so new infos are pushed while the info FIFO drains.
+  task automatic run_info_backlog(int unsigned count);
+    int unsigned errors_before;
+    longint unsigned last_taken;
+    errors_before = errors;
+    $display("[%0d] RUN %0d one-beat packets without credit, then 255 units at once", cycle,
+             count);
+    apply_reset(0);
+    credit_mode = CREDIT_NONE;
+    ready_rate  = 100;
+    dec_rate    = 100;
+    dec_limit   = DECIDED_LIMIT;
+    splice_rate = 100;
+    for (int i = 0; i < count; i++) void'(make_packet(60));
+
+    // Fill the decided limit, then hold the credit back a while
+    while (sent.size() < dec_limit) @(posedge clk);
+    last_taken = cycle;
+    $display("[%0d]   %0d decisions taken, %0d infos waiting", cycle, sent.size(),
+             dut.info_count);
+    while (cycle < last_taken + 300) @(posedge clk);
+    first_return_units = 255;
+    wait_done(count, 2000);
+    dec_limit = 0;
+    finish_test($sformatf("%0d-packet info backlog", count), errors_before);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -698,6 +730,8 @@ module tb_egress;
     run_read_ahead();
     run_mid_packet_reset();
     run_overflow();
+    run_info_backlog(56);
+    run_info_backlog(64);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

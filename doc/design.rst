@@ -47,7 +47,7 @@ units are connected without registers in gk_tm.
    * - Admission request to response (gk_admit, ADM_RSP_LAT)
      - 3 cycles
    * - ``tlast`` to descriptor, packet info and LENGTH release (gk_ingress)
-     - 26 cycles
+     - 26 cycles, and at least 19 cycles after the decision slot
    * - Descriptor to DUPLICATE or LATE release and drop event (gk_reorder, DROP_LAT)
      - 80 cycles
    * - Descriptor to ``enq_valid_o`` with an empty release queue
@@ -107,6 +107,14 @@ dropped by the parser takes its slot in the queue without a request, so drop eve
 order. The answer comes back three cycles after issue. The queue and the wait for the answer are
 in ``gk_ingress_adm``. The answer also carries the reordering settings that admission read with
 the request, and they are kept by packet until the descriptor is sent.
+
+The outcome of a packet (its descriptor, or the release of a packet that failed after admission)
+waits in a queue in packet order and leaves when two timers have run out. One counts 24 cycles
+from the stage that sees ``tlast``. The other is a 13-stage delay line behind the admission
+answer, so the outcome leaves no earlier than 19 cycles after the decision slot. The second timer
+binds only after a late slot, and it keeps the outcome time independent of the rows waiting in
+the staging buffer. The assertion ``FinishLate_A`` checks that every staged row of the packet is
+written by the time both timers have run out.
 
 Beats are staged in a 16-row buffer (two 512-bit RAMs of 16 entries) until their packet is
 decided, and the stream stops at 8 rows in use. Rows of admitted packets are written to the packet buffer in write slots

@@ -500,17 +500,20 @@ dropped by rules 1 to 5, without a request. Slots are taken in packet order, and
 in the first cycle t_k that is at or after its due cycle q_k (d + 6, or d + 7 for a one-beat
 packet) and at or after t_(k-1) + 2, and that lies outside the pause when slot k holds a request.
 The pause therefore holds a rule 1 to 5 drop only when a request is ahead of it. Without a
-commit t_k = q_k. The drop event of a rule 1 to 6 drop is sent in cycle t_k + 5. The descriptor
-of an admitted packet, and the release and drop event of a rule 7 failure, are sent at ``tlast``
-+ 26, or later when slot k was late, once the admission answer is in and the packet's staged
-rows are written, and always in packet order. That delay depends on the rows waiting in the
-staging buffer and is not specified exactly. A DUPLICATE or LATE release follows the arrival of
-its descriptor at the reorder engine by exactly 80 cycles, so it takes the same delay.
+commit t_k = q_k. The drop event of a rule 1 to 6 drop is sent in cycle t_k + 5.
+
+The descriptor of an admitted packet, and the release and drop event of a rule 7 failure, are
+sent in cycle max(``tlast`` + 26, t_k + 19), where ``tlast`` is the cycle in which the packet's
+last beat was accepted. A slot that is not late never delays them, because q_k is at most
+``tlast`` + 7. A DUPLICATE or LATE release is presented 80 cycles after its descriptor is sent,
+in cycle max(``tlast`` + 106, t_k + 99).
 
 For example, a COMMIT write whose access cycle is 5,000 puts the new set in force from cycle
 5,001 and pauses admission in cycles 5,001 to 5,004. A request due in cycle 5,002 is made in
 cycle 5,005 and decided with the new set, and a request due in cycle 5,006 is made in cycle
-5,007.
+5,007. If instead a one-beat packet is accepted in cycle 4,996, its request is due in cycle
+5,003 and made in cycle 5,005. Its descriptor is sent in cycle 5,024 rather than 5,022, and a
+DUPLICATE release of it is presented in cycle 5,104 and seen by requests from cycle 5,105 on.
 
 Reordering
 ----------

@@ -27,11 +27,11 @@ TB_TESTS += weight_join weight_rejoin
 TB_TESTS += admit_alpha irq_credit reg_access peak_bound init_status cap_timing
 TB_TESTS += class_priority tick_start
 TB_TESTS += weight_raise weight_random16
-TB_TESTS += cost_order mac_jumbo_short
+TB_TESTS += cost_order mac_jumbo_short commit_release
 TB_TESTS += guarantee_edge_2 guarantee_edge_8 guarantee_edge_64 guarantee_edge_deep guarantee_y4
 TB_LONG_TESTS := uc1_imix uc1_dup
 TB_REDUCED_TESTS := regs drops regress reorder_burst_release admit_alpha irq_credit reg_access peak_bound init_status cap_timing \
-                    class_priority tick_start
+                    class_priority tick_start commit_release
 # Tests that need 16 slices run at the mid build as well
 TB_MID_TESTS := weight_random16
 TB_LOOP_TESTS := gen_check loop_traffic loop_corpora loop_reset loop_meter loop_meter_stall

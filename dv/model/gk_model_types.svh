@@ -134,6 +134,7 @@ class gk_release;
   int unsigned flow;
   int unsigned ncells;
   bit from_ingress;
+  bit held;
 endclass
 
 // Counter value over time

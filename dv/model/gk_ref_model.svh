@@ -6,6 +6,7 @@ class gk_ref_model;
   int eg_rel_visible = 2;
   int len_rel_visible = 27;
   int class_delay = 26;
+  int slot_class_delay = 19;
   int ro_rel_visible = 81;
   int commit_delay = 1;
   int commit_pause = 4;
@@ -46,6 +47,7 @@ class gk_ref_model;
   // Results for the scoreboard, in release order
   gk_model_pkt out[$];
   longint release_count;
+  longint late_release_edges;
 
   // Counters
   gk_counter_track counters[longint];
@@ -92,6 +94,7 @@ class gk_ref_model;
     now = cycle;
     out.delete();
     release_count = 0;
+    late_release_edges = 0;
     counters.delete();
     foreach (drop_times[r]) drop_times[r].delete();
     drop_fifo_reset();
@@ -280,10 +283,15 @@ class gk_ref_model;
     return t;
   endfunction
 
-  // Cycle of an ingress outcome of a packet, late by the wait of its slot. The interface
-  // specification leaves the descriptor delay of a late slot inexact, and the model takes the wait.
+  // Cycles by which a late slot holds an ingress outcome past tlast + class_delay
+  function longint slot_hold(gk_model_pkt mp);
+    longint hold;
+    hold = mp.adm_cycle + slot_class_delay - (mp.pkt.last_cycle + class_delay);
+    return hold > 0 ? hold : 0;
+  endfunction
+
   function longint ingress_time(gk_model_pkt mp, longint nominal);
-    return nominal + mp.slip;
+    return nominal + slot_hold(mp);
   endfunction
 
   // Event list
@@ -601,10 +609,11 @@ class gk_ref_model;
     end
   endfunction
 
-  function void add_release(gk_model_pkt mp, longint visible);
+  function void add_release(gk_model_pkt mp, longint visible, bit held = 1'b0);
     gk_release r;
     r = new();
     r.visible = visible;
+    r.held = held;
     r.slice = mp.slice;
     r.flow = mp.flow;
     r.ncells = mp.ncells;
@@ -639,6 +648,14 @@ class gk_ref_model;
     end
     mp.adm_cycle = t;
     mp.cfg = cfg_at(t);
+
+    // Count requests at the edge of a release held by a late slot
+    foreach (releases[i]) begin
+      if (releases[i].held && (releases[i].visible == t || releases[i].visible == t + 1)) begin
+        late_release_edges++;
+        break;
+      end
+    end
     apply_releases(t);
 
     admitted = admit_check(mp.slice, mp.flow, mp.ncells, t, reason);
@@ -658,7 +675,7 @@ class gk_ref_model;
         sent = ingress_time(mp, mp.pkt.last_cycle + class_delay);
         count_drop(mp, DROP_LENGTH, mp.pkt.last_cycle, sent, sent + ingress_drop_spread);
       end
-      add_release(mp, ingress_time(mp, mp.pkt.last_cycle + len_rel_visible));
+      add_release(mp, ingress_time(mp, mp.pkt.last_cycle + len_rel_visible), slot_hold(mp) > 0);
       releases[$].from_ingress = 1'b1;
       return;
     end

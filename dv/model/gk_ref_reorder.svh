@@ -55,7 +55,7 @@
     note(mp, int'(reason));
     if (dry) return;
     count_drop(mp, reason, cycle, cycle + ro_drop_delay, cycle + ro_drop_delay);
-    add_release(mp, cycle + ro_rel_visible);
+    add_release(mp, cycle + ro_rel_visible, slot_hold(mp) > 0);
   endfunction
 
   // Move E by one, releasing slot E or skipping it

@@ -348,6 +348,47 @@ module tb_model;
           "Y sees the release presented at a + 5");
   endtask
 
+  // A DUPLICATE release after a late slot is presented 80 cycles after max(tlast + 26, t + 19)
+  task automatic test_late_slot_release();
+    int unsigned full;
+    gk_packet dup;
+    gk_packet x;
+    gk_packet y;
+    longint a;
+    $display("test_late_slot_release");
+    fresh();
+    void'(apb_write(32'h1000 + 32'h2c, 32'h5));
+    void'(apb_write(32'h0014, 1));
+    clock += 20;
+
+    // Fill all but one admissible cell, the last one going to the sync packet of context 5
+    full = (NUM_CELLS - 8) / 9 + 1;
+    for (int i = 0; i < full - 2; i++) send_in(make_pkt(2 + i % 4, 0, 100));
+    send_in(make_pkt(60, 0, 100, 1, 10, 5, 1));
+
+    // The 4-beat duplicate is due at a + 1 in the pause and takes its slot at a + 5, so its
+    // descriptor goes at a + 24 and its release is seen from a + 105
+    a = clock + 200;
+    dup = make_pkt(61, 0, 200, 1, 10, 5, 1);
+    clock = a - 6;
+    send_in(dup);
+    clock = a;
+    void'(apb_write(32'h0014, 1));
+    x = make_pkt(62, 0, 100);
+    y = make_pkt(63, 0, 100);
+    clock = a + 97;
+    send_in(x);
+    send_in(y);
+    sb.advance(a + 300, 1'b1);
+    check(dup.decision_cycle + 6 == a + 1 && dup.last_cycle == a - 3, "duplicate timing");
+    check(x.decision_cycle + 6 == a + 104 && y.decision_cycle + 6 == a + 107, "due cycles");
+    check(count_drops(DROP_DUPLICATE) == 1, "the repeat of number 10 is a duplicate");
+    check(!sb.flow_queue.exists(62) || sb.flow_queue[62].size() == 0,
+          "X at a + 104 misses the release");
+    check(sb.flow_queue.exists(63) && sb.flow_queue[63].size() == 1,
+          "Y at a + 107 sees the release");
+  endtask
+
   // Holds, releases, duplicates and late packets on one context
   task automatic test_reorder_basic();
     int unsigned seqs[$];
@@ -1782,6 +1823,7 @@ module tb_model;
     test_alpha_threshold();
     test_release_timing();
     test_commit_pause();
+    test_late_slot_release();
     test_reorder_basic();
     test_reorder_wrap();
     test_reorder_jump();

@@ -1808,6 +1808,92 @@
     endtask
   endclass
 
+  // Commits a few cycles apart under overload, so that requests meet the LENGTH and DUPLICATE
+  // releases of packets whose decision slots were late
+  class gk_test_commit_release extends gk_uc_test;
+    virtual task body();
+      gk_traffic traffic;
+      longint end_cycle;
+      longint access;
+      int unsigned commits;
+      int unsigned overlong;
+      longint unsigned checks_before;
+      longint unsigned exact_before;
+      gk_drop_e reasons[$] = '{DROP_LENGTH, DROP_BUFFER, DROP_DUPLICATE, DROP_LATE};
+
+      max_cycles = 400000;
+      expect_all_delivered = 0;
+      env.source.rate = 0.0;
+      env.sink.ready_pct = 25;
+      start_test();
+
+      // Hold every slice to a small share, so admission works at the edge of the buffer
+      for (int unsigned s = 0; s < NUM_SLICES; s++) regs.slice_write(s, S_ALPHA_SHIFT, 3'b110);
+      regs.commit();
+
+      traffic = new();
+      traffic.len_min = 60;
+      traffic.len_max = 260;
+      traffic.num_flows = 32;
+      traffic.num_slices = 4;
+      traffic.reorder_pct = 70;
+      traffic.reorder_flows = 16;
+      traffic.dup_pct = 20;
+      traffic.late_pct = 5;
+      traffic.next_id = 700000;
+
+      // Offer back-to-back traffic and commit every 5 to 60 cycles
+      commits = 0;
+      overlong = 0;
+      end_cycle = env.vif.cycle + 60000;
+      while (env.vif.cycle < end_cycle) begin
+        while (env.source.queue.size() < 16) begin
+          gk_packet p;
+          p = traffic.next();
+          if (!p.reorder_en && $urandom_range(99) < 15) begin
+            // Run the frame past its tuser length, so it fails after admission
+            repeat ($urandom_range(192, 70)) p.data.push_back(8'($urandom));
+            p.expected_drop = DROP_LENGTH;
+            overlong++;
+          end
+          env.source.push(p);
+        end
+        regs.commit_write(access);
+        commits++;
+        env.wait_cycles($urandom_range(60, 5));
+        if (commits % 200 == 0)
+          progress($sformatf("%0d commits, %0d packets in, %0d out", commits,
+                             env.in_monitor.packets, env.out_monitor.packets));
+      end
+      begin
+        gk_packet rest[$];
+        traffic.flush(rest);
+        send_all(rest);
+      end
+      env.sink.ready_pct = 100;
+      quiet_drain();
+
+      // Read the drop counters of the loaded slices against the model
+      checks_before = sb.model.counter_checks;
+      exact_before = sb.model.counter_exact;
+      for (int unsigned s = 0; s < 4; s++) begin
+        foreach (reasons[r]) begin
+          longint unsigned count;
+          regs.read_counter(DROP_BASE + 16'(s * 'h80 + reasons[r] * 8), count);
+        end
+      end
+      if (sb.model.counter_exact - exact_before != 4 * reasons.size())
+        gk_log::error($sformatf("only %0d of %0d drop counter reads had an exact expected value",
+                                sb.model.counter_exact - exact_before, 4 * reasons.size()));
+
+      figure($sformatf("%0d commits under overload, %0d overlong frames, %0d requests made in the cycle a late-slot release became visible or the cycle before, %0d drop counter reads",
+                       commits, overlong, sb.model.late_release_edges,
+                       sb.model.counter_checks - checks_before));
+      if (sb.model.late_release_edges == 0)
+        gk_log::error("no request met the release of a late decision slot");
+    endtask
+  endclass
+
   // Use-case tests by name
   function automatic gk_test usecase_test(string name);
     case (name)
@@ -1818,6 +1904,7 @@
       "uc5_commit_spacing": begin gk_test_uc5_commit_spacing t = new(); return t; end
       "corner_weight_drop": begin gk_test_corner_weight_drop t = new(); return t; end
       "corner_reset_traffic": begin gk_test_corner_reset_traffic t = new(); return t; end
+      "commit_release": begin gk_test_commit_release t = new(); return t; end
       default: return null;
     endcase
   endfunction

@@ -75,9 +75,13 @@ module gk_ingress
   localparam int unsigned SPLICE_PTR_W = $clog2(SPLICE_DEPTH);
   localparam int unsigned SPLICE_COUNT_W = SPLICE_PTR_W + 1;
   localparam int unsigned DROP_COUNT_W = $clog2(DROP_DEPTH) + 1;
-  // Cycles from the stage that sees tlast to the descriptor stage. It covers the admission
-  // answer and a full staging buffer drained at one row per two cycles.
+  // Cycles from the stage that sees tlast to the descriptor stage. It covers a full staging
+  // buffer drained at one row per two cycles.
   localparam int unsigned FINISH_WAIT = 2 * (ROW_LIMIT + 2) + 4;
+  // Cycles from the admission answer to the descriptor stage, so that the descriptor leaves no
+  // earlier than 19 cycles after the decision slot. A slot on time never binds, because the slot
+  // of a one-beat packet comes 7 cycles after its tlast.
+  localparam int unsigned SLOT_WAIT = 14;
   localparam int unsigned COUNT_W = LEN_W + 1;
   localparam int unsigned INDEX_W = $clog2(KEEP_W) + 1;
 
@@ -293,6 +297,7 @@ module gk_ingress
   logic          [    NUM_IDS-1:0] info_has_seq_q;
   logic          [      SEQ_W-1:0] info_seq_q     [NUM_IDS];
   logic          [    NUM_IDS-1:0] info_fated_q;
+  logic          [    NUM_IDS-1:0] info_ripe_q;
   logic          [    NUM_IDS-1:0] info_admit_q;
   logic          [    NUM_IDS-1:0] info_bad_q;
   logic          [    NUM_IDS-1:0] info_done_q;
@@ -317,19 +322,43 @@ module gk_ingress
   assign fate_drops_beat = fate_valid && !fate_admit && (fate_id == packet_id_q) &&
       !(beat_valid_q && beat_first_q);
 
+  // Delay each fate by the slot wait
+  logic [SLOT_WAIT-2:0] ripe_valid_q;
+  logic [     ID_W-1:0] ripe_id_q    [SLOT_WAIT-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ripe_valid_q <= '0;
+    end else begin
+      ripe_valid_q <= {ripe_valid_q[SLOT_WAIT-3:0], fate_valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ripe_id_q[0] <= fate_id;
+    for (int i = 1; i < SLOT_WAIT - 1; i++) begin
+      ripe_id_q[i] <= ripe_id_q[i-1];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       info_fated_q <= '0;
+      info_ripe_q  <= '0;
       info_bad_q   <= '0;
       info_done_q  <= '0;
     end else begin
       if (beat_valid_q && beat_first_q) begin
         info_fated_q[beat_id] <= 1'b0;
+        info_ripe_q[beat_id]  <= 1'b0;
         info_bad_q[beat_id]   <= 1'b0;
         info_done_q[beat_id]  <= 1'b0;
       end
       if (fate_valid) begin
         info_fated_q[fate_id] <= 1'b1;
+      end
+      if (ripe_valid_q[SLOT_WAIT-2]) begin
+        info_ripe_q[ripe_id_q[SLOT_WAIT-2]] <= 1'b1;
       end
       if (late_error) begin
         info_bad_q[beat_id] <= 1'b1;
@@ -449,7 +478,8 @@ module gk_ingress
   assign finish_head = finish_mem_q[finish_rd_q[ID_W-1:0]];
   assign finish_head_valid = finish_wr_q != finish_rd_q;
   assign finish_age = now_q - finish_head.stamp;
-  assign finish_due = finish_head_valid && (finish_age >= STAMP_W'(FINISH_WAIT));
+  assign finish_due = finish_head_valid && (finish_age >= STAMP_W'(FINISH_WAIT)) &&
+      info_ripe_q[finish_head.id];
   assign finish_admit = info_admit_q[finish_head.id];
   assign finish_bad = info_bad_q[finish_head.id];
   assign finish_user = info_user_q[finish_head.id];
@@ -625,20 +655,8 @@ module gk_ingress
   `GK_ASSERT_NEVER(ReadyBeforeInit_A, tready_q && !$past(init_done_i))
   `GK_ASSERT_NEVER(ReadyBeforeOpen_A, tready_q && !open_q)
 
-  // Check that outcomes are never late unless admission stalled
-  logic stalled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stalled_q <= 1'b0;
-    end else if (adm_req_valid_o && !adm_req_ready_i) begin
-      stalled_q <= 1'b1;
-    end else if (alive_q == '0) begin
-      stalled_q <= 1'b0;
-    end
-  end
-
-  `GK_ASSERT_NEVER(FinishLate_A, finish_due && !finish_ready && !stalled_q)
+  // Check that rows are always written by the time the outcome is due
+  `GK_ASSERT_NEVER(FinishLate_A, finish_due && !finish_ready)
 
   // Check the outcome stage
   `GK_ASSERT_NEVER(

@@ -7,6 +7,7 @@ module tb_ingress;
   localparam int unsigned REQUEST_LATENCY = 6;
   localparam int unsigned FATE_DROP_LATENCY = 11;
   localparam int unsigned FINISH_LATENCY = 26;
+  localparam int unsigned SLOT_FINISH_LATENCY = 19;
   localparam int unsigned ADMIT_LATENCY = 3;
   localparam int unsigned DROP_SLACK = 3;
   localparam int unsigned AFTER_AFULL_LIMIT = 14;
@@ -36,6 +37,7 @@ module tb_ingress;
     bit            [      15:0] seq;
     longint                     decision_cycle;
     longint                     tlast_cycle;
+    longint                     slot_cycle;
     bit                         single;
     bit                         admitted;
     gk_drop_e                   admit_reason;
@@ -283,6 +285,7 @@ module tb_ingress;
   int unsigned desc_after_max = 0;
   int unsigned rel_after_max = 0;
   int unsigned drop_after_max = 0;
+  int unsigned slot_bound = 0;
 
   function automatic void expect_drop(packet_c p, gk_drop_e reason, longint due);
     drop_expect_t entry;
@@ -298,6 +301,7 @@ module tb_ingress;
     packet_c p;
     gk_adm_rsp_t answer;
     longint due_request;
+    longint due_finish;
     int unsigned cells[$];
     int unsigned written_cells;
     int found;
@@ -324,6 +328,7 @@ module tb_ingress;
           check(!strict_timing || cycle == due_request, $sformatf(
                 "request of %s at %0d, expected %0d", p.label, cycle, due_request));
           if (!strict_timing) due_request = cycle;
+          p.slot_cycle = cycle;
           case (p.policy)
             ADMIT_YES: answer = '{admit: 1'b1, reason: DROP_NONE, ro_cfg: '0};
             ADMIT_FLOW_CAP: answer = '{admit: 1'b0, reason: DROP_FLOW_CAP, ro_cfg: '0};
@@ -384,9 +389,13 @@ module tb_ingress;
           check(0, "descriptor or release without a packet");
         end else begin
           p = finish_expect.pop_front();
-          check(!strict_timing || cycle == p.tlast_cycle + FINISH_LATENCY, $sformatf(
-                "outcome of %s at %0d, expected %0d", p.label, cycle, p.tlast_cycle + FINISH_LATENCY
-                ));
+          due_finish = p.tlast_cycle + FINISH_LATENCY;
+          if (p.slot_cycle + SLOT_FINISH_LATENCY > due_finish) begin
+            due_finish = p.slot_cycle + SLOT_FINISH_LATENCY;
+            slot_bound++;
+          end
+          check(cycle == due_finish, $sformatf(
+                "outcome of %s at %0d, expected %0d", p.label, cycle, due_finish));
           if (p.bad_beat < 0) begin
             check(desc_valid, $sformatf("descriptor for %s", p.label));
             if (desc_valid) begin
@@ -1254,6 +1263,26 @@ module tb_ingress;
     strict_timing = 1'b1;
   endtask
 
+  // Pause admission for four cycles at a time, as commits a few cycles apart do
+  task automatic commit_pauses();
+    strict_timing = 1'b0;
+    fork
+      random_traffic(600, "random with commit pauses");
+      begin
+        forever begin
+          repeat ($urandom_range(40, 1)) @(posedge clk);
+          adm_req_ready <= 1'b0;
+          repeat (4) @(posedge clk);
+          adm_req_ready <= 1'b1;
+        end
+      end
+    join_any
+    disable fork;
+    adm_req_ready <= 1'b1;
+    drain("commit pauses");
+    strict_timing = 1'b1;
+  endtask
+
   // Stress the write lag with odd-beat frames and a slow free list
   task automatic write_lag_stress();
     packet_c list[$];
@@ -1357,6 +1386,7 @@ module tb_ingress;
     random_traffic(1000, "random at full rate");
     write_lag_stress();
     admission_pauses();
+    commit_pauses();
 
     reset_mid_packet();
     long_admission_pauses();
@@ -1379,6 +1409,8 @@ module tb_ingress;
       $display("drop reason %-12s %0d events", reason.name(), reason_seen[reason]);
     end
     $display("smallest gap from a row write to its descriptor: %0d cycles", min_write_slack);
+    $display("outcomes held by a late slot: %0d", slot_bound);
+    check(slot_bound != 0, "an outcome held by a late slot");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -108,14 +108,6 @@ order. The answer comes back three cycles after issue. The queue and the wait fo
 in ``gk_ingress_adm``. The answer also carries the reordering settings that admission read with
 the request, and they are kept by packet until the descriptor is sent.
 
-The outcome of a packet (its descriptor, or the release of a packet that failed after admission)
-waits in a queue in packet order and leaves when two timers have run out. One counts 24 cycles
-from the stage that sees ``tlast``. The other is a 13-stage delay line behind the admission
-answer, so the outcome leaves no earlier than 19 cycles after the decision slot. The second timer
-binds only after a late slot, and it keeps the outcome time independent of the rows waiting in
-the staging buffer. The assertion ``FinishLate_A`` checks that every staged row of the packet is
-written by the time both timers have run out.
-
 Beats are staged in a 16-row buffer (two 512-bit RAMs of 16 entries) until their packet is
 decided, and the stream stops at 8 rows in use. Rows of admitted packets are written to the packet buffer in write slots
 (``gk_ingress_write``). Cells come from a cache of 16 free cells popped ahead of need, and the
@@ -124,6 +116,14 @@ their first beat and their outcome, and the stream stops at 28. The admission qu
 entries. A splice queue of 16 chains and a drop queue of 8 events hold outputs that wait for their
 consumer, and the stream stops at two waiting chains or four waiting events. The drop queue,
 which takes two events in one cycle, is in ``gk_ingress_drop``.
+
+The outcome of a packet (its descriptor, or the release of a packet that failed after admission)
+waits in a queue in packet order and leaves when two timers have run out. One counts 24 cycles
+from the stage that sees ``tlast``. The other is a 13-stage delay line behind the admission
+answer, so the outcome leaves no earlier than 19 cycles after the decision slot. The second timer
+binds only after a late slot, and it keeps the outcome time independent of the rows waiting in
+the staging buffer. The assertion ``FinishLate_A`` checks that every staged row of the packet is
+written by the time both timers have run out.
 
 Admission (gk_admit)
 --------------------

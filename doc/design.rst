@@ -47,7 +47,7 @@ units are connected without registers in gk_tm.
    * - Admission request to response (gk_admit, ADM_RSP_LAT)
      - 3 cycles
    * - ``tlast`` to descriptor, packet info and LENGTH release (gk_ingress)
-     - 26 cycles
+     - 26 cycles, and at least 19 cycles after the decision slot
    * - Descriptor to DUPLICATE or LATE release and drop event (gk_reorder, DROP_LAT)
      - 80 cycles
    * - Descriptor to ``enq_valid_o`` with an empty release queue
@@ -116,6 +116,14 @@ their first beat and their outcome, and the stream stops at 28. The admission qu
 entries. A splice queue of 16 chains and a drop queue of 8 events hold outputs that wait for their
 consumer, and the stream stops at two waiting chains or four waiting events. The drop queue,
 which takes two events in one cycle, is in ``gk_ingress_drop``.
+
+The outcome of a packet (its descriptor, or the release of a packet that failed after admission)
+waits in a queue in packet order and leaves when two timers have run out. One counts 24 cycles
+from the stage that sees ``tlast``. The other is a 13-stage delay line behind the admission
+answer, so the outcome leaves no earlier than 19 cycles after the decision slot. The second timer
+binds only after a late slot, and it keeps the outcome time independent of the rows waiting in
+the staging buffer. The assertion ``FinishLate_A`` checks that every staged row of the packet is
+written by the time both timers have run out.
 
 Admission (gk_admit)
 --------------------
@@ -1103,9 +1111,10 @@ whenever it has room for two more beats, and at most 64 packets can be between t
 read and their first beat. The room is reserved when a row is read, and the row is written two
 cycles later, when its data arrives, so rows in flight never overrun the FIFO. The packet info
 waits in a 64-entry FIFO (``gk_egress_ram_fifo``) whose body is a 1R1W RAM behind a two-entry flop
-head. A push goes straight to the head while the RAM holds nothing older, so an entry is visible
-in the cycle after its push, and the head is refilled from the RAM at one entry per cycle, so it
-never runs empty while entries wait.
+head. A push goes straight to the head while the RAM holds nothing older and the head has room,
+so an entry is visible in the cycle after its push. The head is refilled from the RAM at one entry
+per cycle. A push that meets the last RAM read as it lands is placed in the head behind it, so the
+head never runs empty while entries wait.
 
 A packet with an odd beat count costs one read slot more than its beats, so 3-beat packets get
 only 0.75 useful beats per cycle. After a long packet credits build up and are spent in a burst,

@@ -1416,6 +1416,81 @@ The scheduler unit testbench models the cycle in which a newly fetched head firs
 reading that agrees with the design, which was chosen after the design's behaviour was seen, because
 the specification words it by decisions, not cycles.
 
+The inputs with a MAC that returns each packet's units as the packet leaves a line-rate wire
+still leave the bound of 18,432 bytes. ``tb-gps_mix8`` runs eight slices of mixed weights, six of
+them switching on and off, ``tb-gps_switch4`` four backlogged slices across six commits that raise
+slice 0 from weight 1 to 4,095 and draw random weights, and ``tb-gps_light63`` a weight-63 slice
+of 78-byte packets beside 63 weight-1 slices of 9,216-byte packets. The table gives the worst lag
+from fluid GPS at seeds 1 to 4 (A ahead, B behind) on the design and on the two changes described
+below, which are not in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Test and build
+     - Design
+     - Rule 3 held
+     - Rules 2 and 3 held
+   * - ``gps_mix8``, default
+     - 20,515 A (7,229 of 122,838 checks over), 18,369 A, 15,531 B, 20,335 A (569 over)
+     - 15,450 B, 18,303 B, 18,808 A (17 over), 16,389 B
+     - not run
+   * - ``gps_mix8``, small
+     - 22,016 A (821 over), 18,398 A, 16,677 A, 19,638 B (19 over)
+     - 15,693 A, 16,381 A, 15,533 B, 20,984 A (2,745 over)
+     - 16,400 A, 16,879 A, 15,533 B, 20,987 A (2,754 over)
+   * - ``gps_switch4``, default
+     - 19,766 B (69 of 10,281 over), 17,407 A, 10,454 B, 9,003 A
+     - 19,579 B (62 over), 20,020 A (206 over), 10,596 B, 9,003 A
+     - not run
+   * - ``gps_switch4``, small
+     - 17,668 A, 17,055 A, 14,121 B, 13,503 A
+     - 17,308 A, 15,655 B, 14,121 B, 13,503 A
+     - 12,512 A, 15,655 B, 13,537 B, 9,126 A
+   * - ``gps_light63``, default
+     - 18,285 A, 18,285 A, 18,296 A, 18,296 A
+     - the same
+     - not run
+
+The lead of ``tb-weight_raise`` at the small build (22,969 bytes, seed 1, a run outside the CI
+suite) was traced decision by decision. Slices 1 and 2 reach the fluid reference in cycle 25,941.
+Slice 0 then starts three 9,216-byte packets (first beats in cycles 26,166, 26,767 and 27,381), and
+the third brings its lead to 22,969 bytes. The first was decided in cycle 25,892, before the join,
+which is the term of Decided work in the interface specification. The other two were decided in
+cycles 26,356 and 26,958, while slices 1 and 2 had no head in the scheduler. Every packet they had
+released was already decided and waiting behind 31 cells, and their next packets, released up to 22
+cycles earlier, were still on their way to the class picker. The reference counts both slices as
+backlogged until their decided packets start, so it gives slice 0 almost none of that work. Slice 0
+won both by rule 2. It was still eligible, because V had already moved by the whole cost of its
+packet of cycle 25,892, taken at the W_x of slice 0 alone.
+
+Two changes were tried in the RTL, the unit testbench and the reference model, and neither is in
+the design:
+
+* Rule 3 held. While 8 cells or more are decided, a slot whose rule 3 winner won none of the last
+  three decisions makes no decision. It brought ``tb-gps_mix8`` within the bound at seed 1 of both
+  builds and ``tb-uc3_share`` at the small build at seed 1 (17,486 bytes ahead against 19,372
+  behind), but ``tb-gps_mix8`` at seed 3 and ``tb-gps_switch4`` at seed 2 of the default build
+  then failed where they pass, and ``tb-uc3_share`` at the small build fell 21,230 bytes behind at
+  seed 3 against 19,245. ``tb-weight_raise`` at the small build was unchanged, because its two
+  decisions above are rule 2 wins. ``make unit-sched BUILD=small`` (32 of 32 cases) and ``make
+  unit-model`` passed. ``tb-uc1_78``, ``tb-long_short``, ``tb-weight_join``, ``tb-weight_rejoin``,
+  ``tb-uc5_reconfig``, ``tb-cost_order``, ``tb-mac_jumbo_short`` and the four
+  ``tb-guarantee_edge`` tests passed at seed 1 of the small build, and all but ``tb-long_short``
+  at the default build, with ``tb-uc3_share``, ``tb-weight_raise``, ``tb-uc2_guarantee``,
+  ``tb-guarantee_fit_2`` and ``tb-guarantee_fit_8``. The figures of ``tb-uc3_share``,
+  ``tb-weight_raise`` and ``tb-weight_join`` at the default build did not change.
+* Rules 2 and 3 held. In addition, a rule 2 decision makes none while no slice of the excess set
+  won one of the last three decisions. Counting only the slices whose F was loaded,
+  ``tb-weight_raise`` at the small build passed with 13,754 and 14,459 bytes ahead before and after
+  the switch, and ``tb-uc3_share`` at the small build with 16,720, 14,274 and 15,690 bytes, but
+  ``make unit-sched BUILD=small`` failed the decision rate of ``all_backlogged`` and
+  ``enter_leave`` and found decisions stopped for the recompute in ``switch_under_load``. Counting
+  every slice of the excess set (the column of the table), it still failed ``all_backlogged``
+  (1,995 decisions in 4,000 cycles) and ``enter_leave`` (0.491 decisions per cycle), and with the
+  last eight decisions ``enter_leave`` (0.495).
+
 Scheduler unit cases listed as known issues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1385,15 +1385,19 @@ join of slices 1 and 2 (W2), so the test is listed as a known issue.
 On the RTL with the hold (``make tb-weight_raise BUILD=small``) the test passes at seeds 1 to 3,
 with slice 0 at most 15,111, 18,425 and 12,159 bytes ahead of fluid GPS and no check over the bound.
 At seed 1 slice 0 starts 79 packets after the raise and gets 728,064 bytes against 733,959 from
-fluid GPS. At the default build (``make tb-weight_raise``) it still fails, now ahead of fluid
-rather than behind. Slice 0 carries a lead of 26,380 bytes from the join of slices 1 and 2 before
-the switch (34 of 132 checks over), and the hold keeps it after the switch (26,377 bytes, 1,612 of
-7,380 checks over). Seeds 2 and 3 lead by 26,499 and 21,705 bytes. The rules of the reference model
-alone on the same releases lead by 21,970, 22,014 and 16,963 bytes before the switch with 72 cells
-decided ahead and by 6,772, 15,820 and 5,520 bytes with one cell. The design therefore leads by
-about 4,400 to 4,700 bytes more than the model alone with 72 cells at every seed, and at seed 3 the
-model alone stays within the bound. That excess is not traced. The default build stays listed as
-a known issue.
+fluid GPS. With decisions held to 32 cells, counted cell by cell, the small build fails at seeds 1
+and 3 (22,969 and 21,374 bytes ahead, 326 and 21 checks over) and passes at seed 2 (18,427 bytes).
+The small build is not part of the CI run of this test. At the default build
+(``make tb-weight_raise``) it failed with the earlier limit of 72 cells, ahead of fluid rather than
+behind. Slice 0 carries a lead of 26,380 bytes from the join of slices 1 and 2 before the switch (34
+of 132 checks over), and the hold keeps it after the switch (26,377 bytes, 1,612 of 7,380 checks
+over). Seeds 2 and 3 lead by 26,499 and 21,705 bytes. The rules of the reference model alone on the
+same releases lead by 21,970, 22,014 and 16,963 bytes before the switch with 72 cells decided ahead
+and by 6,772, 15,820 and 5,520 bytes with one cell. The design therefore leads by about 4,400 to
+4,700 bytes more than the model alone with 72 cells at every seed, and at seed 3 the model alone
+stays within the bound. The trace of the small build below shows where such an excess comes from.
+With 32 cells the default build passes at seed 1 (17,165 bytes ahead before the switch and 17,162
+after), and seeds 2 and 3 have not been run on that count, so it stays listed as a known issue.
 
 W5: W_x counts the scheduler's excess set while the fluid reference counts the slices backlogged in
 the fluid, and V can keep a gain over the fluid virtual time (20,992 bytes in a 16-slice random case

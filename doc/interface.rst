@@ -657,9 +657,10 @@ Timing
    * - Event
      - Cycle
    * - Descriptor of a good packet reaches the reorder engine
-     - ``tlast`` + 26
+     - max(``tlast`` + 26, t_k + 19), where t_k is the cycle of its decision slot (see Commit
+       under Admission), so ``tlast`` + 26 without a commit
    * - DUPLICATE or LATE drop and its release
-     - ``tlast`` + 106, exact
+     - 80 cycles after the descriptor, so ``tlast`` + 106 when the slot was on time
    * - Released packet offered to the flow queues, with an empty release queue
      - ``tlast`` + 36 or + 37
    * - First 256-cycle period of the hole timer starts
@@ -1184,8 +1185,8 @@ A packet arrives at the reference in a cycle that is placed from port events alo
      - The tick edge at which the timeout is due (see Hole timeout)
 
 The design releases a packet later than that. Its classification follows the issue of its
-descriptor, 1 to 70 cycles after the descriptor arrives, and a timer event is issued about
-4 + 8n cycles after its tick edge. A slice can therefore join the reference up to about 70 cycles
+descriptor, 1 to 70 cycles after the descriptor arrives, and a timer event is issued up to
+8 + 8n cycles after the start of its tick (see Hole timeout). A slice can therefore join the reference up to about 70 cycles
 before the scheduler can serve it, and gain there its share of the work done in those cycles,
 about 2,200 bytes at the line rate. The bound below is not widened for this error.
 

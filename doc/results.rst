@@ -997,17 +997,52 @@ dv/coverage/exclusions.txt lists no other exclusion.
 Mutants
 -------
 
-The mutant table (dv/mutants/mutants.tsv) holds 30 deliberate test bugs. ``make mutants`` applies
-each row to a copy of the tree and runs the row's unit testbench at the small build, alongside an
-unmutated run of every bench. The rows of a unit start once its unmutated bench is built, and the
-benches with the most rows are built first. A row's line is found by its text in the files of its
-unit, so a line that moved, also to another file, is followed. Where the text occurs more than once,
-the occurrence is taken whose six lines above and below best match those around the drawn line at
-the commit that added the row. Row 1's line was rewritten when the reorder scan stopped reading its
-own output, and the row was moved to the rewritten line with the same fault. A row leaves the table
-only when it does not build or its text is gone. At most two rows are waived
-(dv/mutants/waivers.tsv). A waiver that names an eqy proof holds only while that proof, rerun by
-``make mutants``, passes.
+The mutant table (dv/mutants/mutants.tsv) holds 33 deliberate test bugs, of which 30 count.
+``make mutants`` applies each row to a copy of the tree and runs the row's unit testbench at the
+small build, alongside an unmutated run of every bench. The rows of a unit start once its unmutated
+bench is built, and the benches with the most rows are built first. A row's line is found by its
+text in the files of its unit, so a line that moved, also to another file, is followed. Where the
+text occurs more than once, the occurrence is taken whose six lines above and below best match those
+around the drawn line at the commit that added the row. Row 1's line was rewritten when the reorder
+scan stopped reading its own output, and the row was moved to the rewritten line with the same
+fault. A row leaves the table only when it does not build or its text is gone, and its waiver
+leaves with it. The runner reports such a row as gone, never as killed.
+
+The lines of rows 8, 9 and 25 in gk_ingress are gone, because the ingress no longer has the
+stalled_q register and its finish_due assignment gained a term. ``python3 dv/mutants/draw.py --add``
+drew rows 31 to 33 in their place, two in control logic and one in data logic, the same kinds as
+the gone rows. They were committed before any run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Old text
+     - New text
+     - Test
+   * - 31
+     - rtl/reorder/gk_reorder.sv
+     - ``issue_op.valid = 1'b1;`` (timer branch)
+     - ``issue_op.valid = 1'b0;``
+     - ``unit-reorder``
+   * - 32
+     - rtl/qmgr/gk_qmgr.sv
+     - ``if (next_wr_en && (next_wr_addr == row_flow_q)) begin``
+     - ``if (next_wr_en && (next_wr_addr != row_flow_q)) begin``
+     - ``unit-qmgr``
+   * - 33
+     - rtl/ingress/gk_ingress_write.sv
+     - ``link_wr_valid_o <= cache_take && (row_count_q != '0);``
+     - ``link_wr_valid_o <= cache_take && (row_count_q == '0);``
+     - ``unit-ingress``
+
+At most two rows are waived (dv/mutants/waivers.tsv). A waiver that names an eqy proof holds only
+while that proof, rerun by ``make mutants``, passes. Row 28 is the only waiver and names no proof,
+so it rests on its written reason.
+
+Every row was run on commit 5f15199 at the small build in two runs of the CI target, which together
+cover all eight units. ``make mutants`` was not run as one command on that commit.
 
 .. list-table::
    :header-rows: 1
@@ -1016,10 +1051,11 @@ only when it does not build or its text is gone. At most two rows are waived
      - Target
      - Measured
      - Make target
-   * - Mutants killed or waived, CI run on commit ffa0eaa
+   * - Mutants killed or waived, commit 5f15199
      - 30, at most 2 waived
-     - 28 killed and 2 waived, row 8 proved equivalent by eqy (temporal induction on every partition of gk_ingress, small build), row 28 by its written reason
-     - ``make mutants``
+     - 29 killed and 1 waived (row 28, by its written reason), rows 8, 9 and 25 gone
+     - ``make mutants-ci MUTANT_CI_UNITS=ingress,reorder,egress,sched,qmgr MUTANT_PARALLEL=2``
+       and ``make mutants-ci MUTANT_CI_UNITS=admit,csr,bufmgr MUTANT_PARALLEL=2``
 
 CI run time
 -----------

@@ -81,7 +81,7 @@ The first top-level test installs scapy from PyPI into `build/venv`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang at the small, mid and default builds |
 | `make elab` | Yosys with read_slang on the whole design at the three builds, failing on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Every unit testbench at the small build and, beside them, the top-level suite (`make tb-test`) |
+| `make test` | Every unit testbench at the small build and, beside them, the top-level suite (`make tb-test`), which first checks the verdict rule of the known-issues list on crafted logs (`make tb-verdict`) |
 | `make tb-<test>` | One top-level test at `BUILD` (for example `make tb-uc1_78`) |
 | `make tb-long` | The 100,000-packet use case 1 runs with mixed sizes, and with duplicates and late packets |
 | `make formal` | SymbiYosys proofs side by side, and the buffer manager's proof properties in its unit testbench |
@@ -133,6 +133,7 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Least bytes of eight 12.34 Gb/s committed slices at the smallest depth, outside the guarantee's conditions | 243,456 | see Known issues | `make tb-guarantee_fit_8` |
 | Least window margin over committed bytes less one packet, at the edge of the guarantee's conditions with 2, 8 and 64 committed slices and a deep-bucket slice beside two high-rate ones | 0 or more | +3,725, +8,371, +7,549 and +4,950 bytes (0 short windows) | `make tb-guarantee_edge_2`, `_8`, `_64`, `_deep` |
 | Worst lag from fluid GPS in the three phases of uc3_share | 18,432 bytes | 13,352, 9,024 and 7,619 bytes, and 19,372 (known issue), 14,352 and 18,032 bytes at the small build | `make tb-uc3_share` |
+| Worst lag from fluid GPS with a MAC that returns each packet's units as it leaves the wire: eight mixed slices of which six switch, four slices across six weight commits, and a weight-63 slice of 78-byte packets beside 63 weight-1 slices of 9,216-byte packets | 18,432 bytes | 20,515 and 19,766 bytes (known issue) and 18,285 bytes, and 22,016 (known issue) and 17,668 bytes at the small build | `make tb-gps_mix8`, `make tb-gps_switch4`, `make tb-gps_light63` |
 | Worst lag from fluid GPS when a weight-4,095 slice joins a lone weight-1 slice of 9,216-byte packets | 18,432 bytes | 12,654 bytes, and 15,141 bytes at the small build (at most 18,404 over seeds 1 to 3 at both builds) | `make tb-weight_join` |
 | Worst lag from fluid GPS across weight, rate and threshold commits | 18,432 bytes | 5,294 bytes | `make tb-uc5_reconfig` |
 | In-order latency gain of a reordering context over one with reordering off | 4 cycles | 0 cycles | `make tb-uc4_reorder` |
@@ -145,7 +146,7 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Line coverage per unit at the small build | 90% | 99.1% overall, lowest unit gk_sched at 97.7% | `make coverage` |
 | Branch coverage per unit, same runs | 90% | 99.4% overall, lowest unit gk_sched at 98.5% | `make coverage` |
 | Cover points hit, same runs | all | 36 of 36 | `make coverage` |
-| Mutants killed or waived | 30, at most 2 waived | 28 killed, 2 waived | `make mutants` |
+| Mutants killed or waived | 30, at most 2 waived | 29 killed, 1 waived (rows 8, 9 and 25 left the table with their lines, and rows 31 to 33 were drawn in their place) | `make mutants` |
 
 The proofs of `make formal` pass and are bounded, and the decision-stage induction of
 `make formal-long` is undecided (see [Results](doc/results.rst), sections Formal and Formal
@@ -154,19 +155,21 @@ proofs are bounded).
 ## Known issues
 
 These stand open. Each failing top-level test stays in the suite and is listed in
-`dv/tests/known_issues.txt`, so it is reported but does not fail `make test`. Of the review
+`dv/tests/known_issues.txt` with the figure checks it misses. A listed test is reported as a known
+failure only when those named checks are its sole misses, and it fails `make test` on any other
+missed check, scoreboard error, watchdog stop or design assertion. Of the review
 findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, W2, W5 and Z1 to Z9 stay open.
 The full account of each row is in [doc/results.rst](doc/results.rst).
 
 | Item | What misses and its best figure | Make target |
 |---|---|---|
 | `tb-uc3_share` fails at the small build | With decisions held to 32 cells ahead of the link, the first phase (weights 1 to 4,095) still falls 19,372 bytes behind fluid GPS against 18,432, in 3 of 5,607 checks (seed 1). The second and third phases now pass (14,352 and 18,032 bytes). See Results, section `tb-uc3_share` fails at the small build. | `make tb-uc3_share BUILD=small` |
-| Guarantee tests outside the conditions of the committed guarantee | The interface specification now gives the committed guarantee under two conditions derived in the design notes (Committed bound). `tb-guarantee_full_2` and `tb-guarantee_full_8` exceed condition 1 by 26,983 bytes per window, and `tb-guarantee_fit_2`, `tb-guarantee_fit_8` and `tb-guarantee_fit_low` exceed condition 2 by 18,108, 11,319 and 22,663 bytes at 30 cells decided ahead. `tb-guarantee_y4` (review case Y4) shows the miss outside the conditions, 1,993,134 bytes against 1,993,434 in 1 of 3,877 windows. Each is listed in `dv/tests/known_issues.txt` with its excess. | `make tb-guarantee_full_2`, `make tb-guarantee_fit_2`, `make tb-guarantee_y4` |
-| Revised committed rules not yet in the RTL, and open findings of their review | The specification and the reference model now take D itself as the committed key and hold D at now, not at now + one maximum committed cost, before a win adds its cost. The RTL still compares D + committed cost and holds D at now + LEAD, so the guarantee edge tests (`tb-guarantee_edge_2`, `_8`, `_64`, `_deep`) check the design on rules that the derivation does not cover. The review of the revised rules (Z1 to Z9 in doc/design_review.rst) found three serious faults that stay open: the start lag has no MAC credit term (Z1), a commit keeps a lead in D earned at the old rate (Z2), and the count of decided work is stated as 72, 30 and 32 cells in different sections (Z3; at 32 cells `guarantee_edge_2` and `guarantee_edge_deep` lie outside condition 2). The condition is narrower than the one the plan proposed, because that form admits a single committed slice of 9,216-byte packets beside a flood that misses the figure in the model. | `make unit-model`, `make tb-guarantee_edge_2` |
+| Guarantee tests outside the conditions of the committed guarantee | The interface specification now gives the committed guarantee under two conditions derived in the design notes (Committed bound). `tb-guarantee_full_2` and `tb-guarantee_full_8` exceed condition 1 by 26,983 bytes per window, and `tb-guarantee_fit_2`, `tb-guarantee_fit_8` and `tb-guarantee_fit_low` exceed condition 2 by 18,381, 11,388 and 22,936 bytes at the limit of 32 decided cells (and `tb-guarantee_fit_8` condition 1 by 8 bytes per window). `tb-guarantee_fit_2` and `tb-guarantee_fit_8` pass at seed 1 on the present design. `tb-guarantee_y4` (review case Y4) shows the miss outside the conditions, 48 of 3,873 windows short, the fast slice at 1,990,098 bytes against 1,993,434. Each is listed in `dv/tests/known_issues.txt` with its excess. | `make tb-guarantee_full_2`, `make tb-guarantee_fit_2`, `make tb-guarantee_y4` |
+| Revised committed rules not yet in the RTL, and open findings of their review | The specification and the reference model now take D itself as the committed key and hold D at now, not at now + one maximum committed cost, before a win adds its cost. The RTL still compares D + committed cost and holds D at now + LEAD, so the guarantee edge tests (`tb-guarantee_edge_2`, `_8`, `_64`, `_deep`) check the design on rules that the derivation does not cover. The review of the revised rules (Z1 to Z9 in doc/design_review.rst) found three serious faults that stay open: the start lag has no MAC credit term (Z1), a commit keeps a lead in D earned at the old rate (Z2), and the conditions were written for 30 decided cells where the design decides up to 32 (Z3). The conditions are now worked at 32 cells, where `guarantee_edge_2` and `guarantee_edge_deep` lie outside condition 2 by 201 and 140 bytes and still pass, and the model tests of the edges still run at 30. The condition is narrower than the one the plan proposed, because that form admits a single committed slice of 9,216-byte packets beside a flood that misses the figure in the model. | `make unit-model`, `make tb-guarantee_edge_2` |
 | Timing not closed for every unit | gk_sched with gk_shaper missed 400 MHz at the default build by 573.4 ps, on 439 endpoints all reached from `commit_i` through its fan-out to 2.2 million cells (commit f4ea369). gk_sched now registers `commit_i` and keeps its front costs in fixed places, and `make synth UNIT=gk_sched` synthesizes it without the shaper, which is its own unit (`make synth UNIT=gk_shaper`). Neither has a default-build figure on the new RTL, because the run of `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1` was stopped in ABC after 73 minutes, and gk_shaper was not run. gk_shaper still takes `commit_i` straight to its refill hold. See Results, section Timing not closed for every unit. | `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`, `make synth UNIT=gk_shaper BUILD=default` |
 | Layouts not finished for every unit | gk_admit, gk_qmgr and gk_ingress pass `make pnr` at the small build with every net routed, no router DRC violation and no negative slack at WC and BC. gk_csr passed global routing in two runs and finished detailed routing in neither; the second was killed for want of memory on the shared machine in its first detailed-routing iteration. gk_bufmgr now launches every packet-buffer macro input on the falling edge from 27 fakeram7_2048x39 macros (review case Y5), and its layout has not been rerun on this RTL. gk_reorder is 135,782 cells at the small build with gk_rtimer and stays far above what the flow routes in this machine's memory alone, so it has no layout until its window logic is made smaller. gk_rtimer passes `make pnr` on its own. gk_egress, gk_shaper and gk_sched have no layout. See Results, section Layouts not finished for every unit. | `make pnr UNIT=<unit>` |
 | Flat gate-level copy not proved equivalent | The synthesized gk_tm small netlist of commit 32b4048 passes the `jumbo` and `regress` top-level tests with every unit at gate level, and the Icarus reset check on the netlist and on its flat copy. Verilator runs a flat copy written module by module, which is not proved equivalent to the netlist as one design. See Results, section Flat gate-level copy not proved equivalent. | `make gate-flat`, `make gate-test` |
-| Open findings of the scheduler revision | Review findings W2 and W5 are not fixed, and W4 is fixed by holding S at a weight switch. With decisions held to 32 cells, counted cell by cell, `tb-weight_join` passes at seeds 1 to 3 at the small and default builds (at most 18,404 bytes against 18,432), and only the first phase of the small-build `tb-uc3_share` still misses. `tb-weight_raise` (W4) and `tb-weight_random16` (W5) were not rerun on the 32-cell count; before it, weight_raise led fluid GPS at the default build by 26,380 bytes and weight_random16 by up to 27,097 bytes, falling up to 32,581 bytes behind. See Results, section Open findings of the scheduler revision. | `make tb-weight_raise`, `make tb-weight_random16 BUILD=mid` |
+| Open findings of the scheduler revision | Review findings W2 and W5 are not fixed, and W4 is fixed by holding S at a weight switch. With decisions held to 32 cells, counted cell by cell, `tb-weight_join` passes at seeds 1 to 3 at the small and default builds (at most 18,404 bytes against 18,432), and only the first phase of the small-build `tb-uc3_share` still misses. `tb-weight_raise` (W4) passes at seeds 1 to 3 at the default build and fails at the small build, outside CI, at seeds 1 and 3 (22,969 and 21,374 bytes ahead). `tb-weight_random16` (W5) fails at the mid build (seed 1, slice 13 22,069 bytes behind fluid GPS, 20 of 52,693 checks over). The inputs of `tb-gps_mix8` and `tb-gps_switch4`, with a MAC that returns each packet's units as it leaves the wire, fail at seed 1 (20,515 and 19,766 bytes at the default build, 22,016 bytes for `tb-gps_mix8` at the small build). A decision traced at the small build is won by a weight-1 slice while the joining slices have every released packet already decided and no head fetched. Holding decisions that only a lone recent winner can take was tried in two forms and is not in the design: the first made passing seeds fail, and the second broke the decision rate of the scheduler unit bench. See Results, section Open findings of the scheduler revision. | `make tb-gps_mix8`, `make tb-gps_switch4`, `make tb-weight_random16 BUILD=mid` |
 | Scheduler unit cases at the default build | modular_wrap now passes at the small and mid builds (18,425 bytes against 18,432), and commit_fit_2 was moved to the edge of condition 2 and passes at the small and mid builds (491,617 and 491,589 bytes against 486,102). Neither list change has been run at the default build, where the unit bench did not finish on the loaded machine. See Results, section Scheduler unit cases listed as known issues. | `make unit-sched BUILD=default` |
 | Scheduler flip-flops above the target | 102,976 flip-flops at the default build against a target of about 85,000 (101,549 flip-flop cells after synthesis, before the fixed cost places). The fixed places keep as many flip-flops as the slots did (13,163 flip-flop bits against 13,080 at the small build). See Results, section Scheduler flip-flops above the target. | none, counted by hand with Yosys |
 | Unit synthesis figures timed without the barred cells | Before commit f4ea369 the timing step did not apply the platform's list of barred cells, so its port buffers and net repair could use fractional cells that the layout bars. gk_sched, gk_admit, gk_ingress and gk_csr were timed with the list. The gk_bufmgr, gk_qmgr, gk_egress and gk_reorder figures were not rerun. See Results, section Unit synthesis figures timed without the barred cells. | `make synth UNIT=<unit> BUILD=default` |

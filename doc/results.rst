@@ -208,9 +208,29 @@ Top-level tests
      - 72,000 and 72,000, 0 first beats over
      - ``make tb-class_priority``
    * - Cycles from the tick edge of the Hole timeout rule to the TIMEOUT_SKIP event, with a TICK_FACTOR commit in the last cycle of a timer period and in the cycle before
-     - about 4
+     - at most 11 with no wheel entry ahead
      - 4 and 4
      - ``make tb-tick_start``
+   * - Held packets that start outside their timeout window when 320 contexts fall due in one tick and 6 more in each of the next three ticks
+     - 0
+     - 0 of 338, the last packet of each batch 673, 429, 185 and 45 cycles after its edge
+     - ``make tb-timer_drain``
+   * - Packets that leave with a slice other than their own, after joining a flow bound to another slice 0, 1 and 2 cycles behind its packet
+     - 0, with TX_BYTES, TX_PKTS and the admission of a later burst counted on each packet's own slice
+     - 0, TX_BYTES 600 and TX_PKTS 3 on both slices, 8 of 9 burst packets admitted on each
+     - ``make tb-slice_join``
+   * - Widest gap between packet starts after one return of 255 units to 64 one-beat packets held for credit
+     - 2 cycles
+     - 2 cycles, 64 of 64 packets out (56 of 56 on one flow)
+     - ``make tb-egress_head``, ``make tb-egress_head_flow``
+   * - Packet outcomes and drop counters that differ from the model with commits every 5 to 60 cycles under overload
+     - 0
+     - 0, across 1,645 commits and 42 requests that meet a release after a late decision slot
+     - ``make tb-commit_release``
+   * - Worst lag from fluid GPS with a MAC that returns each packet's units as it leaves the wire
+     - 18,432 bytes
+     - 20,515 bytes (``tb-gps_mix8``, known issue), 19,766 bytes (``tb-gps_switch4``, known issue) and 18,285 bytes (``tb-gps_light63``), and at the small build 22,016 bytes (``tb-gps_mix8``, known issue) and 17,668 bytes (``tb-gps_switch4``)
+     - ``make tb-gps_mix8``, ``make tb-gps_switch4``, ``make tb-gps_light63``
 
 The top-level figures are at seed 1 and the default build unless a row names another seed or build.
 They were measured in the following runs.
@@ -245,6 +265,10 @@ They were measured in the following runs.
      - ``make tb-<test> BUILD=<build>`` and ``make unit-sched BUILD=<build>`` at seed 1, on the RTL
        of commit 0c93a4e. The same run of ``tb-uc5_commit_spacing`` gave the figures of its other
        rows again.
+   * - ``tb-timer_drain``, ``tb-slice_join``, ``tb-egress_head``, ``tb-egress_head_flow``,
+       ``tb-commit_release`` and the three ``tb-gps`` tests, and the ``tb-guarantee_y4`` and
+       ``tb-weight_random16`` figures of the known issues
+     - ``make tb-test`` at seed 1 on the RTL of commit 31211ff
    * - Every other row
      - The CI run of commit c5e3a26
 

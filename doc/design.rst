@@ -1299,12 +1299,82 @@ A unit port faces another unit at the top level, and the two are clocked by the 
 Port delays are therefore counted from ``core_clock`` at one of the unit's own flip-flops
 (``set_input_delay -reference_pin``), the first clock pin of a ``DFF*`` cell in sorted name
 order. Before the tree is built that arrival is the ideal edge, and afterwards it follows the
-tree at each corner. The setup uncertainty of 50 ps covers the skew between the reference and
-the other sinks. Hold takes 10 ps, because after clock tree synthesis each sink has its own
-propagated arrival and a hold check launches and captures on the same edge. The skew to the
-neighbouring unit is not seen by this unit's tree, so the 40 ps that hold gives up are taken off
-the port minimum delays, and every port hold check is the one that 50 ps of uncertainty on both
-checks would give.
+tree at each corner. Setup and hold both take 50 ps of clock uncertainty. After clock tree
+synthesis each sink has its own propagated arrival, so the skew that the tree builds is counted,
+but variation between two branches inside one die is not, and the WC and BC corners do not model
+it. Branches that split at the root insert up to about 400 ps at BC (the macro clocks of
+gk_qmgr), and 50 ps covers one such branch 6% fast against another 6% slow. The same 50 ps cover
+the skew between a neighbouring unit's sinks and its own reference.
+
+Every net between two units has an arrival budget, counted from the launching edge. The
+receiving unit takes the arrival as its input delay, and the driving unit takes the rest of the
+cycle less the setup uncertainty (2,450 ps) as its output delay. The part of a path in each unit
+is then checked against its own share, and the two shares add up to the cycle. A unit that passes
+a net from an input to an output without a flip-flop gets the difference of the two arrivals for
+that logic. Each port takes the class of its net, listed by unit in ``syn/constraints.sdc``, and
+a port that is not listed is registered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 56
+
+   * - Class
+     - Input delay
+     - Output delay
+     - Nets
+   * - early
+     - 400 ps
+     - 2,050 ps
+     - ``wr_slot``, which gk_egress turns into packet buffer reads within half a cycle
+   * - registered
+     - 800 ps
+     - 1,650 ps
+     - every net not listed here, each from a flip-flop through at most a FIFO read multiplexer
+   * - late
+     - 1,100 ps
+     - 1,350 ps
+     - ``deq_rsp`` (23 levels after a RAM row register at the default build) and
+       ``link_rd_cell`` (690 ps at the small build), ``link_rd_valid``, formed from ``wr_slot``,
+       and ``adm_req_ready``, formed from ``commit``
+   * - handshake
+     - 1,500 ps
+     - 950 ps
+     - the three splice readies of gk_bufmgr, ``alloc_pop``, ``cap_req_ready``,
+       ``commit_busy``, ``timer_due_pop``, ``tier`` and ``cap_ok``, each formed from a
+       registered net of the receiving or another unit
+   * - chained
+     - 1,700 ps
+     - 750 ps
+     - ``open`` (gk_ingress ``open_o``, formed from ``adm_req_ready``) and ``credit_overflow``,
+       formed from the credit inputs of the chip
+   * - half
+     - 850 ps
+     - 350 ps from the falling edge
+     - the packet buffer row inputs of gk_bufmgr (``buf_wr_valid``, ``buf_wr_row``,
+       ``buf_wr_data``, ``buf_rd_valid`` and ``buf_rd_row``)
+   * - chip
+     - 750 ps
+     - 750 ps
+     - the ports of gk_tm (AXI-Stream, credit return, APB, ``irq_o``) and ``rst_ni``
+
+The packet buffer row inputs of gk_bufmgr are captured on the falling edge, so their nets share
+half a cycle less the uncertainty (1,200 ps). The sending unit's output delay counts from the
+falling edge (``set_output_delay -clock_fall``), and gk_bufmgr sees the usual input delay from the
+rising edge, which its falling-edge flip-flops capture 1,250 ps later. The chip ports keep 750 ps
+for the logic outside gk_tm on each side.
+
+The classes were chosen from the port paths of the small-build netlists (see Gakyid-TM results,
+section Synthesis). Registered outputs took 100 to 600 ps there, and the deepest path from an
+input to a flip-flop about 800 ps, so the registered class gives inputs the larger share. The
+logic between an input and an output took at most 483 ps (a splice valid to a splice ready of
+gk_bufmgr). If you add a port whose output follows an input of the unit without a
+flip-flop, give its net a class later than that of the input, and give both ends of every net the
+same class.
+
+Minimum delays add up to the hold uncertainty in the same way. Every input is taken to change no
+earlier than 50 ps after the edge, and every output must hold until 50 ps after the edge (a
+minimum output delay of 0). Most inputs go straight to a flip-flop, while most outputs pass a
+flip-flop and a port buffer first, so the outputs give their 50 ps at little cost.
 
 .. list-table::
    :header-rows: 1
@@ -1316,18 +1386,18 @@ checks would give.
    * - Clock period
      - 2,500 ps
      - ``clk_i``
-   * - Clock uncertainty, setup
+   * - Clock uncertainty, setup and hold
      - 50 ps
      - ``core_clock``
-   * - Clock uncertainty, hold
-     - 10 ps
-     - ``core_clock``
    * - Maximum input and output delay
-     - 750 ps
+     - by class, as above
      - every port except ``clk_i``
-   * - Minimum input and output delay
-     - 10 ps (50 ps less the 40 ps that hold gives up)
-     - every port except ``clk_i``
+   * - Minimum input delay
+     - 50 ps
+     - every input except ``clk_i``
+   * - Minimum output delay
+     - 0 ps
+     - every output
    * - Input drive
      - BUFx2_ASAP7_75t_R
      - every input except ``clk_i``
@@ -1368,13 +1438,12 @@ has about 1.2 ns of hold margin and 1.1 ns of setup margin, far more than the la
 between a macro and its flip-flops seen in these layouts (170 ps on gk_qmgr). Placing a delay at each flip-flop instead would have kept one buffer per
 input flip-flop (1,037 at the small build), and the flow's hold repair decides where they go.
 
-The cost is half a cycle from the row ports of gk_bufmgr to the falling-edge flip-flops. At the
-unit ports, with the 750 ps input delay of Port constraints, ``make synth UNIT=gk_bufmgr
-BUILD=small`` gives a worst slack of +315.3 ps, on the path from ``buf_rd_valid_i`` through the
-slot select to a tile row enable. At the top level the write data comes from the read data of the
-gk_ingress staging RAM (218 ps from the clock in the macro library) through one AND gate. The
-read request comes from ``gk_egress_read``, a few gates after its descriptor, row and room
-flip-flops. Both paths cross units, so only a synthesis of gk_tm times them.
+The cost is half a cycle from the row ports of gk_bufmgr to the falling-edge flip-flops, which
+the half class of Port constraints splits between the sending unit and gk_bufmgr. At the small
+build, ``make synth`` gives gk_bufmgr +242 ps on its worst row input, from ``buf_rd_row_i`` to a
+launch register. At the sending end, gk_ingress gives +565 ps on ``buf_wr_data_o``, whose worst
+path starts at the register that selects the half of the write row, and gk_egress gives +196.5 ps
+on ``buf_rd_row_o``, through 18 levels from the read pointer of its descriptor FIFO.
 
 The cell-link RAM of gk_bufmgr (8 fakeregfile_128x64 at the small build) sits behind
 ``gk_ram_1r1w``, whose inputs come from rising-edge logic, so its pins can still take hold

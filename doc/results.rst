@@ -340,8 +340,10 @@ and OpenROAD on ASAP7 at 400 MHz (2,500 ps) and times the data pins at the WC co
 placement. RAM arrays over 4,096 bits are tiled from the PDK's macros by the RAM wrappers, as in the
 layout, so the macro timing is part of every figure. Any memory that Yosys infers above 4,096 bits
 would be mocked as one row, and the table gives the bits of such memories before they were shrunk
-(none in these runs). Every unit port keeps 30% of the cycle for the neighbouring unit, so the split
-also covers the paths between units.
+(none in these runs). The rows below were timed with 750 ps of input and of output delay on every
+port, which does not cover the paths between units. Unit ports now take the budgets of the design
+notes (section Port constraints), in which the parts of a path between two units add up to the cycle
+less the setup uncertainty, and the small-build runs in Port budgets below were made on them.
 
 Before timing, every loaded input port except the clock gets one buffer (``buffer_ports -inputs``,
 as in the layout's global placement). Nets over the library's capacitance or slew limits are then
@@ -541,6 +543,100 @@ one BUFx2 and three levels of BUFx10, with 22 ps of slew at the macro. That path
 hand on the two netlists, with the same steps as the timing run. Of those two units, the buffers
 added by ``make synth`` rose from 10,343 to 48,413 for gk_bufmgr and from 20,875 to 24,487 for
 gk_qmgr with the port buffers.
+
+Port budgets
+~~~~~~~~~~~~
+
+Every unit but gk_sched was synthesized again at the small build on commit 6761157, with the port
+budgets and the 50 ps hold uncertainty of syn/constraints.sdc, one or two runs at a time with
+``SYN_CORES=2``. The make target of each row is ``make synth UNIT=<unit> BUILD=small
+SYN_ABC_AREA=1``, with ``SYN_HIERARCHICAL=1`` added for gk_reorder. Every run passed the slew and
+capacitance check with no net over a limit and has no failing endpoint, so at the small build and
+before placement every path between two of these units fits the cycle. The paths into and out of gk_sched are not covered,
+because gk_sched was not run on these budgets, and the default build was not run on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Worst setup slack
+     - Worst path
+     - Logic levels
+     - Register to register
+   * - gk_admit
+     - 17,074
+     - 1,512
+     - +154.0 ps
+     - ``commit_i`` to ``adm_req_ready_o``
+     - 4
+     - +1,150.4 ps
+   * - gk_bufmgr
+     - 6,733
+     - 2,374
+     - +216.7 ps
+     - ``eg_splice_valid_i`` to ``eg_splice_ready_o``
+     - 16
+     - +936.8 ps
+   * - gk_qmgr
+     - 13,694
+     - 1,854
+     - +355.3 ps
+     - The ``enq_note_o`` register to ``enq_note_o``
+     - 11
+     - +1,489.5 ps
+   * - gk_egress
+     - 48,805
+     - 8,054
+     - +196.5 ps
+     - The descriptor FIFO read pointer to ``buf_rd_row_o`` (half class)
+     - 18
+     - +1,629.6 ps
+   * - gk_csr
+     - 37,862
+     - 8,358
+     - +156.3 ps
+     - ``credit_overflow_i`` to the overflow counter
+     - 16
+     - +1,548.4 ps
+   * - gk_reorder with gk_rtimer
+     - 147,867
+     - 15,225
+     - +214.3 ps
+     - The splice FIFO read register to ``splice_o``
+     - 15
+     - +786.7 ps
+   * - gk_rtimer
+     - 8,184
+     - 1,266
+     - +270.5 ps
+     - ``run_i`` to the ``now_tick_o`` register
+     - 16
+     - +1,626.3 ps
+   * - gk_ingress
+     - 37,909
+     - 7,051
+     - +265.2 ps
+     - ``adm_req_ready_i`` to ``open_o``
+     - 8
+     - +1,047.1 ps
+   * - gk_shaper
+     - 53,991
+     - 1,128
+     - +446.9 ps
+     - ``tier_cfg_i`` to ``tier_o``
+     - 9
+     - +1,491.9 ps
+
+The budget classes were chosen from the same netlists timed by hand with OpenROAD, port by port,
+with the earlier 750 ps on every port (not a make target). Registered outputs took 100 to 600 ps
+(586 ps from the splice FIFO of gk_reorder), the deepest path from an input to a flip-flop about 800 ps, and the deepest logic
+between an input and an output 483 ps, from ``eg_splice_valid_i`` to ``eg_splice_ready_o`` of
+gk_bufmgr. The outputs formed from inputs were found in the RTL with Yosys (``select`` of each
+output's input cone up to the flip-flops, run by hand), and every such output has a later class
+than its inputs. Both ends of every net between units in gk_tm take the same class, which was
+checked against the instance connections of gk_tm by a script run by hand.
 
 Scheduler head FIFO front
 ~~~~~~~~~~~~~~~~~~~~~~~~~

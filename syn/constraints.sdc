@@ -40,9 +40,10 @@ set_load 2 [all_outputs]
 # Every net between units has an arrival budget, counted from the launching edge. The receiving
 # unit takes the arrival as its input delay and the driving unit the rest of the cycle less the
 # setup uncertainty as its output delay, so the two parts of a path between units fit one cycle.
-# Most outputs leave a flip-flop (registered). An output read through a multiplexer after its
-# flip-flops is late, a ready formed from another unit's valid is a handshake, and an output that
-# follows a handshake or a chip input is chained. The chip ports keep 750 ps for the outside.
+# Most outputs leave a flip-flop with a few gates after it (registered). An output with deeper
+# logic after its flip-flops is late, a ready formed from another unit's valid is a handshake, and
+# an output that follows a handshake or a chip input is chained. The chip ports keep 750 ps for the
+# logic outside.
 # wr_slot is early because gk_egress forms packet buffer reads from it within half a cycle, and
 # adm_req_ready is late rather than a handshake because gk_ingress chains it into open_o.
 set cycle [expr {$clk_period - $clk_uncertainty}]
@@ -151,7 +152,8 @@ dict for {group names} $port_groups {
     set_input_delay -max $late_in -clock core_clock $ports
     set_input_delay -min $input_min -clock core_clock $ports
   } elseif { $class == "half" } {
-    set_output_delay -max $half_output -clock core_clock -clock_fall -reference_pin $reference $ports
+    set_output_delay -max $half_output -clock core_clock -clock_fall -reference_pin $reference \
+      $ports
     set_output_delay -min $output_min -clock core_clock -reference_pin $reference -add_delay $ports
   } else {
     set_output_delay -max $late_out -clock core_clock -reference_pin $reference $ports

@@ -5,8 +5,8 @@ These notes describe how the units of Gakyid-TM meet the port behaviour given in
 interface specification. They are meant for you when you change a unit. Every unit runs on
 ``clk_i``, uses the shared types of ``gk_pkg`` and keeps its RAMs behind ``gk_ram_1rw`` and
 ``gk_ram_1r1w``, which read in one cycle, are not reset, and return X for a read and a write of
-one address in one cycle of the 1R1W model. Cycles count from the first cycle with ``rst_ni``
-high (cycle 0).
+one address in one cycle of the 1R1W model. Cycle numbers follow the interface specification, in
+which cycle 0 ends with the first rising edge of ``clk_i`` at which ``rst_ni`` is high.
 
 ::
 
@@ -281,10 +281,29 @@ checks that ticks 1 to 3 of the second wheel start exactly 256, 512 and 768 cycl
 the case "64 ahead at the timeout" still meets its context's timeout. A context is on
 the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1 and appends the context
 to bucket deadline mod 64 if it is not on the wheel. At every tick edge the bucket of the new
-tick joins the due list, and due contexts are issued as timer events in list order.
+tick is placed in a 64-entry queue of due buckets if it holds contexts, including one inserted in
+that cycle. The oldest queued bucket becomes the due list once that list is empty, by copying its
+head and tail registers, and an insert into it in the same cycle goes along. A join never writes
+the link RAM, so back-to-back timer events and inserts cannot hold it back. The link RAM sees at
+most one read (the next due context) and one write (an insert) per cycle, and a join costs no
+issue slot, so timer events still follow each other every second cycle across bucket ends. Due
+contexts are issued as timer events in list order. A queued bucket waits only for the entries
+ahead of it, at most NUM_CONTEXTS − 1 events of at most 8 cycles each, which is 32 ticks of 256
+cycles at the default build. The assertion ``rtimer_join_missed`` checks that no tick comes
+round to a bucket that is still queued, whose deadlines would then read as 64 ticks ahead.
 Cancellation is lazy. A timer event finds a context that is no longer armed and takes it off the
 wheel, or finds a later deadline and puts it back in that bucket. The link RAM is always written
-before it is read, so it needs no sweep.
+before it is read, so it needs no sweep, and ``rtimer_link_collide`` checks that a read and a
+write never meet on one address.
+
+A timer event is issued at most 8 + 8n cycles after the first cycle of its tick, where n counts
+the entries ahead of it that were not issued by then. A bucket queued at the tick edge joins in
+that first cycle if the due list is empty, its head is valid in the next cycle, an issue slot
+comes within two cycles of the join, and the guard lets at most three arrivals go first. Each
+entry ahead adds at most 8 cycles in the same way. TIMEOUT_SKIP follows the issue by 3 cycles,
+which gives the bound in the interface specification (Reordering, Timing). The reorder unit
+bench reaches that bound exactly while its input FIFO stays busy (case "timer events between
+arrivals").
 
 Model checking and proof
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -505,15 +524,21 @@ four multipliers per slice.
 A write that lands in the switch cycle stores its costs under the recomputed set in both fields,
 as every other write does.
 
-Each slice also keeps the descriptor of its head in a register, without its length and slice.
-The length is the front's and the slice is the FIFO's own, and both are put back on the outputs.
-The register keeps the decided packet in the cycle after a pop, which is where the output FIFO
-and the ahead count read it, and the length of that packet is then read from the front slot it
-has just left. No arrival writes that slot in the pop cycle, because it is taken until the pop.
-In the cycle after the pop the descriptor of the new head is read from the descriptor RAM, and it
-is loaded one cycle later. A push into an empty FIFO loads the register directly. The ``head`` output to the
-leaves therefore carries the new head's length at once and the rest of its descriptor from the
-second cycle after the pop. The leaves read only the length.
+Each slice also keeps the descriptor of its head in a register, without its length, which is the
+front's and is put back on the outputs. The register keeps the decided packet in the cycle after a
+pop, which is where the output FIFO and the ahead count read it, and the length of that packet is
+then read from the front slot it has just left. No arrival writes that slot in the pop cycle,
+because it is taken until the pop. In the cycle after the pop the descriptor of the new head is
+read from the descriptor RAM, and it is loaded one cycle later. A push into an empty FIFO loads the
+register directly. The ``head`` output to the leaves therefore carries the new head's length at
+once and the rest of its descriptor from the second cycle after the pop. The leaves read only the
+length.
+
+The register holds the packet's own slice, which goes with the decision to gk_egress. A packet
+that joined a flow bound to another slice waits in the FIFO of the binding slice, so its own slice
+can differ from the FIFO index. The FIFO index is used only for scheduling (tiers, buckets, class
+caps and WF2Q+ state). gk_egress takes the slice of the decision for ``tuser``, the admission
+release and the transmit counters, as the interface specification requires (Queues).
 
 A read never meets a write on one row, because a push writes the slot behind the last entry of
 its slice and every read is of a slot in front of it. The FIFO checks are:
@@ -538,8 +563,8 @@ its slice and every read is of a slot in front of it. The FIFO checks are:
    * - ``desc_read_back_a``, ``len_read_back_a``
      - Every RAM read returns what was pushed into that row (simulation only)
    * - ``desc_len_a``, ``desc_slice_a``
-     - A whole copy of the head descriptor agrees with the front length and the slice from the
-       second cycle after a pop (simulation only)
+     - A whole copy of the head descriptor agrees with the front length and the stored slice from
+       the second cycle after a pop (simulation only)
    * - ``popped_whole_a``
      - The decided packet equals the whole copy in the cycle after its pop (simulation only)
    * - ``desc_collide_a``, ``len_collide_a``
@@ -744,7 +769,7 @@ limit or the egress latency.
      - bytes
    * - N
      - Limit on decided cells
-     - 30 cells
+     - 32 cells
    * - L
      - Decision to first beat on ``m_axis``
      - 34 cycles
@@ -822,7 +847,7 @@ default build.
        most N − 1 other cells wait in front of the packet in service, each taking at most the
        276 bytes of link of a 256-byte packet, (N − 1) × (256 + o) / c. With the packet in service this is
        Q = (9,236 + (N − 1) × 276) / c.
-     - 256.1 cycles, Q = 551.7 cycles (295.6 at N = 1)
+     - 273.8 cycles, Q = 569.3 cycles (295.6 at N = 1)
    * - Lead over now (review case V2)
      - None. A win holds D at now, so a slice is never decided before its virtual start, and the
        start lag never falls below L. The earlier rule let D lead now by one maximum committed
@@ -896,9 +921,9 @@ where 100 are needed, although it uses less than half of the link. No rule that 
 ahead of the link and does not preempt a packet avoids this, because the lag comes from the
 length of packets decided before the slice was entitled.
 
-``make unit-model`` runs this case by the rules of the model alone (``test_commit_outside``). With
-30 cells decided ahead the slice starts 912,384 bytes in its least window against 912,752, and 63
-of 271 windows are short, with the link never idle.
+``make unit-model`` runs this case by the rules of the model alone (``test_commit_outside``),
+with 30 cells decided ahead. The slice starts 912,384 bytes in its least window against 912,752,
+and 63 of 271 windows are short, with the link never idle.
 
 The condition as the review of case Y4 proposed it (all rates times T plus, for each other
 committed slice, the larger of its depth and M, within the window's packet-byte capacity) admits
@@ -909,12 +934,15 @@ packets at 30.56 bytes per cycle can wait for a 9,216-byte packet of the other s
 9,000 bytes of start lag against 7,698 bytes of room, and its slice of 9,216-byte packets has no
 room of its own.
 
-At the edges of both conditions the rules of the model alone meet the figure at seeds 1 to 8
-with 30 cells decided ahead (``make unit-model``, ``test_commit_bound``). Their least margins are
-4,601 bytes for two slices, 7,867 for eight, 7,268 for 64 and 5,475 beside the deep bucket. With
-one cell decided ahead the link waits for every decision, which the derivation excludes, and the
-eight-slice edge, where condition 1 binds, misses by 3,039 bytes, while the other three still
-meet the figure.
+The model test ``test_commit_bound`` (``make unit-model``) places committed slices at the edges
+of both conditions for N = 30 and serves them by the rules of the model alone with 30 cells
+decided ahead. They meet the figure at seeds 1 to 8, with least margins of 4,601 bytes for two
+slices, 7,867 for eight, 7,268 for 64 and 5,475 beside the deep bucket. With one cell decided
+ahead the link waits for every decision, which the derivation excludes, and the eight-slice
+edge, where condition 1 binds, misses by 3,039 bytes, while the other three still meet the
+figure. The model tests have not been run at the design's limit of 32 cells. At N = 32 the
+two-slice edge and the edge beside the deep bucket move down to 11.079 and 7.798 bytes per cycle,
+and the eight-slice and 64-slice edges stay where they are.
 
 gk_sched still forms the committed key as D + committed cost of the head and holds D at
 now + LEAD before a win adds the cost (Selection loop). Until it follows the rules above, the

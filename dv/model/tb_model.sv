@@ -102,6 +102,7 @@ module tb_model;
     e.length = p.length;
     e.id = p.id;
     e.first_cycle = start;
+    e.valid_cycle = start;
     e.last_cycle = start + p.keep.size() - 1;
     return e;
   endfunction
@@ -1457,7 +1458,7 @@ module tb_model;
       longint least_bytes;
       real least_need;
 
-      // Rates at the edge for 30 cells decided ahead, the limit the conditions are stated for
+      // Rates at the edge for 30 cells decided ahead, as in the guarantee edge tests
       model = new();
       cfg = model.history[0];
       cond = new();

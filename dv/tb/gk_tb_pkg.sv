@@ -22,6 +22,20 @@ package gk_tb_pkg;
       if (errors == max_print) $display("ERROR: further errors are counted, not printed");
     endfunction
 
+    // Count a figure check under its name. A miss is printed and kept apart from the errors,
+    // so that the known-issues list can excuse it by name.
+    static int unsigned checks[string];
+    static int unsigned misses[string];
+
+    static function void check(string name, bit met, string msg);
+      if (!checks.exists(name)) checks[name] = 0;
+      checks[name]++;
+      if (met) return;
+      if (!misses.exists(name)) misses[name] = 0;
+      misses[name]++;
+      if (misses[name] <= max_print) $display("MISS %s: %s", name, msg);
+    endfunction
+
     static function void info(string msg);
       $display("%s", msg);
     endfunction
@@ -747,6 +761,7 @@ package gk_tb_pkg;
     longint unsigned bytes;
     longint last_beat_cycle;
     longint ready_since;
+    longint valid_since = -1;
 
     function new(gk_vif vif);
       this.vif = vif;
@@ -759,9 +774,11 @@ package gk_tb_pkg;
           current = null;
           last_beat_cycle = 0;
           ready_since = 0;
+          valid_since = -1;
           continue;
         end
         if (!vif.m_tready) ready_since = vif.cycle + 1;
+        if (vif.m_tvalid && current == null && valid_since < 0) valid_since = vif.cycle;
         if (vif.m_tvalid && vif.m_tready) sample();
       end
     endtask
@@ -773,7 +790,9 @@ package gk_tb_pkg;
         current = new();
         current.set_tuser_out(vif.m_tuser);
         current.first_cycle = vif.cycle;
+        current.valid_cycle = valid_since;
         current.ready_since = ready_since;
+        valid_since = -1;
         beat_index = 0;
         if (vif.m_tuser[TUSER_OUT_W-1-:3] != 0)
           gk_log::error($sformatf("egress tuser bits 39:37 not zero at cycle %0d", vif.cycle));

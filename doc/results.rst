@@ -723,30 +723,49 @@ gk_sched with gk_shaper (21,008).
 Unit ports are timed from core_clock at one of the unit's own flip-flops (``-reference_pin`` in
 syn/constraints.sdc), because at the top level the neighbouring unit is clocked through the same
 tree, so the port launch follows the tree at each corner. Each port keeps separate minimum and
-maximum delays (10 ps and 750 ps). Setup takes 50 ps of clock uncertainty and hold 10 ps, and the
-40 ps that hold gives up are taken off the port minimum delays, so every port hold check is the one
-that 50 ps on both checks would give (see Gakyid-TM design notes, section Port constraints). The
-file has no other timing exception. The platform's list of barred cells is kept, so hold repair
-inserts BUFx2 and never the fractional hold buffers HB1xp67 to HB4xp67.
+maximum delays, the maximum from the budget class of its net and the minimum 50 ps on inputs and 0
+on outputs (see Gakyid-TM design notes, section Port constraints). Setup and hold both take 50 ps
+of clock uncertainty, which covers variation between clock branches, and the file sets no timing
+exception. The platform's list of barred cells is kept, so hold repair
+inserts BUFx2 and not the fractional hold buffers HB1xp67 to HB4xp67, apart from the layout of
+gk_qmgr, whose second attempt may use them.
 
-Three units pass ``make pnr``: every net is routed, the router leaves no DRC violation, and setup
-and hold slack are positive at WC and BC. Their configuration and constraints are those of the
-committed files, because the commits after their runs change only the gk_qmgr and gk_bufmgr
-floorplans and comments.
-Detailed routing of gk_admit cleared its violations in six passes (4,104, 611, 500, 19, 1 and 0),
-and that of gk_qmgr in five (4,870, 509, 323, 1 and 0). Earlier runs of both had been stopped or
-killed after one or two passes, when a pass took over an hour beside other work on this machine, so
-their violation counts were those of an unfinished route.
+A layout passes ``make pnr`` when every net is routed, the router leaves no DRC violation, and setup
+and hold slack are positive at WC and BC. gk_admit passes on the present constraints, with 50 ps of
+hold uncertainty and the port budgets (commit 6761157). Its detailed routing cleared its violations
+in five passes (4,280, 523, 316, 19 and 0). Its worst setup path at WC runs from ``commit_i`` to
+``adm_req_ready_o``, the late class, and its worst hold path at BC from ``eg_rel_i`` to a release
+register. Hold repair inserted 2,218 buffers, against 348 with the earlier 10 ps, because every path
+inside the unit now keeps 40 ps more hold margin.
 
-gk_qmgr needed two changes. Most of its hold need sat at the write pins of its 32 register files.
-With a 2 µm halo the macro placer packed them into blocks with no rows inside, the clock buffers of
-the macros were placed up to 72 µm from their clock pins, and at BC the macro clocks arrived at 192
-to 394 ps against 208 to 226 ps at the flip-flops. With 50 ps of hold uncertainty, hold repair then
-stopped at the flow's buffer limit with −39.4 ps left (commit 32b4048). With 10 ps it routed
-cleanly and missed hold at BC by 6.2 ps, at a macro clocked through a 116.7 fF net from a distant
-leaf buffer (commit cb65755). A vertical halo of 4 µm leaves rows next to the clock pins, and with
-both it passes. The halo alone had still hit the buffer limit in a trial run. Smaller macro clock
-clusters hit the limit too, and rows inside the macro channels failed the power grid step.
+gk_ingress and gk_rtimer passed on the earlier constraints, with 10 ps of hold uncertainty and 750 ps
+on every port, and have not been laid out on the present ones, so their rows are not a result at the
+present margin. Their BC hold slack of +21.9 ps and +26.0 ps was measured against 10 ps of
+uncertainty. The uncertainty comes straight off the slack of every path inside a unit, so with 50 ps
+and no further repair those layouts would have about −18.1 ps and −14.0 ps (worked out, not
+measured).
+
+gk_qmgr does not pass at 50 ps of hold uncertainty. Its 32 register files (fakeregfile_128x64)
+take their write address, data and enable straight from rising-edge flip-flops, and the macro
+library gives 50 ps of hold time at every corner. After clock tree synthesis the macro clocks arrive
+at 201 to 404 ps at BC against about 207 to 270 ps at the flip-flops, because the tree clusters the
+64 macro clock pins in groups of up to four across up to 67 µm. Before repair the worst hold slack
+was −104.8 ps, at the register file write pins, and 2,771 endpoints failed. Hold repair with BUFx2
+stopped at the flow's limit of 4,047 buffers with −51.4 ps and a total of −1,001 ps left, and the
+run ended in clock tree synthesis (``make pnr UNIT=gk_qmgr`` on commit 8583ef5). The earlier run with
+10 ps of uncertainty passed with 751 hold buffers (commit 5b2c4cd). The macro clock latencies
+above were read from the same clock tree built again by hand on the placed design, with the flow's
+options, and the flow's own run stopped before its reports.
+
+On that clock tree, before repair, 790 register file pins miss hold at BC, by 28,146 ps in all and
+up to 103 ps each, and 183 other endpoints miss it too. Hold repair aims 20 ps past zero
+(``HOLD_SLACK_MARGIN``), and a BUFx2 adds only 13 to 19 ps at BC, so the buffers run out first. The
+hold buffer HB4xp67 adds about 34 to 41 ps. The second attempt therefore takes HB1xp67 to HB4xp67
+off the barred list for gk_qmgr alone (``PNR_DONT_USE_gk_qmgr`` in syn/syn.mk) and keeps the 4 µm
+vertical halo, which leaves rows beside the macro clock pins. The cause lies in the RTL, which
+launches every register file input from a rising-edge flip-flop. Launching them on the falling edge,
+as the packet buffer of gk_bufmgr does (see Gakyid-TM design notes, section Hold at the macros),
+would leave those pins about half a cycle of hold margin, and that change has not been made.
 
 .. list-table::
    :header-rows: 1
@@ -765,31 +784,31 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - Result
      - Make target
    * - gk_admit
-     - 19,402
+     - 21,283
      - 8 fakeregfile_128x64
-     - 4,514 on an 11,281 die
-     - 19,819
+     - 4,652 on an 11,281 die
+     - 21,695
      - 0
      - 0
-     - +373.3 ps
-     - +32.7 ps
-     - +688.7 ps
-     - +11.2 ps
-     - Passes. 348 hold buffers. Detailed routing took 19 minutes, peak 7.4 GB
-     - ``make pnr UNIT=gk_admit`` on commit cb65755
+     - +41.4 ps
+     - +35.8 ps
+     - +176.6 ps
+     - +12.5 ps
+     - Passes. 2,218 hold buffers. Detailed routing took 35 minutes, peak 6.7 GB
+     - ``make pnr UNIT=gk_admit`` on commit 6761157
    * - gk_qmgr
-     - 19,692
+     - none
      - 32 fakeregfile_128x64
-     - 11,152 on a 22,073 die
-     - 20,798
-     - 0
-     - 0
-     - +413.9 ps
-     - +72.8 ps
-     - +1,251.5 ps
-     - +14.6 ps
-     - Passes. 751 hold buffers. Detailed routing took 24 minutes, peak 9.1 GB
-     - ``make pnr UNIT=gk_qmgr`` on commit 5b2c4cd
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - −51.4 ps after clock tree synthesis
+     - Fails. Hold repair after clock tree synthesis stopped at the flow's limit of 4,047 buffers, from −104.8 ps at the register file write pins
+     - ``make pnr UNIT=gk_qmgr`` on commit 8583ef5
    * - gk_ingress
      - 41,694
      - 24 fakeregfile_32x46
@@ -801,7 +820,7 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - +50.6 ps
      - +664.4 ps
      - +21.9 ps
-     - Passes. 2,354 hold buffers. Detailed routing took 48 minutes, peak 14.7 GB
+     - Passed on the earlier constraints (10 ps of hold uncertainty, 750 ps on every port), not rerun on the present ones. 2,354 hold buffers. Detailed routing took 48 minutes, peak 14.7 GB
      - ``make pnr UNIT=gk_ingress SYN_CORES=3`` on commit cb9b7d0
    * - gk_bufmgr
      - none
@@ -866,7 +885,7 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - +51.6 ps
      - +1,132.4 ps
      - +26.0 ps
-     - Passes. Global routing gave +461.3 ps after 6 hold buffers. The first run ended at 70% of the first detailed-routing pass, and a second run went on from the global routing results on disk to 0 violations
+     - Passed on the earlier constraints (10 ps of hold uncertainty, 750 ps on every port), not rerun on the present ones or on the RTL that queues due buckets. Global routing gave +461.3 ps after 6 hold buffers. The first run ended at 70% of the first detailed-routing pass, and a second run went on from the global routing results on disk to 0 violations
      - ``make pnr UNIT=gk_rtimer SYN_CORES=3`` on commit 8875aa3 (then run with the unit given on the command line, ``SYN_UNITS=gk_rtimer SYN_LISTS="rtl/common/common.f rtl/reorder/reorder.f"``, before gk_rtimer was a unit of syn/syn.mk)
    * - gk_sched with gk_shaper
      - none
@@ -882,9 +901,9 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - Not laid out in this release
      - none
 
-gk_ingress passes with the same configuration, on commit cb9b7d0, whose configuration differs from
-the committed one only for gk_bufmgr. Its detailed routing went from 10,780 violations after the
-first pass to 0 after the fifth.
+The gk_ingress run on commit cb9b7d0 used the configuration of syn/config.mk, which has changed
+since only for gk_bufmgr, and the earlier constraints. Its detailed routing went from 10,780
+violations after the first pass to 0 after the fifth.
 
 gk_reorder with gk_rtimer synthesizes at the small build to 135,782 cells, among them 14,740
 flip-flops and 36 macros (16 fakeregfile_32x46 and 20 fakeregfile_64x64), on 22,558 µm²
@@ -1415,7 +1434,12 @@ the active settings change in that cycle.
 Layouts not finished for every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-gk_admit, gk_qmgr and gk_ingress pass ``make pnr`` at the small build (see Layout). gk_bufmgr failed
+On the present constraints, with 50 ps of hold uncertainty and the port budgets, gk_admit passes
+``make pnr`` at the small build (see Layout). gk_qmgr fails hold there, because hold repair after
+clock tree synthesis reached the flow's buffer limit with −51.4 ps left at BC, and it needs its
+register file inputs launched on the falling edge (see Layout). gk_ingress and gk_rtimer passed on the
+earlier constraints, with 10 ps of hold uncertainty, and have not been laid out on the present ones
+or on their present RTL. gk_bufmgr failed
 in four floorplans, the last two in clock tree synthesis, where detailed placement could not place
 the hold buffers at its macro pins. gk_csr passed global routing with +272.9 ps in two runs.
 Detailed routing of the first was stopped at 90% of its second pass with 221 violations. That of
@@ -1423,9 +1447,8 @@ the second, on commit 0c93a4e, spent about an hour in its pin access step while 
 ran at a load of 27 to 52 on 8 cores, and at the start of its first routing pass the kernel killed
 it for want of memory, with the router at 3.8 GB and the rest taken by other work. gk_egress, 48,833
 cells at the small build, was not laid out in this release. gk_reorder is far above the size that
-the flow routes in this machine's memory even without gk_rtimer (see Layout). gk_rtimer, laid out
-on its own from the same configuration and constraints, passed global routing and had not finished
-detailed routing when this release was made. gk_sched with gk_shaper is about 1.3 million gates at the small build, far
+the flow routes in this machine's memory even without gk_rtimer (see Layout). gk_sched with
+gk_shaper is about 1.3 million gates at the small build, far
 beyond what the flow places and routes in this machine's memory, and it misses 400 MHz before
 placement (see Timing not closed for every unit). gk_bufmgr and gk_csr are past their second
 attempt, and every unit in this section stays listed.

@@ -106,6 +106,18 @@ pnr_commit = git -C $(SYN_ROOT) rev-parse --short HEAD | tr -d '\n'; \
 # can wait for free memory. A later make pnr goes on from the results already on disk.
 PNR_STEP ?= finish
 
+# Let hold repair of gk_qmgr use the hold buffers
+# Its register files take their write pins straight from rising-edge flip-flops, and with 50 ps of
+# hold uncertainty BUFx2 alone needs more buffers than the flow's repair limit. Only HB1xp67 to
+# HB4xp67, about 2.5 times the delay of a BUFx2 each, come off the platform's list of barred
+# fractional-size cells, and only in this unit's layout. The list is passed on the command line
+# because the platform's config.mk sets it after the design's.
+PNR_XP_CELLS := $(shell grep -o '^MACRO [A-Za-z0-9_]*xp[A-Za-z0-9_]*' \
+  $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef 2>/dev/null | cut -d' ' -f2 | \
+  grep -v '^HB')
+PNR_DONT_USE_gk_qmgr = *x1p*_ASAP7* $(PNR_XP_CELLS) SDF* ICG*
+pnr_dont_use = $(if $(PNR_DONT_USE_$(UNIT)),DONT_USE_CELLS="$(PNR_DONT_USE_$(UNIT))")
+
 .PHONY: pnr-report
 pnr pnr-report: BUILD = small
 pnr: SYN_ABC_AREA = 1
@@ -114,7 +126,7 @@ pnr: synth-check
 	@echo "pnr: $(UNIT) ($(SYN_TOP)) at build $(BUILD) on $(SYN_CORES) cores, ABC_AREA=$(SYN_ABC_AREA) hierarchical=$(SYN_HIERARCHICAL), to step $(PNR_STEP)"
 	@set -eo pipefail; $(syn_sources); mkdir -p $(PNR_LOGS); \
 	{ $(pnr_commit); } > $(PNR_LOGS)/commit.txt; \
-	$(call syn_flow,pnr,$(PNR_MOCK_MEMORIES)) $(PNR_STEP) 2>&1 | \
+	$(call syn_flow,pnr,$(PNR_MOCK_MEMORIES)) $(pnr_dont_use) $(PNR_STEP) 2>&1 | \
 	  tee $(PNR_LOGS)/$(if $(filter finish,$(PNR_STEP)),flow,flow_$(PNR_STEP)).log; \
 	echo "pnr: reports in $(PNR_REPORTS)"
 	@$(if $(filter finish,$(PNR_STEP)),python3 $(SYN_HOME)/pnr_summary.py $(PNR_REPORTS) $(PNR_LOGS),\

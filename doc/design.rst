@@ -1315,9 +1315,10 @@ edge. gk_qmgr, whose area is mostly macros, is sized for 50%, and gk_qmgr and gk
 vertical halo of 4 µm. With 2 µm the macro placer packed the register files of gk_qmgr into blocks
 with no rows between them, and the clock buffers of the macros were placed far from their clock
 pins, and the power grid of gk_bufmgr could not fill the narrow channels between its macros. The platform's list of barred cells is kept, so the fractional-size cells, among them
-the hold buffers HB1xp67 to HB4xp67, are not used, and hold repair inserts BUFx2. The layout of
-gk_qmgr alone may use the hold buffers, because its register file pins need more hold delay than
-the flow's repair limit allows in BUFx2 (see Gakyid-TM results, section Layout).
+the hold buffers HB1xp67 to HB4xp67, are not used, and hold repair inserts BUFx2. The layouts of
+gk_qmgr and gk_rtimer may use the hold buffers, because with 50 ps of hold uncertainty they need
+more hold delay than the flow's repair limit allows in BUFx2 (see Gakyid-TM results, section
+Layout).
 
 ``make pnr PNR_STEP=grt`` stops after global routing, and a later ``make pnr`` goes on from the
 results on disk, so that detailed routing, which needs several GB, can wait for free memory.
@@ -1457,7 +1458,7 @@ every corner. A flip-flop that drives a macro's write data without logic in betw
 needs up to 90 ps of hold buffering at BC (gk_ingress, where the flip-flop was clocked at
 254 ps and the macro at 304 ps). ``syn/config.mk`` keeps the platform's list of barred cells, so
 hold repair inserts BUFx2 and not the PDK's hold buffers (HB1xp67 to HB4xp67), apart from the
-layout of gk_qmgr.
+layouts of gk_qmgr and gk_rtimer.
 
 The packet buffer launches every macro input from a flip-flop on the falling edge. A rising-edge
 flip-flop next to the macro is not enough, because a DFFHQNx1 drives a 5 fF macro pin in about

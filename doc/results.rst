@@ -727,8 +727,8 @@ maximum delays, the maximum from the budget class of its net and the minimum 50 
 on outputs (see Gakyid-TM design notes, section Port constraints). Setup and hold both take 50 ps
 of clock uncertainty, which covers variation between clock branches, and the file sets no timing
 exception. The platform's list of barred cells is kept, so hold repair
-inserts BUFx2 and not the fractional hold buffers HB1xp67 to HB4xp67, apart from the layout of
-gk_qmgr, whose second attempt may use them.
+inserts BUFx2 and not the fractional hold buffers HB1xp67 to HB4xp67, apart from the second
+attempts of gk_qmgr and gk_rtimer, which may use them (``PNR_HOLD_BUFFER_UNITS`` in syn/syn.mk).
 
 A layout passes ``make pnr`` when every net is routed, the router leaves no DRC violation, and setup
 and hold slack are positive at WC and BC. gk_admit passes on the present constraints, with 50 ps of
@@ -761,7 +761,7 @@ On that clock tree, before repair, 790 register file pins miss hold at BC, by 28
 up to 103 ps each, and 183 other endpoints miss it too. Hold repair aims 20 ps past zero
 (``HOLD_SLACK_MARGIN``), and a BUFx2 adds only 13 to 19 ps at BC, so the buffers run out first. The
 hold buffer HB4xp67 adds about 34 to 41 ps. The second attempt therefore takes HB1xp67 to HB4xp67
-off the barred list for gk_qmgr alone (``PNR_DONT_USE_gk_qmgr`` in syn/syn.mk) and keeps the 4 µm
+off the barred list for this unit (``PNR_HOLD_BUFFER_UNITS`` in syn/syn.mk) and keeps the 4 µm
 vertical halo, which leaves rows beside the macro clock pins. The cause lies in the RTL, which
 launches every register file input from a rising-edge flip-flop. Launching them on the falling edge,
 as the packet buffer of gk_bufmgr does (see Gakyid-TM design notes, section Hold at the macros),

@@ -738,12 +738,19 @@ in five passes (4,280, 523, 316, 19 and 0). Its worst setup path at WC runs from
 register. Hold repair inserted 2,218 buffers, against 348 with the earlier 10 ps, because every path
 inside the unit now keeps 40 ps more hold margin.
 
-gk_ingress and gk_rtimer passed on the earlier constraints, with 10 ps of hold uncertainty and 750 ps
-on every port, and have not been laid out on the present ones, so their rows are not a result at the
-present margin. Their BC hold slack of +21.9 ps and +26.0 ps was measured against 10 ps of
-uncertainty. The uncertainty comes straight off the slack of every path inside a unit, so with 50 ps
-and no further repair those layouts would have about −18.1 ps and −14.0 ps (worked out, not
-measured).
+gk_rtimer passes on the present constraints and on the RTL that queues due buckets. Its first
+attempt (``make pnr UNIT=gk_rtimer SYN_CORES=3`` on commit 8583ef5) stopped in clock tree synthesis,
+where hold repair reached the flow's limit of 2,578 BUFx2 at +5.3 ps, short of its 20 ps target,
+on the short paths between the flip-flops of the due bucket queue. The second attempt went on from
+the same placement with the hold buffers allowed, and its detailed routing cleared its violations in
+six passes (2,102, 121, 58, 1, 1 and 0). Its worst setup path at WC runs from ``run_i``, the chained
+class, and its worst hold path at BC ends at ``now_tick_o``.
+
+gk_ingress passed on the earlier constraints, with 10 ps of hold uncertainty and 750 ps on every
+port, and has not been laid out on the present ones, so its row is not a result at the present
+margin. Its BC hold slack of +21.9 ps was measured against 10 ps of uncertainty. The uncertainty
+comes straight off the slack of every path inside a unit, so with 50 ps and no further repair that
+layout would have about −18.1 ps (worked out, not measured).
 
 gk_qmgr does not pass at 50 ps of hold uncertainty. Its 32 register files (fakeregfile_128x64)
 take their write address, data and enable straight from rising-edge flip-flops, and the macro
@@ -765,7 +772,11 @@ off the barred list for this unit (``PNR_HOLD_BUFFER_UNITS`` in syn/syn.mk) and 
 vertical halo, which leaves rows beside the macro clock pins. The cause lies in the RTL, which
 launches every register file input from a rising-edge flip-flop. Launching them on the falling edge,
 as the packet buffer of gk_bufmgr does (see Gakyid-TM design notes, section Hold at the macros),
-would leave those pins about half a cycle of hold margin, and that change has not been made.
+would leave those pins about half a cycle of hold margin, and that change has not been made. The
+second attempt (``make pnr UNIT=gk_qmgr`` on commit 0d3c65a) went on from the placement of the
+first, and hold repair after clock tree synthesis reached +20.1 ps with 2,326 hold buffers. It was
+in global routing when these results were written, so gk_qmgr has no routed figures on the present
+constraints.
 
 .. list-table::
    :header-rows: 1
@@ -806,9 +817,9 @@ would leave those pins about half a cycle of hold margin, and that change has no
      - none
      - none
      - none
-     - −51.4 ps after clock tree synthesis
-     - Fails. Hold repair after clock tree synthesis stopped at the flow's limit of 4,047 buffers, from −104.8 ps at the register file write pins
-     - ``make pnr UNIT=gk_qmgr`` on commit 8583ef5
+     - −51.4 ps after clock tree synthesis in the first attempt
+     - Not finished. The first attempt failed when hold repair after clock tree synthesis stopped at the flow's limit of 4,047 BUFx2, from −104.8 ps at the register file write pins. The second, with the hold buffers allowed, reached +20.1 ps after clock tree synthesis with 2,326 hold buffers and was in global routing when these results were written
+     - ``make pnr UNIT=gk_qmgr`` on commit 8583ef5, then on commit 0d3c65a going on from the same placement
    * - gk_ingress
      - 41,694
      - 24 fakeregfile_32x46
@@ -875,18 +886,18 @@ would leave those pins about half a cycle of hold margin, and that change has no
      - Not laid out. With gk_rtimer it synthesizes to 135,782 cells at the small build, and gk_reorder holds 14,596 of their 15,495 flip-flop bits, so it stays far above the about 60,000 cells that the flow routes in this machine's memory
      - ``make pnr-synth UNIT=gk_reorder`` on commit 0c93a4e
    * - gk_rtimer
-     - 8,870
+     - 13,842
      - none
-     - 1,186 on a 3,030 die
-     - 8,827
+     - 1,783 on a 4,104 die
+     - 13,782
      - 0
      - 0
-     - +514.4 ps
-     - +51.6 ps
-     - +1,132.4 ps
-     - +26.0 ps
-     - Passed on the earlier constraints (10 ps of hold uncertainty, 750 ps on every port), not rerun on the present ones or on the RTL that queues due buckets. Global routing gave +461.3 ps after 6 hold buffers. The first run ended at 70% of the first detailed-routing pass, and a second run went on from the global routing results on disk to 0 violations
-     - ``make pnr UNIT=gk_rtimer SYN_CORES=3`` on commit 8875aa3 (then run with the unit given on the command line, ``SYN_UNITS=gk_rtimer SYN_LISTS="rtl/common/common.f rtl/reorder/reorder.f"``, before gk_rtimer was a unit of syn/syn.mk)
+     - +48.4 ps
+     - +58.5 ps
+     - +430.2 ps
+     - +13.4 ps
+     - Passes, at the second attempt, with the hold buffers allowed. Repair after clock tree synthesis inserted 991 hold buffers and none after global routing, and the routed netlist holds 1,647 HB4xp67. Detailed routing took 11 minutes, peak 4.6 GB
+     - ``make pnr UNIT=gk_rtimer SYN_CORES=3`` on commit 3114bed, going on from the placement of the first attempt on commit 8583ef5
    * - gk_sched with gk_shaper
      - none
      - none
@@ -1435,11 +1446,12 @@ Layouts not finished for every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 On the present constraints, with 50 ps of hold uncertainty and the port budgets, gk_admit passes
-``make pnr`` at the small build (see Layout). gk_qmgr fails hold there, because hold repair after
-clock tree synthesis reached the flow's buffer limit with −51.4 ps left at BC, and it needs its
-register file inputs launched on the falling edge (see Layout). gk_ingress and gk_rtimer passed on the
-earlier constraints, with 10 ps of hold uncertainty, and have not been laid out on the present ones
-or on their present RTL. gk_bufmgr failed
+``make pnr`` at the small build, and so does gk_rtimer with the hold buffers allowed (see Layout).
+gk_qmgr failed hold in its first attempt, where hold repair after clock tree synthesis reached the
+flow's buffer limit with −51.4 ps left at BC, and its second attempt, with the hold buffers allowed,
+had not finished when these results were written. Its register file inputs would need to be
+launched on the falling edge to remove the cause. gk_ingress passed on the earlier constraints, with
+10 ps of hold uncertainty, and has not been laid out on the present ones. gk_bufmgr failed
 in four floorplans, the last two in clock tree synthesis, where detailed placement could not place
 the hold buffers at its macro pins. gk_csr passed global routing with +272.9 ps in two runs.
 Detailed routing of the first was stopped at 90% of its second pass with 221 violations. That of

@@ -364,8 +364,10 @@ and OpenROAD on ASAP7 at 400 MHz (2,500 ps) and times the data pins at the WC co
 placement. RAM arrays over 4,096 bits are tiled from the PDK's macros by the RAM wrappers, as in the
 layout, so the macro timing is part of every figure. Any memory that Yosys infers above 4,096 bits
 would be mocked as one row, and the table gives the bits of such memories before they were shrunk
-(none in these runs). Every unit port keeps 30% of the cycle for the neighbouring unit, so the split
-also covers the paths between units.
+(none in these runs). The rows below were timed with 750 ps of input and of output delay on every
+port, which does not cover the paths between units. Unit ports now take the budgets of the design
+notes (section Port constraints), in which the parts of a path between two units add up to the cycle
+less the setup uncertainty, and the small-build runs in Port budgets below were made on them.
 
 Before timing, every loaded input port except the clock gets one buffer (``buffer_ports -inputs``,
 as in the layout's global placement). Nets over the library's capacitance or slew limits are then
@@ -566,6 +568,100 @@ hand on the two netlists, with the same steps as the timing run. Of those two un
 added by ``make synth`` rose from 10,343 to 48,413 for gk_bufmgr and from 20,875 to 24,487 for
 gk_qmgr with the port buffers.
 
+Port budgets
+~~~~~~~~~~~~
+
+Every unit but gk_sched was synthesized again at the small build on commit 6761157, with the port
+budgets and the 50 ps hold uncertainty of syn/constraints.sdc, one or two runs at a time with
+``SYN_CORES=2``. The make target of each row is ``make synth UNIT=<unit> BUILD=small
+SYN_ABC_AREA=1``, with ``SYN_HIERARCHICAL=1`` added for gk_reorder. Every run passed the slew and
+capacitance check with no net over a limit and has no failing endpoint, so at the small build and
+before placement every path between two of these units fits the cycle. The paths into and out of gk_sched are not covered,
+because gk_sched was not run on these budgets, and the default build was not run on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Worst setup slack
+     - Worst path
+     - Logic levels
+     - Register to register
+   * - gk_admit
+     - 17,074
+     - 1,512
+     - +154.0 ps
+     - ``commit_i`` to ``adm_req_ready_o``
+     - 4
+     - +1,150.4 ps
+   * - gk_bufmgr
+     - 6,733
+     - 2,374
+     - +216.7 ps
+     - ``eg_splice_valid_i`` to ``eg_splice_ready_o``
+     - 16
+     - +936.8 ps
+   * - gk_qmgr
+     - 13,694
+     - 1,854
+     - +355.3 ps
+     - The ``enq_note_o`` register to ``enq_note_o``
+     - 11
+     - +1,489.5 ps
+   * - gk_egress
+     - 48,805
+     - 8,054
+     - +196.5 ps
+     - The descriptor FIFO read pointer to ``buf_rd_row_o`` (half class)
+     - 18
+     - +1,629.6 ps
+   * - gk_csr
+     - 37,862
+     - 8,358
+     - +156.3 ps
+     - ``credit_overflow_i`` to the overflow counter
+     - 16
+     - +1,548.4 ps
+   * - gk_reorder with gk_rtimer
+     - 147,867
+     - 15,225
+     - +214.3 ps
+     - The splice FIFO read register to ``splice_o``
+     - 15
+     - +786.7 ps
+   * - gk_rtimer
+     - 8,184
+     - 1,266
+     - +270.5 ps
+     - ``run_i`` to the ``now_tick_o`` register
+     - 16
+     - +1,626.3 ps
+   * - gk_ingress
+     - 37,909
+     - 7,051
+     - +265.2 ps
+     - ``adm_req_ready_i`` to ``open_o``
+     - 8
+     - +1,047.1 ps
+   * - gk_shaper
+     - 53,991
+     - 1,128
+     - +446.9 ps
+     - ``tier_cfg_i`` to ``tier_o``
+     - 9
+     - +1,491.9 ps
+
+The budget classes were chosen from the same netlists timed by hand with OpenROAD, port by port,
+with the earlier 750 ps on every port (not a make target). Registered outputs took 100 to 600 ps
+(586 ps from the splice FIFO of gk_reorder), the deepest path from an input to a flip-flop about 800 ps, and the deepest logic
+between an input and an output 483 ps, from ``eg_splice_valid_i`` to ``eg_splice_ready_o`` of
+gk_bufmgr. The outputs formed from inputs were found in the RTL with Yosys (``select`` of each
+output's input cone up to the flip-flops, run by hand), and every such output has a later class
+than its inputs. Both ends of every net between units in gk_tm take the same class, which was
+checked against the instance connections of gk_tm by a script run by hand.
+
 Scheduler head FIFO front
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -651,30 +747,60 @@ gk_sched with gk_shaper (21,008).
 Unit ports are timed from core_clock at one of the unit's own flip-flops (``-reference_pin`` in
 syn/constraints.sdc), because at the top level the neighbouring unit is clocked through the same
 tree, so the port launch follows the tree at each corner. Each port keeps separate minimum and
-maximum delays (10 ps and 750 ps). Setup takes 50 ps of clock uncertainty and hold 10 ps, and the
-40 ps that hold gives up are taken off the port minimum delays, so every port hold check is the one
-that 50 ps on both checks would give (see Gakyid-TM design notes, section Port constraints). The
-file has no other timing exception. The platform's list of barred cells is kept, so hold repair
-inserts BUFx2 and never the fractional hold buffers HB1xp67 to HB4xp67.
+maximum delays, the maximum from the budget class of its net and the minimum 50 ps on inputs and 0
+on outputs (see Gakyid-TM design notes, section Port constraints). Setup and hold both take 50 ps
+of clock uncertainty, which covers variation between clock branches, and the file sets no timing
+exception. The platform's list of barred cells is kept, so hold repair
+inserts BUFx2 and not the fractional hold buffers HB1xp67 to HB4xp67, apart from the second
+attempts of gk_qmgr and gk_rtimer, which may use them (``PNR_HOLD_BUFFER_UNITS`` in syn/syn.mk).
 
-Three units pass ``make pnr``: every net is routed, the router leaves no DRC violation, and setup
-and hold slack are positive at WC and BC. Their configuration and constraints are those of the
-committed files, because the commits after their runs change only the gk_qmgr and gk_bufmgr
-floorplans and comments.
-Detailed routing of gk_admit cleared its violations in six passes (4,104, 611, 500, 19, 1 and 0),
-and that of gk_qmgr in five (4,870, 509, 323, 1 and 0). Earlier runs of both had been stopped or
-killed after one or two passes, when a pass took over an hour beside other work on this machine, so
-their violation counts were those of an unfinished route.
+A layout passes ``make pnr`` when every net is routed, the router leaves no DRC violation, and setup
+and hold slack are positive at WC and BC. gk_admit passes on the present constraints, with 50 ps of
+hold uncertainty and the port budgets (commit 6761157). Its detailed routing cleared its violations
+in five passes (4,280, 523, 316, 19 and 0). Its worst setup path at WC runs from ``commit_i`` to
+``adm_req_ready_o``, the late class, and its worst hold path at BC from ``eg_rel_i`` to a release
+register. Hold repair inserted 2,218 buffers, against 348 with the earlier 10 ps, because every path
+inside the unit now keeps 40 ps more hold margin.
 
-gk_qmgr needed two changes. Most of its hold need sat at the write pins of its 32 register files.
-With a 2 µm halo the macro placer packed them into blocks with no rows inside, the clock buffers of
-the macros were placed up to 72 µm from their clock pins, and at BC the macro clocks arrived at 192
-to 394 ps against 208 to 226 ps at the flip-flops. With 50 ps of hold uncertainty, hold repair then
-stopped at the flow's buffer limit with −39.4 ps left (commit 32b4048). With 10 ps it routed
-cleanly and missed hold at BC by 6.2 ps, at a macro clocked through a 116.7 fF net from a distant
-leaf buffer (commit cb65755). A vertical halo of 4 µm leaves rows next to the clock pins, and with
-both it passes. The halo alone had still hit the buffer limit in a trial run. Smaller macro clock
-clusters hit the limit too, and rows inside the macro channels failed the power grid step.
+gk_rtimer passes on the present constraints and on the RTL that queues due buckets. Its first
+attempt (``make pnr UNIT=gk_rtimer SYN_CORES=3`` on commit 8583ef5) stopped in clock tree synthesis,
+where hold repair reached the flow's limit of 2,578 BUFx2 at +5.3 ps, short of its 20 ps target,
+on the short paths between the flip-flops of the due bucket queue. The second attempt went on from
+the same placement with the hold buffers allowed, and its detailed routing cleared its violations in
+six passes (2,102, 121, 58, 1, 1 and 0). Its worst setup path at WC runs from ``run_i``, the chained
+class, and its worst hold path at BC ends at ``now_tick_o``.
+
+gk_ingress passed on the earlier constraints, with 10 ps of hold uncertainty and 750 ps on every
+port, and has not been laid out on the present ones, so its row is not a result at the present
+margin. Its BC hold slack of +21.9 ps was measured against 10 ps of uncertainty. The uncertainty
+comes straight off the slack of every path inside a unit, so with 50 ps and no further repair that
+layout would have about −18.1 ps (worked out, not measured).
+
+gk_qmgr does not pass at 50 ps of hold uncertainty. Its 32 register files (fakeregfile_128x64)
+take their write address, data and enable straight from rising-edge flip-flops, and the macro
+library gives 50 ps of hold time at every corner. After clock tree synthesis the macro clocks arrive
+at 201 to 404 ps at BC against about 207 to 270 ps at the flip-flops, because the tree clusters the
+64 macro clock pins in groups of up to four across up to 67 µm. Before repair the worst hold slack
+was −104.8 ps, at the register file write pins, and 2,771 endpoints failed. Hold repair with BUFx2
+stopped at the flow's limit of 4,047 buffers with −51.4 ps and a total of −1,001 ps left, and the
+run ended in clock tree synthesis (``make pnr UNIT=gk_qmgr`` on commit 8583ef5). The earlier run with
+10 ps of uncertainty passed with 751 hold buffers (commit 5b2c4cd). The macro clock latencies
+above were read from the same clock tree built again by hand on the placed design, with the flow's
+options, and the flow's own run stopped before its reports.
+
+On that clock tree, before repair, 790 register file pins miss hold at BC, by 28,146 ps in all and
+up to 103 ps each, and 183 other endpoints miss it too. Hold repair aims 20 ps past zero
+(``HOLD_SLACK_MARGIN``), and a BUFx2 adds only 13 to 19 ps at BC, so the buffers run out first. The
+hold buffer HB4xp67 adds about 34 to 41 ps. The second attempt therefore takes HB1xp67 to HB4xp67
+off the barred list for this unit (``PNR_HOLD_BUFFER_UNITS`` in syn/syn.mk) and keeps the 4 µm
+vertical halo, which leaves rows beside the macro clock pins. The cause lies in the RTL, which
+launches every register file input from a rising-edge flip-flop. Launching them on the falling edge,
+as the packet buffer of gk_bufmgr does (see Gakyid-TM design notes, section Hold at the macros),
+would leave those pins about half a cycle of hold margin, and that change has not been made. The
+second attempt (``make pnr UNIT=gk_qmgr`` on commit 0d3c65a) went on from the placement of the
+first, and hold repair after clock tree synthesis reached +20.1 ps with 2,326 hold buffers. It was
+in global routing when these results were written, so gk_qmgr has no routed figures on the present
+constraints.
 
 .. list-table::
    :header-rows: 1
@@ -693,31 +819,31 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - Result
      - Make target
    * - gk_admit
-     - 19,402
+     - 21,283
      - 8 fakeregfile_128x64
-     - 4,514 on an 11,281 die
-     - 19,819
+     - 4,652 on an 11,281 die
+     - 21,695
      - 0
      - 0
-     - +373.3 ps
-     - +32.7 ps
-     - +688.7 ps
-     - +11.2 ps
-     - Passes. 348 hold buffers. Detailed routing took 19 minutes, peak 7.4 GB
-     - ``make pnr UNIT=gk_admit`` on commit cb65755
+     - +41.4 ps
+     - +35.8 ps
+     - +176.6 ps
+     - +12.5 ps
+     - Passes. 2,218 hold buffers. Detailed routing took 35 minutes, peak 6.7 GB
+     - ``make pnr UNIT=gk_admit`` on commit 6761157
    * - gk_qmgr
-     - 19,692
+     - none
      - 32 fakeregfile_128x64
-     - 11,152 on a 22,073 die
-     - 20,798
-     - 0
-     - 0
-     - +413.9 ps
-     - +72.8 ps
-     - +1,251.5 ps
-     - +14.6 ps
-     - Passes. 751 hold buffers. Detailed routing took 24 minutes, peak 9.1 GB
-     - ``make pnr UNIT=gk_qmgr`` on commit 5b2c4cd
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - −51.4 ps after clock tree synthesis in the first attempt
+     - Not finished. The first attempt failed when hold repair after clock tree synthesis stopped at the flow's limit of 4,047 BUFx2, from −104.8 ps at the register file write pins. The second, with the hold buffers allowed, reached +20.1 ps after clock tree synthesis with 2,326 hold buffers and was in global routing when these results were written
+     - ``make pnr UNIT=gk_qmgr`` on commit 8583ef5, then on commit 0d3c65a going on from the same placement
    * - gk_ingress
      - 41,694
      - 24 fakeregfile_32x46
@@ -729,7 +855,7 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - +50.6 ps
      - +664.4 ps
      - +21.9 ps
-     - Passes. 2,354 hold buffers. Detailed routing took 48 minutes, peak 14.7 GB
+     - Passed on the earlier constraints (10 ps of hold uncertainty, 750 ps on every port), not rerun on the present ones. 2,354 hold buffers. Detailed routing took 48 minutes, peak 14.7 GB
      - ``make pnr UNIT=gk_ingress SYN_CORES=3`` on commit cb9b7d0
    * - gk_bufmgr
      - none
@@ -784,18 +910,18 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - Not laid out. With gk_rtimer it synthesizes to 135,782 cells at the small build, and gk_reorder holds 14,596 of their 15,495 flip-flop bits, so it stays far above the about 60,000 cells that the flow routes in this machine's memory
      - ``make pnr-synth UNIT=gk_reorder`` on commit 0c93a4e
    * - gk_rtimer
-     - 8,870
+     - 13,842
      - none
-     - 1,186 on a 3,030 die
-     - 8,827
+     - 1,783 on a 4,104 die
+     - 13,782
      - 0
      - 0
-     - +514.4 ps
-     - +51.6 ps
-     - +1,132.4 ps
-     - +26.0 ps
-     - Passes. Global routing gave +461.3 ps after 6 hold buffers. The first run ended at 70% of the first detailed-routing pass, and a second run went on from the global routing results on disk to 0 violations
-     - ``make pnr UNIT=gk_rtimer SYN_CORES=3`` on commit 8875aa3 (then run with the unit given on the command line, ``SYN_UNITS=gk_rtimer SYN_LISTS="rtl/common/common.f rtl/reorder/reorder.f"``, before gk_rtimer was a unit of syn/syn.mk)
+     - +48.4 ps
+     - +58.5 ps
+     - +430.2 ps
+     - +13.4 ps
+     - Passes, at the second attempt, with the hold buffers allowed. Repair after clock tree synthesis inserted 991 hold buffers and none after global routing, and the routed netlist holds 1,647 HB4xp67. Detailed routing took 11 minutes, peak 4.6 GB
+     - ``make pnr UNIT=gk_rtimer SYN_CORES=3`` on commit 3114bed, going on from the placement of the first attempt on commit 8583ef5
    * - gk_sched with gk_shaper
      - none
      - none
@@ -810,9 +936,9 @@ clusters hit the limit too, and rows inside the macro channels failed the power 
      - Not laid out in this release
      - none
 
-gk_ingress passes with the same configuration, on commit cb9b7d0, whose configuration differs from
-the committed one only for gk_bufmgr. Its detailed routing went from 10,780 violations after the
-first pass to 0 after the fifth.
+The gk_ingress run on commit cb9b7d0 used the configuration of syn/config.mk, which has changed
+since only for gk_bufmgr, and the earlier constraints. Its detailed routing went from 10,780
+violations after the first pass to 0 after the fifth.
 
 gk_reorder with gk_rtimer synthesizes at the small build to 135,782 cells, among them 14,740
 flip-flops and 36 macros (16 fakeregfile_32x46 and 20 fakeregfile_64x64), on 22,558 µm²
@@ -1379,7 +1505,13 @@ the active settings change in that cycle.
 Layouts not finished for every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-gk_admit, gk_qmgr and gk_ingress pass ``make pnr`` at the small build (see Layout). gk_bufmgr failed
+On the present constraints, with 50 ps of hold uncertainty and the port budgets, gk_admit passes
+``make pnr`` at the small build, and so does gk_rtimer with the hold buffers allowed (see Layout).
+gk_qmgr failed hold in its first attempt, where hold repair after clock tree synthesis reached the
+flow's buffer limit with −51.4 ps left at BC, and its second attempt, with the hold buffers allowed,
+had not finished when these results were written. Its register file inputs would need to be
+launched on the falling edge to remove the cause. gk_ingress passed on the earlier constraints, with
+10 ps of hold uncertainty, and has not been laid out on the present ones. gk_bufmgr failed
 in four floorplans, the last two in clock tree synthesis, where detailed placement could not place
 the hold buffers at its macro pins. gk_csr passed global routing with +272.9 ps in two runs.
 Detailed routing of the first was stopped at 90% of its second pass with 221 violations. That of
@@ -1387,9 +1519,8 @@ the second, on commit 0c93a4e, spent about an hour in its pin access step while 
 ran at a load of 27 to 52 on 8 cores, and at the start of its first routing pass the kernel killed
 it for want of memory, with the router at 3.8 GB and the rest taken by other work. gk_egress, 48,833
 cells at the small build, was not laid out in this release. gk_reorder is far above the size that
-the flow routes in this machine's memory even without gk_rtimer (see Layout). gk_rtimer, laid out
-on its own from the same configuration and constraints, passed global routing and had not finished
-detailed routing when this release was made. gk_sched with gk_shaper is about 1.3 million gates at the small build, far
+the flow routes in this machine's memory even without gk_rtimer (see Layout). gk_sched with
+gk_shaper is about 1.3 million gates at the small build, far
 beyond what the flow places and routes in this machine's memory, and it misses 400 MHz before
 placement (see Timing not closed for every unit). gk_bufmgr and gk_csr are past their second
 attempt, and every unit in this section stays listed.

@@ -1481,12 +1481,11 @@ flip-flops and 15 RAM macros. 290,524 buffers were added before timing, 16,593 o
 ports, and no net is left over a slew or capacitance limit. Between registers the worst setup slack
 is +110.5 ps, from the sweep's cost switch to a head FIFO slot. The unit still misses 400 MHz: the
 worst setup slack is −573.4 ps over 62 levels, and 439 endpoints fail (total −80,841 ps). All ten
-worst paths start at ``commit_i``, which arrives at 750 ps with the 30% of the cycle kept for the
-neighbouring unit and then fans out through about 700 ps of buffer tree to the head and request
-registers. The fix is a registered copy of the commit pulse inside the unit, close to each group of
-its loads, which moves the switch a cycle later and must keep the COMMIT wait within its limit
-(134 cycles now against 137). It has not been made. This is past the second attempt at this
-figure, and it stays listed with −573.4 ps.
+worst paths start at ``commit_i``, which arrived at 750 ps under the port budgets of that run and
+then fans out through about 700 ps of buffer tree to the head and request registers. gk_sched now
+registers the commit pulse inside the unit before it reaches any slice state, which moves the
+switch a cycle later within the COMMIT limit (134 cycles against 137), and it has not been timed
+on that RTL. This is past the second attempt at this figure, and it stays listed with −573.4 ps.
 
 The commit pulse is now registered in ``gk_sched_sweep`` before it reaches any control state, and
 the switch stays in the cycle that the interface specification gives (see the design notes,

@@ -806,3 +806,80 @@ yet follow the revised rules (see Known issues in the README).
      - Minor
      - Open
      - Review only
+
+Review of the hole timer queue, the outcome hold and the egress info FIFO
+-------------------------------------------------------------------------
+
+The queue of due buckets in gk_rtimer, the hold of the ingress outcome to
+max(``tlast`` + 26, t_k + 19) and the push path of the egress info FIFO were reviewed against the
+interface specification and the design notes, and the RTL of the three units was read to work
+cases cycle by cycle. Two faults were found in the hole timer, and both were shown with a copy of
+the reorder unit bench kept outside the tree. The case of a bucket queued for 64 ticks
+(``rtimer_join_missed``) was not reached. In a tick-level model of the wheel, with 1,024 contexts,
+timer events of 8 cycles and timeouts that re-arm, the longest wait in the queue was 26 ticks.
+
+No fault was found in the outcome hold. The cases worked were commits every 5, 6 and 7 cycles
+under one-beat packets at full rate, a packet of three or more beats behind a late slot, the
+reorder input near full and a reset during the hold. A slot is late only behind a pause, and the
+pause keeps ``s_axis_tready_o`` low for as long as it holds slots. In every case worked, at most
+13 descriptors were still to come when ``desc_afull_o`` rose, against the 14 that gk_reorder
+keeps room for. The latest slot found was 6 cycles late, behind two commits 5 cycles apart. A
+longer packet is held only when its slot is later than its extra beats, and it then counts
+among those 13 like a short one.
+
+No fault was found in the egress info FIFO either. Every head count from 0 to 2 was worked with
+and without a landing RAM read, a pop and a push, with the body empty and not empty, and with
+the FIFO full. Because the count includes the head and the landing read, the RAM never holds
+64 entries while it is read and written on one address.
+
+The runs were ``make unit-reorder BUILD=small`` (20 passed), ``make unit-egress BUILD=small``
+(9 passed), and the top-level tests ``commit_release``, ``timer_drain`` and ``tick_start`` at the
+small build, which passed. The top-level tests ran on a bench built by hand with a passive monitor
+on gk_rtimer. They were not run through ``make``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - An arming with TIMEOUT_TICKS 0 is decided in the last cycle of tick k − 1, and its insert
+       reaches gk_rtimer one cycle later, in the first cycle of tick k. Its bucket is that of
+       tick k, which was found empty at the tick edge and was not queued. The context waits
+       until tick k + 64. There the 7-bit compare reads it as 64 ticks early, so it is put back
+       and fires at tick k + 128. A timer event that finds a context re-armed for the next tick,
+       and the re-arm after a timeout with TIMEOUT_TICKS 0, take the same path and were worked
+       but not run. Inserts
+       follow the two-cycle issue phase of gk_reorder. The unit bench starts the wheel together
+       with that phase, so no insert lands in the first cycle of a tick. In gk_tm at the small
+       build the wheel starts on the other phase. With the bench wheel started one cycle later,
+       an arming with TIMEOUT_TICKS 0 swept across a tick edge fired 32,779 cycles after its
+       send at two offsets, against 12 to 267 at the others. The phase at the default and mid
+       builds was not measured.
+     - Serious
+     - Open. An insert in the cycle after a tick edge into the bucket of the new tick is to
+       queue that bucket as well. Its deadline was computed in the old tick, so it is exactly
+       the new tick.
+     - None yet. The case is to be added to ``make unit-reorder``, with the wheel started on
+       both phases
+   * - X2
+     - The Timing table counts in n the contexts placed for C's tick before C, or for an
+       earlier tick, that were still waiting when C's tick started. A context placed during
+       that tick into a bucket that still waits in the queue ahead of C's is not counted, yet it
+       is issued first. At the mid build, 150 contexts with two holes each are armed in one tick
+       with TIMEOUT_TICKS 62. Context X is armed one tick later and C two ticks later. Late
+       packets and new armings keep the input FIFO busy. When C's tick starts, 87 of the 150 timer events are
+       still waiting, so n is 88 and the bound is 715 cycles. During C's tick every re-arm
+       after a timeout and every new arming gets deadline tick + 63, which is X's bucket, still
+       queued. The TIMEOUT_SKIP of C came 1,127 cycles after its tick started.
+     - Minor
+     - Open. A bucket is to leave the wheel when it is queued. The queue entry then keeps its
+       head and tail, so later inserts into that bucket index start a new list. The rule for
+       contexts placed 64 ticks ahead is then no longer needed. Otherwise the specification must
+       count these contexts in n.
+     - None yet. A unit-reorder case that inserts into a queued bucket ahead of a waiting one
+       while timer events wait for arrivals

@@ -290,7 +290,10 @@ the case "64 ahead at the timeout" still meets its context's timeout. A context 
 the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1 and appends the context
 to bucket deadline mod 64 if it is not on the wheel. At every tick edge the bucket of the new
 tick is placed in a 64-entry queue of due buckets if it holds contexts, including one inserted in
-that cycle. The oldest queued bucket becomes the due list once that list is empty, by copying its
+that cycle. An insert into the bucket of the running tick that is not waiting in the queue places
+that bucket in the queue again. This happens when a context armed in the last cycle of a tick
+reaches the wheel one cycle after the edge, and when a bucket that has already joined gets a
+lazy re-insert. The oldest queued bucket becomes the due list once that list is empty, by copying its
 head and tail registers, and an insert into it in the same cycle goes along. A join never writes
 the link RAM, so back-to-back timer events and inserts cannot hold it back. The link RAM sees at
 most one read (the next due context) and one write (an insert) per cycle, and a join costs no

@@ -861,11 +861,12 @@ on gk_rtimer. They were not run through ``make``.
        send at two offsets, against 12 to 267 at the others. The phase at the default and mid
        builds was not measured.
      - Serious
-     - Open. An insert in the cycle after a tick edge into the bucket of the new tick is to
-       queue that bucket as well. Its deadline was computed in the old tick, so it is exactly
-       the new tick.
-     - None yet. The case is to be added to ``make unit-reorder``, with the wheel started on
-       both phases
+     - Fixed. An insert into the bucket of the running tick that is not waiting in the queue
+       queues that bucket again, and ``rtimer_edge_insert_old`` checks that no such insert meets
+       a tick edge.
+     - ``make unit-reorder``, case "insert into the running tick's bucket after its edge", which
+       inserts on the bench's second wheel in the first cycle of a tick and fails on the RTL
+       before the fix
    * - X2
      - The Timing table counts in n the contexts placed for C's tick before C, or for an
        earlier tick, that were still waiting when C's tick started. A context placed during

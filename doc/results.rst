@@ -762,7 +762,9 @@ in five passes (4,280, 523, 316, 19 and 0). Its worst setup path at WC runs from
 register. Hold repair inserted 2,218 buffers, against 348 with the earlier 10 ps, because every path
 inside the unit now keeps 40 ps more hold margin.
 
-gk_rtimer passes on the present constraints and on the RTL that queues due buckets. Its first
+gk_rtimer passes on the present constraints and on the RTL that queues due buckets, before the fix
+of review finding X1, which queues the bucket of the running tick again on a late insert and has
+not been laid out. Its first
 attempt (``make pnr UNIT=gk_rtimer SYN_CORES=3`` on commit 8583ef5) stopped in clock tree synthesis,
 where hold repair reached the flow's limit of 2,578 BUFx2 at +5.3 ps, short of its 20 ps target,
 on the short paths between the flip-flops of the due bucket queue. The second attempt went on from

@@ -71,7 +71,12 @@ module gk_rtimer
   logic [BUCKET_W-1:0] queue_rd_q;
   logic [BUCKET_W:0] queue_count_q;
   logic [BUCKET_W-1:0] new_bucket;
+  logic [BUCKET_W-1:0] now_bucket;
+  logic edge_push;
+  logic late_push;
+  logic now_waiting_q;
   logic queue_push;
+  logic [BUCKET_W-1:0] push_bucket;
   logic [BUCKET_W-1:0] join_bucket;
   logic join_hit;
   logic join_now;
@@ -79,8 +84,17 @@ module gk_rtimer
   logic [CTX_W-1:0] join_tail;
 
   assign new_bucket = BUCKET_W'(tick_q + TICK_W'(1));
-  assign queue_push = tick_end && (bucket_valid_q[new_bucket] ||
+  assign now_bucket = BUCKET_W'(tick_q);
+  assign edge_push  = tick_end && (bucket_valid_q[new_bucket] ||
                                    (insert_valid_i && (insert_bucket_i == new_bucket)));
+
+  // Queue the bucket of the running tick again when an insert reaches it after its edge. The
+  // insert of a context armed in the last cycle of a tick lands one cycle after the edge that
+  // checked its bucket, and without this push it would wait for the wheel to come round.
+  assign late_push = !tick_end && insert_valid_i && (insert_bucket_i == now_bucket) &&
+      !now_waiting_q;
+  assign queue_push = edge_push || late_push;
+  assign push_bucket = tick_end ? new_bucket : now_bucket;
 
   // A bucket joins by its registers alone, so no pop or insert of the link RAM holds it back.
   // It becomes the due list once the list is empty, and an insert into it in that cycle goes
@@ -99,13 +113,26 @@ module gk_rtimer
       queue_count_q <= '0;
     end else begin
       if (queue_push) begin
-        queue_bucket_q[queue_wr_q] <= new_bucket;
+        queue_bucket_q[queue_wr_q] <= push_bucket;
         queue_wr_q <= queue_wr_q + BUCKET_W'(1);
       end
       if (join_now) begin
         queue_rd_q <= queue_rd_q + BUCKET_W'(1);
       end
       queue_count_q <= queue_count_q + (BUCKET_W + 1)'(queue_push) - (BUCKET_W + 1)'(join_now);
+    end
+  end
+
+  // Track whether the bucket of the running tick waits in the queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_waiting_q <= 1'b0;
+    end else if (tick_end) begin
+      now_waiting_q <= edge_push;
+    end else if (late_push) begin
+      now_waiting_q <= 1'b1;
+    end else if (join_now && (join_bucket == now_bucket)) begin
+      now_waiting_q <= 1'b0;
     end
   end
 
@@ -175,6 +202,8 @@ module gk_rtimer
   // ahead and lose a turn
   `GK_ASSERT_NEVER(rtimer_join_missed,
                    tick_end && (queue_count_q != '0) && (join_bucket == new_bucket))
+  `GK_ASSERT_NEVER(rtimer_edge_insert_old,
+                   tick_end && insert_valid_i && (insert_bucket_i == now_bucket) && !now_waiting_q)
   `GK_ASSERT(rtimer_join_filled, join_now |-> bucket_valid_q[join_bucket] || join_hit)
   `GK_ASSERT_NEVER(rtimer_link_collide,
                    pop_next && link_wr_en && (bucket_tail_q[insert_bucket_i] == due_head_q))

@@ -91,6 +91,10 @@ module tb_reorder;
   logic [gk_reorder_pkg::TICK_W-1:0] open_tick;
   logic open_due_valid;
   logic [CTX_W-1:0] open_due_ctx;
+  logic open_insert_valid;
+  logic [CTX_W-1:0] open_insert_ctx;
+  logic [gk_reorder_pkg::BUCKET_W-1:0] open_insert_bucket;
+  logic open_due_pop;
 
   always_comb begin
     open_cfg = '0;
@@ -103,12 +107,12 @@ module tb_reorder;
       .global_cfg_i   (open_cfg),
       .run_i          (stream_open),
       .now_tick_o     (open_tick),
-      .insert_valid_i (1'b0),
-      .insert_ctx_i   ('0),
-      .insert_bucket_i('0),
+      .insert_valid_i (open_insert_valid),
+      .insert_ctx_i   (open_insert_ctx),
+      .insert_bucket_i(open_insert_bucket),
       .due_valid_o    (open_due_valid),
       .due_ctx_o      (open_due_ctx),
-      .due_pop_i      (1'b0)
+      .due_pop_i      (open_due_pop)
   );
 
   always @(posedge clk) begin
@@ -1141,8 +1145,56 @@ module tb_reorder;
     end_case("first tick periods from the run start", eb);
   endtask
 
+  // Insert into the bucket of the running tick in its first cycle, on the open wheel. The
+  // context is due in that tick, so it must come due before the next tick starts.
+  task automatic case_insert_after_edge();
+    int eb;
+    int tick_len = 256;
+    begin_case("insert into the running tick's bucket after its edge", eb);
+    for (int round = 0; round < 3; round++) begin
+      logic [gk_reorder_pkg::TICK_W-1:0] start_tick;
+      longint insert_cycle;
+      int ctx = 3 + round;
+      int wait_cycles;
+
+      // Wait for the first cycle of a new tick
+      start_tick = open_tick;
+      while (open_tick == start_tick) @(posedge clk);
+      insert_cycle = cycle;
+      open_insert_valid <= 1'b1;
+      open_insert_ctx <= CTX_W'(ctx);
+      open_insert_bucket <= gk_reorder_pkg::BUCKET_W'(open_tick);
+      @(posedge clk);
+      open_insert_valid <= 1'b0;
+
+      // Expect it due within the tick, then pop it
+      wait_cycles = 0;
+      while (!open_due_valid && wait_cycles < tick_len) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      check(open_due_valid && (int'(open_due_ctx) == ctx), $sformatf(
+            "context %0d inserted in the first cycle of tick %0d (cycle %0d) not due within the tick",
+            ctx, open_tick, insert_cycle));
+      if (open_due_valid) begin
+        $display("[%0d] context %0d due %0d cycles after its insert", cycle, open_due_ctx,
+                 cycle - insert_cycle);
+        open_due_pop <= 1'b1;
+        @(posedge clk);
+        open_due_pop <= 1'b0;
+      end
+      idle(4);
+      check(!open_due_valid, "open wheel holds a second due context");
+    end
+    end_case("insert into the running tick's bucket after its edge", eb);
+  endtask
+
   initial begin
     int handle_count;
+    open_insert_valid = 1'b0;
+    open_insert_ctx = '0;
+    open_insert_bucket = '0;
+    open_due_pop = 1'b0;
     errors = 0;
     tick_errors = 0;
     tick_checks = 0;
@@ -1199,6 +1251,7 @@ module tb_reorder;
     case_random(3000, 1);
     case_random(3000, 2);
     case_first_ticks();
+    case_insert_after_edge();
 
     $display("%0d passed, %0d failed", passed_cases, failed_cases);
     $finish;

@@ -801,8 +801,8 @@ as the packet buffer of gk_bufmgr does (see Gakyid-TM design notes, section Hold
 would leave those pins about half a cycle of hold margin, and that change has not been made. The
 second attempt (``make pnr UNIT=gk_qmgr`` on commit 0d3c65a) went on from the placement of the
 first, and hold repair after clock tree synthesis reached +20.1 ps with 2,326 hold buffers. It was
-in global routing when these results were written, so gk_qmgr has no routed figures on the present
-constraints.
+stopped in global routing when its shell ended, and a third run of the same command on commit
+ea7c0e8 went on from the clock tree results on disk and passes.
 
 .. list-table::
    :header-rows: 1
@@ -834,18 +834,18 @@ constraints.
      - Passes. 2,218 hold buffers. Detailed routing took 35 minutes, peak 6.7 GB
      - ``make pnr UNIT=gk_admit`` on commit 6761157
    * - gk_qmgr
-     - none
+     - 21,113
      - 32 fakeregfile_128x64
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - −51.4 ps after clock tree synthesis in the first attempt
-     - Not finished. The first attempt failed when hold repair after clock tree synthesis stopped at the flow's limit of 4,047 BUFx2, from −104.8 ps at the register file write pins. The second, with the hold buffers allowed, reached +20.1 ps after clock tree synthesis with 2,326 hold buffers and was in global routing when these results were written
-     - ``make pnr UNIT=gk_qmgr`` on commit 8583ef5, then on commit 0d3c65a going on from the same placement
+     - 11,296 on a 22,073 die
+     - 22,224
+     - 0
+     - 0
+     - +111.1 ps
+     - +95.0 ps
+     - +592.5 ps
+     - +12.0 ps
+     - Passes, at the second attempt, with the hold buffers allowed. 2,326 hold buffers after clock tree synthesis, and the routed netlist names HB1xp67 to HB4xp67 2,248 times. Detailed routing took 36 minutes, peak 7.9 GB
+     - ``make pnr UNIT=gk_qmgr`` on commit 8583ef5, then on commit 0d3c65a going on from the same placement, then on commit ea7c0e8 going on from the clock tree results
    * - gk_ingress
      - 41,694
      - 24 fakeregfile_32x46
@@ -1509,9 +1509,8 @@ Layouts not finished for every unit
 On the present constraints, with 50 ps of hold uncertainty and the port budgets, gk_admit passes
 ``make pnr`` at the small build, and so does gk_rtimer with the hold buffers allowed (see Layout).
 gk_qmgr failed hold in its first attempt, where hold repair after clock tree synthesis reached the
-flow's buffer limit with −51.4 ps left at BC, and its second attempt, with the hold buffers allowed,
-had not finished when these results were written. Its register file inputs would need to be
-launched on the falling edge to remove the cause. gk_ingress passed on the earlier constraints, with
+flow's buffer limit with −51.4 ps left at BC, and passes at its second attempt, with the hold
+buffers allowed. Launching its register file inputs on the falling edge would remove the cause. gk_ingress passed on the earlier constraints, with
 10 ps of hold uncertainty, and has not been laid out on the present ones. gk_bufmgr failed
 in four floorplans, the last two in clock tree synthesis, where detailed placement could not place
 the hold buffers at its macro pins. gk_csr passed global routing with +272.9 ps in two runs.

@@ -100,12 +100,11 @@ Select a build with `BUILD=small`, `BUILD=mid` or `BUILD=default` (the default).
 
 ### CI run time
 
-The last `.ci/run` before this tree, on a clean clone of commit 1491617 with an empty HOME, passed
-in 1,755 s (29 minutes) on the shared 8-core machine beside one unit layout: lint and elab at the
+The last `.ci/run` before this tree, on a clean clone of commit 9558df8 with an empty HOME, passed
+in 1,502 s (25 minutes) on the shared 8-core machine beside one unit layout: lint and elab at the
 three builds, the 5 proofs, every unit testbench, 82 top-level runs passed and 10 listed known
-failures, 29 mutants killed, 1 waived and 3 rows gone, and coverage of 99.1% of lines and 99.5% of
-branches with 36 of 36 cover points. The commits after it change documents and the layout
-configuration (syn/) only, which CI does not read.
+failures, 29 mutants killed, 1 waived and 3 rows gone, and coverage of 99.2% of lines and 99.5% of
+branches with 36 of 36 cover points. The commits after it change documents only.
 A run writes about 6 GB under build/, and `.ci/run` stops at the start when less than 10 GB are
 free. The schedule and build times of earlier runs are in [Results](doc/results.rst), section CI
 run time.
@@ -145,7 +144,7 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Decisions against the smaller committed key, two committed slices across commits | all | all (5,434 decisions checked) | `make tb-cost_order` |
 | Clock of each unit at the WC corner, before placement, with port budgets that add up to the cycle at every unit boundary | 400 MHz | met at the small build by every unit but gk_sched, which was not run (+154.0 to +446.9 ps, `make synth UNIT=<unit> BUILD=small SYN_ABC_AREA=1`). At the default build, timed with the earlier budget of 750 ps on every port: met by seven units with the port buffers and no net over a slew or capacitance limit. gk_ingress (+596.0 ps), gk_admit (+681.1 ps) and gk_csr (+399.8 ps) are timed with the barred cells. gk_sched and gk_shaper are now separate units with no figure yet, and the combined unit missed by 573.4 ps from `commit_i` before the pulse was registered (known issue) | `make synth UNIT=<unit> BUILD=default` |
 | Unit layouts finished at the small build, with 50 ps of hold uncertainty and the unit port budgets | every unit | gk_admit (+41.4 ps of setup at WC, +12.5 ps of hold at BC), gk_qmgr (+111.1 ps, +12.0 ps) and gk_rtimer (+48.4 ps, +13.4 ps, on its RTL before the fix of review finding X1) of ten (known issue) | `make pnr UNIT=<unit>` |
-| Line coverage per unit at the small build | 90% | 99.1% overall, lowest unit gk_sched at 97.8% | `make coverage` |
+| Line coverage per unit at the small build | 90% | 99.2% overall, lowest unit gk_sched at 97.8% | `make coverage` |
 | Branch coverage per unit, same runs | 90% | 99.5% overall, lowest unit gk_sched at 98.5% | `make coverage` |
 | Cover points hit, same runs | all | 36 of 36 | `make coverage` |
 | Mutants killed or waived | 30, at most 2 waived | 29 killed, 1 waived (rows 8, 9 and 25 left the table with their lines, and rows 31 to 33 were drawn in their place) | `make mutants` |

@@ -63,10 +63,13 @@ tb-venv: $(TB_PY)
 tb-corpora: $(TB_PY)
 	$(TB_PY) dv/scripts/gen_corpora.py
 
-# Loopback bench: the agents against each other, no design
+# Loopback bench: the agents against each other, no design. The formal checkers bind only into
+# gk_tm and import the unit packages, so they are left out of this build.
+TB_LOOP_SOURCES := $(filter-out formal/%,$(TB_SOURCES))
+
 $(TB_OUT)/loop/Vtb_top: $(TB_DEPS)
 	@mkdir -p $(TB_OUT)/loop
-	$(VERILATOR) $(TB_VFLAGS) +define+GK_LOOPBACK -F rtl/common/common.f $(TB_SOURCES) \
+	$(VERILATOR) $(TB_VFLAGS) +define+GK_LOOPBACK -F rtl/common/common.f $(TB_LOOP_SOURCES) \
 	  dv/tb/gk_tb_loopback.sv -Mdir $(TB_OUT)/loop >$(TB_OUT)/loop/build.log 2>&1 \
 	  || { tail -40 $(TB_OUT)/loop/build.log; exit 1; }
 
@@ -79,6 +82,8 @@ $(TB_OUT)/%/Vtb_top: $(TB_DEPS)
 
 tb-build: $(TB_OUT)/$(BUILD)/Vtb_top
 
+# Check the bench on its own: corpus and generator drop reasons against the model's parser, traffic,
+# corpora and resets through the stand-in, and the egress meter with and without stalls
 tb-loop: $(TB_PY) $(TB_OUT)/loop/Vtb_top
 	$(TB_RUN) $(addprefix loop:,$(TB_LOOP_TESTS))
 

@@ -9,6 +9,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 SEED_FILE = ROOT / "dv" / "mutants" / "draw_seed.txt"
+PER_KIND = 15
 
 # Units and the test that runs against each unit's mutants
 UNITS = {
@@ -106,35 +107,56 @@ def read_table():
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
-def add_rows(seed):
-    """Draw one new row of the same kind for every row whose line is gone from the tree."""
+def add_rows(seed, dry_run):
+    """Draw the rows that bring each kind back to its share of the first draw.
+
+    Every row after the first draw replaced one gone row of its kind, so a kind needs as many new
+    rows as it has fewer than PER_KIND rows whose line is still in the tree. Gone rows stay in the
+    table and are never drawn for twice.
+    """
     sys.path.insert(0, str(Path(__file__).resolve().parent))
     import run  # pylint: disable=import-outside-toplevel
 
     table = read_table()
     commits = run.drawn_commits()
-    gone = [r for r in table if run.locate(ROOT, r, commits.get(r["id"])) is None]
-    if not gone:
-        print("draw: every row's line is still in the tree, nothing to add")
-        return 0
+    if not commits:
+        print("draw: git blame of the table failed, so gone rows cannot be told from moved ones")
+        return 1
+
+    # Find the rows whose line is gone
+    gone = {r["id"] for r in table if run.locate(ROOT, r, commits.get(r["id"])) is None}
+    for row in table:
+        if row["id"] in gone:
+            print(f"draw: row {row['id']} ({row['kind']}, {row['file']}) is gone")
+
+    # Draw each kind's shortfall from lines no row has used
     taken = {(r["unit"], r["old"]) for r in table}
     rows = [r for r in candidates() if (r[0], r[4].strip()) not in taken]
     keyed = {f"{r[1]}:{r[2]}": r for r in rows}
-    round_number = sum(1 for r in table if int(r["id"]) > 30) + 1
+    round_number = sum(1 for r in table if int(r["id"]) > 2 * PER_KIND) + 1
     added = []
     for kind in ("control", "data"):
-        need = sum(1 for r in gone if r["kind"] == kind)
+        live = sum(1 for r in table if r["kind"] == kind and r["id"] not in gone)
+        need = max(PER_KIND - live, 0)
+        print(f"draw: {live} {kind} rows in the tree, {need} to draw")
         if not need:
             continue
         keys = [k for k, r in keyed.items() if r[3] == kind]
-        print(f"draw: {need} {kind} rows gone, drawing from {len(keys)} lines")
         for key in shuf(keys, need, f"{seed}-add{round_number}-{kind}"):
             unit, path, number, kind_, line = keyed[key]
             new = mutate(line)
             added.append([len(table) + len(added) + 1, unit, path, number, kind_, line.strip(),
                           new.strip() if new else "", UNITS[unit]])
-    for row in gone:
-        print(f"draw: row {row['id']} ({row['file']}) is gone")
+
+    # Report, and write only outside a dry run
+    for row in added:
+        print(f"draw: row {row[0]} ({row[4]}) at {row[2]}:{row[3]}: {row[5]} -> {row[6]}")
+    if dry_run:
+        print(f"draw: dry run, {TABLE.relative_to(ROOT)} left unchanged")
+        return 0
+    if not added:
+        print("draw: nothing to add")
+        return 0
     with TABLE.open("a", newline="") as handle:
         csv.writer(handle, delimiter="\t", lineterminator="\n").writerows(added)
     print(f"draw: added {len(added)} rows to {TABLE.relative_to(ROOT)}")
@@ -143,9 +165,10 @@ def add_rows(seed):
 
 def main():
     if TABLE.exists():
-        if sys.argv[1:] == ["--add"]:
-            return add_rows(SEED_FILE.read_text().strip())
-        print(f"{TABLE.name} exists; the draw is done once and rows are only added (--add)")
+        if sys.argv[1:2] == ["--add"] and sys.argv[2:] in ([], ["--dry-run"]):
+            return add_rows(SEED_FILE.read_text().strip(), sys.argv[2:] == ["--dry-run"])
+        print(f"{TABLE.name} exists; the draw is done once and rows are only added "
+              "(--add, --add --dry-run)")
         return 1
     seed = SEED_FILE.read_text().strip()
     rows = candidates()
@@ -154,7 +177,7 @@ def main():
     for kind in ("control", "data"):
         keys = [k for k, r in keyed.items() if r[3] == kind]
         print(f"draw: {len(keys)} {kind} lines")
-        for key in shuf(keys, 15, f"{seed}-{kind}"):
+        for key in shuf(keys, PER_KIND, f"{seed}-{kind}"):
             unit, path, number, kind_, line = keyed[key]
             new = mutate(line)
             table.append([len(table) + 1, unit, path, number, kind_, line.strip(),

@@ -24,8 +24,10 @@ RUN_LIMIT = int(os.environ.get("MUTANT_RUN_LIMIT", "900"))
 LOG_LINES = 20000
 PROOF_LIMIT = int(os.environ.get("MUTANT_PROOF_LIMIT", "1500"))
 
-# Lines that name the failing check, most specific first
-FAILURE = re.compile(r"FAIL|ERROR|watchdog|Assertion", re.IGNORECASE)
+# Take the first failure line of the bench (ERROR, FAIL, watchdog) or of the simulator (%Error,
+# %Fatal, failed assertions among them). Match only at the start of a line, after the optional
+# time stamp, because the benches' statistics lines name error figures as well.
+FAILURE = re.compile(r"^(\[\d+\] )?(ERROR\b|FAIL\b|%Error|%Fatal|watchdog expired)")
 
 # Rows that leave the table rather than count
 REMOVED = ("build error", "line gone")

@@ -1108,10 +1108,10 @@ contexts, 1,024 cells), because the top-level bench at the default build did not
 with coverage in 25 minutes. The benches are built and run by one make, which starts the top-level
 bench first because it is the longest build, and then the longest top-level tests. Called alone it
 runs 4 jobs, and under ``.ci/run`` it shares the job slots of the CI's make. The data of a test that
-fails its own checks is left out. Ten top-level tests are not run at the small build, because
+fails its own checks is left out. Eleven top-level tests are not run at the small build, because
 uc2_guarantee and the five guarantee_full and guarantee_fit tests write slices beyond the eighth,
 uc4_reorder sends on contexts beyond the 64th, uc3_share and weight_raise are listed as failing
-their fluid GPS checks there, and weight_random16 needs 16 slices. uc5_commit_spacing and
+their fluid GPS checks there, weight_random16 needs 16 slices and gps_light63 needs 64. uc5_commit_spacing and
 uc5_reconfig run and are merged. dv/coverage.mk gives the reason for each.
 
 The rule fails when a unit is below 90% of lines or of branches, or when a cover point is never hit.

@@ -51,7 +51,7 @@ module gk_rtimer
 
   assign now_tick_o = tick_q;
 
-  // Bucket lists
+  // Wheel of bucket lists for the next 64 ticks
   logic [NUM_BUCKETS-1:0] bucket_valid_q;
   logic [NUM_BUCKETS-1:0][CTX_W-1:0] bucket_head_q;
   logic [NUM_BUCKETS-1:0][CTX_W-1:0] bucket_tail_q;
@@ -65,82 +65,115 @@ module gk_rtimer
 
   assign pop_next = due_pop_i && (due_head_q != due_tail_q);
 
-  // Queue of due buckets, in tick order, each holding contexts when its tick started
-  logic [NUM_BUCKETS-1:0][BUCKET_W-1:0] queue_bucket_q;
-  logic [BUCKET_W-1:0] queue_wr_q;
-  logic [BUCKET_W-1:0] queue_rd_q;
-  logic [BUCKET_W:0] queue_count_q;
+  // Size the queue for the ticks that pass while its oldest list waits. That list waits for at
+  // most NUM_CONTEXTS - 1 timer events of at most 8 cycles each, which is NUM_CONTEXTS / 32 ticks.
+  localparam int unsigned QUEUE_NEED = NUM_CONTEXTS / 32 + 2;
+  localparam int unsigned QUEUE_DEPTH = (QUEUE_NEED >= NUM_BUCKETS) ? NUM_BUCKETS :
+      (1 << $clog2(QUEUE_NEED));
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+
+  // Queue of due lists in tick order. A bucket leaves the wheel when it is queued, so an insert
+  // into its index afterwards starts a new list for 64 ticks later.
+  logic [QUEUE_DEPTH-1:0][BUCKET_W-1:0] queue_bucket_q;
+  logic [QUEUE_DEPTH-1:0][CTX_W-1:0] queue_head_q;
+  logic [QUEUE_DEPTH-1:0][CTX_W-1:0] queue_tail_q;
+  logic [QUEUE_W-1:0] queue_wr_q;
+  logic [QUEUE_W-1:0] queue_rd_q;
+  logic [QUEUE_W-1:0] queue_last;
+  logic [QUEUE_W:0] queue_count_q;
   logic [BUCKET_W-1:0] new_bucket;
   logic [BUCKET_W-1:0] now_bucket;
+  logic first_q;
+  logic edge_pushed_q;
+  logic [CTX_W-1:0] edge_tail_q;
+  logic late_insert;
+  logic wheel_insert;
+  logic edge_hit;
   logic edge_push;
   logic late_push;
-  logic now_waiting_q;
+  logic late_append;
   logic queue_push;
   logic [BUCKET_W-1:0] push_bucket;
-  logic [BUCKET_W-1:0] join_bucket;
-  logic join_hit;
+  logic [CTX_W-1:0] push_head;
+  logic [CTX_W-1:0] push_tail;
   logic join_now;
+  logic join_hit;
+  logic [BUCKET_W-1:0] join_bucket;
   logic [CTX_W-1:0] join_head;
   logic [CTX_W-1:0] join_tail;
 
   assign new_bucket = BUCKET_W'(tick_q + TICK_W'(1));
   assign now_bucket = BUCKET_W'(tick_q);
-  assign edge_push  = tick_end && (bucket_valid_q[new_bucket] ||
-                                   (insert_valid_i && (insert_bucket_i == new_bucket)));
 
-  // Queue the bucket of the running tick again when an insert reaches it after its edge. The
-  // insert of a context armed in the last cycle of a tick lands one cycle after the edge that
-  // checked its bucket, and without this push it would wait for the wheel to come round.
-  assign late_push = !tick_end && insert_valid_i && (insert_bucket_i == now_bucket) &&
-      !now_waiting_q;
-  assign queue_push = edge_push || late_push;
+  // gk_reorder reads the tick one cycle before its insert lands. An insert into the running
+  // tick's bucket in the first cycle of that tick is therefore due now and goes to the queue, and
+  // any later insert into that index is due 64 ticks ahead.
+  assign late_insert  = insert_valid_i && first_q && (insert_bucket_i == now_bucket);
+  assign wheel_insert = insert_valid_i && !late_insert;
+
+  // Take the new tick's bucket off the wheel, with an insert of that cycle
+  assign edge_hit  = wheel_insert && (insert_bucket_i == new_bucket);
+  assign edge_push = tick_end && (bucket_valid_q[new_bucket] || edge_hit);
+
+  // Append a late insert to the list queued at the edge, or queue it alone
+  assign late_append = late_insert && edge_pushed_q;
+  assign late_push   = late_insert && !edge_pushed_q;
+
+  assign queue_push  = edge_push || late_push;
   assign push_bucket = tick_end ? new_bucket : now_bucket;
+  assign push_head   = (tick_end && bucket_valid_q[new_bucket]) ? bucket_head_q[new_bucket] :
+                       insert_ctx_i;
+  assign push_tail   = (tick_end && !edge_hit) ? bucket_tail_q[new_bucket] : insert_ctx_i;
+  assign queue_last  = queue_wr_q - QUEUE_W'(1);
 
-  // A bucket joins by its registers alone, so no pop or insert of the link RAM holds it back.
-  // It becomes the due list once the list is empty, and an insert into it in that cycle goes
-  // along.
+  // Join the oldest list once the due list is empty, with a late insert into it
+  assign join_now    = (queue_count_q != '0) && !due_valid_q;
+  assign join_hit    = late_append && (queue_rd_q == queue_last);
   assign join_bucket = queue_bucket_q[queue_rd_q];
-  assign join_hit = insert_valid_i && (insert_bucket_i == join_bucket);
-  assign join_now = (queue_count_q != '0) && !due_valid_q;
-  assign join_head = bucket_valid_q[join_bucket] ? bucket_head_q[join_bucket] : insert_ctx_i;
-  assign join_tail = join_hit ? insert_ctx_i : bucket_tail_q[join_bucket];
+  assign join_head   = queue_head_q[queue_rd_q];
+  assign join_tail   = join_hit ? insert_ctx_i : queue_tail_q[queue_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      first_q <= 1'b0;
+      edge_pushed_q <= 1'b0;
+      edge_tail_q <= '0;
       queue_bucket_q <= '0;
+      queue_head_q <= '0;
+      queue_tail_q <= '0;
       queue_wr_q <= '0;
       queue_rd_q <= '0;
       queue_count_q <= '0;
     end else begin
+      first_q <= tick_end;
+      edge_pushed_q <= edge_push;
+      if (edge_push) begin
+        edge_tail_q <= push_tail;
+      end
       if (queue_push) begin
         queue_bucket_q[queue_wr_q] <= push_bucket;
-        queue_wr_q <= queue_wr_q + BUCKET_W'(1);
+        queue_head_q[queue_wr_q] <= push_head;
+        queue_tail_q[queue_wr_q] <= push_tail;
+        queue_wr_q <= queue_wr_q + QUEUE_W'(1);
+      end
+      if (late_append) begin
+        queue_tail_q[queue_last] <= insert_ctx_i;
       end
       if (join_now) begin
-        queue_rd_q <= queue_rd_q + BUCKET_W'(1);
+        queue_rd_q <= queue_rd_q + QUEUE_W'(1);
       end
-      queue_count_q <= queue_count_q + (BUCKET_W + 1)'(queue_push) - (BUCKET_W + 1)'(join_now);
-    end
-  end
-
-  // Track whether the bucket of the running tick waits in the queue
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_waiting_q <= 1'b0;
-    end else if (tick_end) begin
-      now_waiting_q <= edge_push;
-    end else if (late_push) begin
-      now_waiting_q <= 1'b1;
-    end else if (join_now && (join_bucket == now_bucket)) begin
-      now_waiting_q <= 1'b0;
+      queue_count_q <= queue_count_q + (QUEUE_W + 1)'(queue_push) - (QUEUE_W + 1)'(join_now);
     end
   end
 
   // Link RAM
   logic link_wr_en;
-  logic [CTX_W-1:0] link_rd_data;
+  logic [CTX_W-1:0] link_wr_addr;
 
-  assign link_wr_en = insert_valid_i && bucket_valid_q[insert_bucket_i];
+  assign link_wr_en   = late_append || (wheel_insert && bucket_valid_q[insert_bucket_i]);
+  assign link_wr_addr = late_append ? edge_tail_q : bucket_tail_q[insert_bucket_i];
+
+  logic [CTX_W-1:0] link_rd_data;
 
   gk_ram_1r1w #(
       .DEPTH(NUM_CONTEXTS),
@@ -151,7 +184,7 @@ module gk_rtimer
       .rd_addr_i(due_head_q),
       .rd_data_o(link_rd_data),
       .wr_en_i  (link_wr_en),
-      .wr_addr_i(bucket_tail_q[insert_bucket_i]),
+      .wr_addr_i(link_wr_addr),
       .wr_data_i(insert_ctx_i)
   );
 
@@ -166,7 +199,7 @@ module gk_rtimer
       due_wait_q <= 1'b0;
     end else begin
       // Insert at a bucket tail
-      if (insert_valid_i) begin
+      if (wheel_insert) begin
         bucket_tail_q[insert_bucket_i] <= insert_ctx_i;
         if (!bucket_valid_q[insert_bucket_i]) begin
           bucket_valid_q[insert_bucket_i] <= 1'b1;
@@ -174,9 +207,13 @@ module gk_rtimer
         end
       end
 
-      // Take the oldest due bucket off the wheel
+      // Take the bucket of the new tick off the wheel
+      if (tick_end) begin
+        bucket_valid_q[new_bucket] <= 1'b0;
+      end
+
+      // Take the oldest queued list as the due list
       if (join_now) begin
-        bucket_valid_q[join_bucket] <= 1'b0;
         due_valid_q <= 1'b1;
         due_head_q <= join_head;
         due_tail_q <= join_tail;
@@ -202,11 +239,12 @@ module gk_rtimer
   // ahead and lose a turn
   `GK_ASSERT_NEVER(rtimer_join_missed,
                    tick_end && (queue_count_q != '0) && (join_bucket == new_bucket))
-  `GK_ASSERT_NEVER(rtimer_edge_insert_old,
-                   tick_end && insert_valid_i && (insert_bucket_i == now_bucket) && !now_waiting_q)
-  `GK_ASSERT(rtimer_join_filled, join_now |-> bucket_valid_q[join_bucket] || join_hit)
-  `GK_ASSERT_NEVER(rtimer_link_collide,
-                   pop_next && link_wr_en && (bucket_tail_q[insert_bucket_i] == due_head_q))
+  `GK_ASSERT_NEVER(rtimer_queue_overflow,
+                   queue_push && (queue_count_q == (QUEUE_W + 1)'(QUEUE_DEPTH)) && !join_now)
+  `GK_ASSERT(rtimer_edge_taken, first_q |-> !bucket_valid_q[now_bucket])
+  `GK_ASSERT(rtimer_append_last, late_append |-> (queue_count_q != '0) &&
+                                 (queue_bucket_q[queue_last] == now_bucket))
+  `GK_ASSERT_NEVER(rtimer_link_collide, pop_next && link_wr_en && (link_wr_addr == due_head_q))
   `GK_ASSERT_KNOWN(rtimer_due_known, due_valid_o ? due_ctx_o : '0)
 
 endmodule

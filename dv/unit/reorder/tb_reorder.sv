@@ -1157,15 +1157,15 @@ module tb_reorder;
       int ctx = 3 + round;
       int wait_cycles;
 
-      // Wait for the first cycle of a new tick
+      // Wait for the first cycle of a new tick, sampled between clock edges
       start_tick = open_tick;
-      while (open_tick == start_tick) @(posedge clk);
+      while (open_tick == start_tick) @(negedge clk);
       insert_cycle = cycle;
-      open_insert_valid <= 1'b1;
-      open_insert_ctx <= CTX_W'(ctx);
-      open_insert_bucket <= gk_reorder_pkg::BUCKET_W'(open_tick);
-      @(posedge clk);
-      open_insert_valid <= 1'b0;
+      open_insert_valid = 1'b1;
+      open_insert_ctx = CTX_W'(ctx);
+      open_insert_bucket = gk_reorder_pkg::BUCKET_W'(open_tick);
+      @(negedge clk);
+      open_insert_valid = 1'b0;
 
       // Expect it due within the tick, then pop it
       wait_cycles = 0;
@@ -1187,6 +1187,171 @@ module tb_reorder;
       check(!open_due_valid, "open wheel holds a second due context");
     end
     end_case("insert into the running tick's bucket after its edge", eb);
+  endtask
+
+  // Arm contexts with two holes each, so a timeout arms the context again
+  task automatic arm_two_holes(int first, int count);
+    for (int c = first; c < first + count; c++) begin
+      send(c, 100 + c);
+      send(c, 102 + c);
+      send(c, 104 + c);
+    end
+  endtask
+
+  // Insert one context into the open wheel, in the cycle after the next falling edge
+  task automatic open_insert(int ctx, int bucket);
+    @(negedge clk);
+    open_insert_valid = 1'b1;
+    open_insert_ctx = CTX_W'(ctx);
+    open_insert_bucket = gk_reorder_pkg::BUCKET_W'(bucket);
+    @(negedge clk);
+    open_insert_valid = 1'b0;
+  endtask
+
+  // Pop the open wheel's due contexts for a number of cycles, or until enough were taken
+  task automatic open_pop(int count, int cycles, ref int taken[$]);
+    for (int i = 0; i < cycles && taken.size() < count; i++) begin
+      @(negedge clk);
+      open_due_pop = open_due_valid;
+      if (open_due_valid) taken.push_back(int'(open_due_ctx));
+    end
+    @(negedge clk);
+    open_due_pop = 1'b0;
+  endtask
+
+  // The same on the open wheel, with the timer events held back by the bench: a context placed in
+  // C's tick for 63 ticks ahead has X's bucket index while X still waits, and must not go ahead of
+  // C. It comes due in its own tick, 64 ticks after X's.
+  task automatic case_insert_into_queued_wheel();
+    int eb;
+    int batch = 20;
+    int first = 10;
+    int x_ctx = first + batch;
+    int c_ctx = x_ctx + 1;
+    int y_ctx = c_ctx + 1;
+    logic [gk_reorder_pkg::TICK_W-1:0] start_tick;
+    logic [gk_reorder_pkg::TICK_W-1:0] tick;
+    logic [gk_reorder_pkg::TICK_W-1:0] y_tick;
+    int taken[$];
+    begin_case("insert into a queued bucket on the open wheel", eb);
+
+    // Place the batch, X and C for the next three ticks, away from a tick edge
+    start_tick = open_tick;
+    while (open_tick == start_tick) @(negedge clk);
+    tick = open_tick;
+    idle(10);
+    for (int c = first; c < first + batch; c++) open_insert(c, int'(tick) + 1);
+    open_insert(x_ctx, int'(tick) + 2);
+    open_insert(c_ctx, int'(tick) + 3);
+
+    // In C's tick, with nothing popped yet, place Y for 63 ticks ahead
+    while (open_tick != gk_reorder_pkg::TICK_W'(tick + 3)) @(negedge clk);
+    idle(10);
+    open_insert(y_ctx, int'(tick) + 3 + 63);
+    $display("[%0d] %0d contexts for tick %0d, X and C for the next two, Y placed in tick %0d",
+             cycle, batch, gk_reorder_pkg::TICK_W'(tick + 1), open_tick);
+
+    // Every entry ahead of C was placed before C's tick started
+    open_pop(batch + 2, 4 * (batch + 4), taken);
+    check(taken.size() == batch + 2, $sformatf("%0d of %0d contexts came due", taken.size(),
+                                               batch + 2));
+    foreach (taken[i]) begin
+      int expected = (i < batch) ? first + i : (i == batch) ? x_ctx : c_ctx;
+      check(taken[i] == expected, $sformatf("due context %0d is %0d, expected %0d", i, taken[i],
+                                            expected));
+      if (taken[i] == c_ctx) begin
+        $display("[%0d] C came due after %0d entries, with %0d placed before its tick", cycle, i,
+                 batch + 1);
+      end
+    end
+
+    // Y comes due in its own tick
+    taken.delete();
+    y_tick = gk_reorder_pkg::TICK_W'(tick + 2 + 64);
+    while (!open_due_valid && open_tick != y_tick) @(negedge clk);
+    check(!open_due_valid, $sformatf("context %0d due in tick %0d, before its own", open_due_ctx,
+                                     open_tick));
+    while (!open_due_valid && open_tick != gk_reorder_pkg::TICK_W'(y_tick + 1)) @(negedge clk);
+    check(open_tick == y_tick, $sformatf("Y not due in tick %0d", y_tick));
+    open_pop(1, 8, taken);
+    check(taken.size() == 1 && taken[0] == y_ctx, "Y is not the context due in its tick");
+    if (taken.size() == 1) begin
+      $display("[%0d] context %0d due in tick %0d", cycle, taken[0], open_tick);
+    end
+    idle(4);
+    check(!open_due_valid, "open wheel holds a further due context");
+    end_case("insert into a queued bucket on the open wheel", eb);
+  endtask
+
+  // A long due list keeps the bucket of context X queued into the tick of context C. The timeouts
+  // in C's tick arm their contexts again for 63 ticks ahead, which is X's bucket index, so they
+  // must start a new list rather than join X's ahead of C.
+  task automatic case_insert_into_queued();
+    int eb;
+    int unsigned armed_tick;
+    int unsigned tick;
+    int batch = (NUM_CONTEXTS - 4 < 150) ? NUM_CONTEXTS - 4 : 150;
+    int x_ctx = batch;
+    int c_ctx = batch + 1;
+    int filler = NUM_CONTEXTS - 1;
+    int ahead;
+    int rearmed;
+    longint first_edge;
+    longint c_edge;
+    longint edges[$];
+    begin_case("insert into a queued bucket ahead of a waiting one", eb);
+
+    // Let the wheel come round once, so no flushed context of an earlier case is still on it
+    set_timer(1, 62);
+    for (int i = 0; i < 66; i++) next_tick(tick);
+    skip_cycles.delete();
+    send(filler, 1000);
+    set_timer(8, 62);
+    next_tick(armed_tick);
+    arm_two_holes(0, batch);
+    idle(40);
+    check(bench_ticks == armed_tick, $sformatf("%0d contexts armed over more than one tick",
+                                               batch));
+    set_timer(1, 62);
+    next_tick(tick);
+    arm_two_holes(x_ctx, 1);
+    next_tick(tick);
+    arm_two_holes(c_ctx, 1);
+    $display("[%0d] %0d contexts armed in tick %0d, X in tick %0d and C in tick %0d", cycle, batch,
+             armed_tick, armed_tick + 1, armed_tick + 2);
+    for (int c = 0; c < batch + 2; c++) model_timeout(c);
+
+    // Late packets keep the input FIFO busy from just before the first timeouts
+    first_edge = tick_start_cycle[armed_tick+1] + 62 * 256;
+    c_edge = first_edge + 2 * 256;
+    while (cycle < first_edge - 24) @(posedge clk);
+    for (int n = 0; n < 3 * (batch + 2) + 24; n++) begin
+      queue_with(filler, 800, 0, 1, NUM_CELLS, 62);
+    end
+    wait_skips(batch + 2, c_edge + SKIP_FIRST + SKIP_EACH * (batch + 2) + 256);
+    check(tick_start_cycle.exists(armed_tick + 65) && tick_start_cycle[armed_tick+65] == c_edge,
+          "C's tick did not start 64 ticks after X's arming tick");
+    for (int c = 0; c < batch; c++) edges.push_back(first_edge);
+    edges.push_back(first_edge + 256);
+    edges.push_back(c_edge);
+
+    // Report how much of the case the build reaches
+    ahead = 0;
+    rearmed = 0;
+    for (int i = 0; i < batch + 1 && i < skip_cycles.size(); i++) begin
+      if (skip_cycles[i] >= c_edge) ahead++;
+      if (i < batch && skip_cycles[i] >= c_edge) rearmed++;
+    end
+    $display("[%0d] %0d entries ahead of C when its tick started, %0d of the batch time out later",
+             cycle, ahead, rearmed);
+    if (skip_cycles.size() == batch + 2) begin
+      $display("[%0d] TIMEOUT_SKIP of C %0d cycles after its tick started, bound %0d", cycle,
+               skip_cycles[batch+1] - c_edge, SKIP_FIRST + SKIP_EACH * ahead);
+    end
+    check_skip_times(edges, "insert into a queued bucket");
+    drain();
+    set_timer(QUIET_FACTOR, QUIET_TICKS);
+    end_case("insert into a queued bucket ahead of a waiting one", eb);
   endtask
 
   initial begin
@@ -1252,6 +1417,8 @@ module tb_reorder;
     case_random(3000, 2);
     case_first_ticks();
     case_insert_after_edge();
+    case_insert_into_queued_wheel();
+    case_insert_into_queued();
 
     $display("%0d passed, %0d failed", passed_cases, failed_cases);
     $finish;

@@ -287,34 +287,49 @@ the Timing table. Its last case, "first tick periods from the run start", fails 
 checks that ticks 1 to 3 of the second wheel start exactly 256, 512 and 768 cycles after its
 ``run_i`` rose. The second wheel leaves the timing of every other case unchanged, so the sweep of
 the case "64 ahead at the timeout" still meets its context's timeout. A context is on
-the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1 and appends the context
-to bucket deadline mod 64 if it is not on the wheel. At every tick edge the bucket of the new
-tick is placed in a 64-entry queue of due buckets if it holds contexts, including one inserted in
-that cycle. An insert into the bucket of the running tick that is not waiting in the queue places
-that bucket in the queue again. This happens when a context armed in the last cycle of a tick
-reaches the wheel one cycle after the edge, and when a bucket that has already joined gets a
-lazy re-insert. The oldest queued bucket becomes the due list once that list is empty, by copying its
-head and tail registers, and an insert into it in the same cycle goes along. A join never writes
-the link RAM, so back-to-back timer events and inserts cannot hold it back. The link RAM sees at
-most one read (the next due context) and one write (an insert) per cycle, and a join costs no
-issue slot, so timer events still follow each other every second cycle across bucket ends. Due
-contexts are issued as timer events in list order. A queued bucket waits only for the entries
-ahead of it, at most NUM_CONTEXTS − 1 events of at most 8 cycles each, which is 32 ticks of 256
-cycles at the default build. The assertion ``rtimer_join_missed`` checks that no tick comes
-round to a bucket that is still queued, whose deadlines would then read as 64 ticks ahead.
-Cancellation is lazy. A timer event finds a context that is no longer armed and takes it off the
-wheel, or finds a later deadline and puts it back in that bucket. The link RAM is always written
-before it is read, so it needs no sweep, and ``rtimer_link_collide`` checks that a read and a
-write never meet on one address.
+the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1 and appends the
+context to bucket deadline mod 64 if it is not on the wheel.
+
+At every tick edge the list in the new tick's bucket, with a context inserted into that bucket in
+the same cycle, leaves the wheel for a queue of due lists. Each queue entry keeps the head and tail
+of its list, so an insert into that bucket index after the edge starts a new list, due 64 ticks
+later, and no context joins a list that is queued ahead of later ones (assertion
+``rtimer_edge_taken``). The first cycle of a tick is the exception. gk_reorder reads the tick one
+cycle before its insert lands, so an insert into the running tick's bucket in that cycle was armed
+in the tick before and is due now. It is appended to the list queued at the edge
+(``rtimer_append_last``), or queued alone if the bucket was empty. Such an insert comes from an
+arming or a re-arm after a timeout with TIMEOUT_TICKS 0, or from a timer event that puts a context
+back for the next tick, decided in the last cycle of a tick. Any later insert into the running
+tick's bucket is for 64 ticks ahead and stays on the wheel.
+
+The oldest queued list becomes the due list once that list is empty, by copying its head and tail
+registers, and a late insert into it in the same cycle goes along. A join never writes the link
+RAM, so back-to-back timer events and inserts cannot hold it back. The link RAM sees at most one
+read (the next due context) and one write (an insert) per cycle, and a join costs no issue slot, so
+timer events still follow each other every second cycle across list ends. Due contexts are issued
+as timer events in list order. A queued list waits only for the entries ahead of it, at most
+NUM_CONTEXTS − 1 events of at most 8 cycles each, which is NUM_CONTEXTS / 32 ticks of 256 cycles.
+The queue is therefore NUM_CONTEXTS / 32 + 2 entries deep, rounded up to a power of two and at most
+64. That gives 4 entries at the small build, 16 at the mid build and 64 at the default build.
+``rtimer_queue_overflow`` checks that the queue never overflows, and ``rtimer_join_missed`` that
+no tick comes round to a list that is still queued, whose deadlines would then read as 64 ticks
+ahead. Cancellation is lazy. A timer event finds a context that is no longer armed and takes it off
+the wheel, or finds a later deadline and puts it back in that bucket. The link RAM is always
+written before it is read, so it needs no sweep, and ``rtimer_link_collide`` checks that a read and
+a write never meet on one address.
 
 A timer event is issued at most 8 + 8n cycles after the first cycle of its tick, where n counts
-the entries ahead of it that were not issued by then. A bucket queued at the tick edge joins in
+the entries ahead of it that were not issued by then. A list queued at the tick edge joins in
 that first cycle if the due list is empty, its head is valid in the next cycle, an issue slot
 comes within two cycles of the join, and the guard lets at most three arrivals go first. Each
 entry ahead adds at most 8 cycles in the same way. TIMEOUT_SKIP follows the issue by 3 cycles,
 which gives the bound in the interface specification (Reordering, Timing). The reorder unit
 bench reaches that bound exactly while its input FIFO stays busy (case "timer events between
-arrivals").
+arrivals"). The case "insert into a queued bucket ahead of a waiting one" checks it while the
+timeouts in the tick of a waiting context arm their contexts again for 63 ticks ahead, which is
+the index of a list still queued ahead of it. The contexts of the small build drain before that
+tick, so the case "insert into a queued bucket on the open wheel" places the same pattern on the
+bench's second wheel, with its timer events held back by the bench.
 
 Model checking and proof
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -878,9 +878,16 @@ on gk_rtimer. They were not run through ``make``.
        after a timeout and every new arming gets deadline tick + 63, which is X's bucket, still
        queued. The TIMEOUT_SKIP of C came 1,127 cycles after its tick started.
      - Minor
-     - Open. A bucket is to leave the wheel when it is queued. The queue entry then keeps its
-       head and tail, so later inserts into that bucket index start a new list. The rule for
-       contexts placed 64 ticks ahead is then no longer needed. Otherwise the specification must
-       count these contexts in n.
-     - None yet. A unit-reorder case that inserts into a queued bucket ahead of a waiting one
-       while timer events wait for arrivals
+     - Fixed. A bucket leaves the wheel at its tick edge, and its queue entry keeps the head and
+       tail of its list, so a later insert into that index starts a new list for 64 ticks ahead.
+       Only an insert in the first cycle of a tick into that tick's bucket is due at once, and it
+       is appended to the list queued at that edge or queued alone. This replaces the re-queue of
+       the running tick's bucket from the X1 fix, and ``rtimer_edge_insert_old`` is gone, because
+       an arming with TIMEOUT_TICKS 63 can legally insert into that bucket in the edge cycle.
+       ``rtimer_edge_taken``, ``rtimer_append_last`` and ``rtimer_queue_overflow`` check the new
+       rules. The specification's bound and n are unchanged.
+     - ``make unit-reorder``, case "insert into a queued bucket ahead of a waiting one", the
+       reviewer's input at 150 contexts. It fails on the RTL before the fix at the mid build (795
+       cycles, bound 715) and passes after it (707 cycles). The small build has too few contexts
+       to reach the case, so the case "insert into a queued bucket on the open wheel" places the
+       pattern on the bench's second wheel, and fails before the fix at the small build

@@ -1219,9 +1219,9 @@ module tb_reorder;
     open_due_pop = 1'b0;
   endtask
 
-  // The same on the open wheel, with the timer events held back by the bench: a context placed in
-  // C's tick for 63 ticks ahead has X's bucket index while X still waits, and must not go ahead of
-  // C. It comes due in its own tick, 64 ticks after X's.
+  // Place the pattern of the next case on the open wheel, with its timer events held back by the
+  // bench. A context placed in C's tick for 63 ticks ahead has X's bucket index while X still
+  // waits, and must not go ahead of C. It comes due in its own tick, 64 ticks after X's.
   task automatic case_insert_into_queued_wheel();
     int eb;
     int batch = 20;
@@ -1251,7 +1251,7 @@ module tb_reorder;
     $display("[%0d] %0d contexts for tick %0d, X and C for the next two, Y placed in tick %0d",
              cycle, batch, gk_reorder_pkg::TICK_W'(tick + 1), open_tick);
 
-    // Every entry ahead of C was placed before C's tick started
+    // Check that every entry ahead of C was placed before C's tick started
     open_pop(batch + 2, 4 * (batch + 4), taken);
     check(taken.size() == batch + 2, $sformatf("%0d of %0d contexts came due", taken.size(),
                                                batch + 2));
@@ -1265,7 +1265,7 @@ module tb_reorder;
       end
     end
 
-    // Y comes due in its own tick
+    // Check that Y comes due in its own tick
     taken.delete();
     y_tick = gk_reorder_pkg::TICK_W'(tick + 2 + 64);
     while (!open_due_valid && open_tick != y_tick) @(negedge clk);
@@ -1321,7 +1321,7 @@ module tb_reorder;
              armed_tick, armed_tick + 1, armed_tick + 2);
     for (int c = 0; c < batch + 2; c++) model_timeout(c);
 
-    // Late packets keep the input FIFO busy from just before the first timeouts
+    // Keep the input FIFO busy with late packets from just before the first timeouts
     first_edge = tick_start_cycle[armed_tick+1] + 62 * 256;
     c_edge = first_edge + 2 * 256;
     while (cycle < first_edge - 24) @(posedge clk);

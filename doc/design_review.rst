@@ -883,7 +883,9 @@ on gk_rtimer. They were not run through ``make``.
        Only an insert in the first cycle of a tick into that tick's bucket is due at once, and it
        is appended to the list queued at that edge or queued alone. This replaces the re-queue of
        the running tick's bucket from the X1 fix, and ``rtimer_edge_insert_old`` is gone, because
-       an arming with TIMEOUT_TICKS 63 can legally insert into that bucket in the edge cycle.
+       an arming with TIMEOUT_TICKS 63 decided in the cycle before an edge legally inserts into
+       that bucket in the edge cycle. On the RTL before the fix the unit case "arming for 64
+       ticks ahead across a tick edge" stops on that assertion at the small build.
        ``rtimer_edge_taken``, ``rtimer_append_last`` and ``rtimer_queue_overflow`` check the new
        rules. The specification's bound and n are unchanged.
      - ``make unit-reorder``, case "insert into a queued bucket ahead of a waiting one", the

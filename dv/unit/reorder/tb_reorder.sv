@@ -1354,6 +1354,60 @@ module tb_reorder;
     end_case("insert into a queued bucket ahead of a waiting one", eb);
   endtask
 
+  // Count inserts into the running tick's bucket in the last cycle of that tick
+  int edge_bucket_inserts;
+
+  always @(negedge clk) begin
+    if (rst_n && timer_insert_valid && u_rtimer.tick_end &&
+        timer_insert_bucket == gk_reorder_pkg::BUCKET_W'(now_tick))
+      edge_bucket_inserts++;
+  end
+
+  // Arm one context with TIMEOUT_TICKS 63 near each of a run of tick edges, from 12 cycles before
+  // to 4 after. An arming decided in the cycle before an edge inserts into the running tick's
+  // bucket in the edge cycle, for 64 ticks ahead.
+  task automatic case_edge_arming_63();
+    int eb;
+    int first = 40;
+    int count = 17;
+    int unsigned tick;
+    longint edges[$];
+    longint late;
+    begin_case("arming for 64 ticks ahead across a tick edge", eb);
+    set_timer(1, 63);
+    for (int i = 0; i < 66; i++) next_tick(tick);
+    for (int c = first; c < first + count; c++) send(c, 500 + c);
+    edge_bucket_inserts = 0;
+    skip_cycles.delete();
+
+    // Send each holding packet at its offset from the next edge
+    for (int c = first; c < first + count; c++) begin
+      next_tick(tick);
+      edges.push_back(tick_start_cycle[tick] + 256);
+      while (cycle < edges[$] + (c - first) - 12) @(posedge clk);
+      send(c, 502 + c, 1, 1, 0, 1, 1);
+    end
+    idle(40);
+    $display("[%0d] %0d inserts into the running tick's bucket in the cycle of its edge", cycle,
+             edge_bucket_inserts);
+    check(edge_bucket_inserts != 0, "no arming inserted in the cycle of a tick edge");
+
+    // Expect each timeout 64 ticks after the tick of its arming
+    for (int c = first; c < first + count; c++) model_timeout(c);
+    wait_skips(count, edges[$] + 65 * 256);
+    check(skip_cycles.size() == count, $sformatf("%0d of %0d timeouts", skip_cycles.size(),
+                                                 count));
+    foreach (skip_cycles[i]) begin
+      late = skip_cycles[i] - (edges[i] + 63 * 256);
+      check(late >= 0 && late <= 256 + SKIP_FIRST, $sformatf(
+            "timeout %0d at cycle %0d, %0d cycles from 63 ticks after its arming edge", i,
+            skip_cycles[i], late));
+    end
+    drain();
+    set_timer(QUIET_FACTOR, QUIET_TICKS);
+    end_case("arming for 64 ticks ahead across a tick edge", eb);
+  endtask
+
   initial begin
     int handle_count;
     open_insert_valid = 1'b0;
@@ -1419,6 +1473,7 @@ module tb_reorder;
     case_insert_after_edge();
     case_insert_into_queued_wheel();
     case_insert_into_queued();
+    case_edge_arming_63();
 
     $display("%0d passed, %0d failed", passed_cases, failed_cases);
     $finish;

@@ -279,16 +279,16 @@ first rises, so the first period starts in the cycle that the interface specific
 (Reordering, Timing) and tick edges can be placed from the port. At the small and mid builds
 that cycle comes four cycles after INIT_DONE, because the ingress waits for room in the admission
 and descriptor queues. The reorder unit bench runs the wheel that serves gk_reorder from the
-unit's ``init_done_o``, and beside it a second gk_rtimer that takes no contexts, with TICK_FACTOR 1
-and a ``run_i`` that rises four cycles later, as the stream opens after INIT_DONE in gk_tm. In every
-cycle the bench compares ``now_tick_o`` of the first wheel with a model of the Hole timeout rules,
-through the TICK_FACTOR changes of its cases, and that of the second wheel with t0 + 256 × k from
-the Timing table. Its last case, "first tick periods from the run start", fails on any mismatch and
-checks that ticks 1 to 3 of the second wheel start exactly 256, 512 and 768 cycles after its
-``run_i`` rose. The second wheel leaves the timing of every other case unchanged, so the sweep of
-the case "64 ahead at the timeout" still meets its context's timeout. A context is on
-the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1 and appends the
-context to bucket deadline mod 64 if it is not on the wheel.
+unit's ``init_done_o``, and beside it a second gk_rtimer that takes contexts only from the bench,
+with TICK_FACTOR 1 and a ``run_i`` that rises four cycles later, as the stream opens after
+INIT_DONE in gk_tm. In every cycle the bench compares ``now_tick_o`` of the first wheel with a
+model of the Hole timeout rules, through the TICK_FACTOR changes of its cases, and that of the
+second wheel with t0 + 256 × k from the Timing table. The case "first tick periods from the run
+start" fails on any mismatch and checks that ticks 1 to 3 of the second wheel start exactly 256,
+512 and 768 cycles after its ``run_i`` rose. The second wheel leaves the timing of every other
+case unchanged, so the sweep of the case "64 ahead at the timeout" still meets its context's
+timeout. A context is on the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1
+and appends the context to bucket deadline mod 64 if it is not on the wheel.
 
 At every tick edge the list in the new tick's bucket, with a context inserted into that bucket in
 the same cycle, leaves the wheel for a queue of due lists. Each queue entry keeps the head and tail
@@ -300,7 +300,8 @@ in the tick before and is due now. It is appended to the list queued at the edge
 (``rtimer_append_last``), or queued alone if the bucket was empty. Such an insert comes from an
 arming or a re-arm after a timeout with TIMEOUT_TICKS 0, or from a timer event that puts a context
 back for the next tick, decided in the last cycle of a tick. Any later insert into the running
-tick's bucket is for 64 ticks ahead and stays on the wheel.
+tick's bucket is for 64 ticks ahead and stays on the wheel. The unit case "arming for 64 ticks
+ahead across a tick edge" arms with TIMEOUT_TICKS 63 close to tick edges and checks each timeout.
 
 The oldest queued list becomes the due list once that list is empty, by copying its head and tail
 registers, and a late insert into it in the same cycle goes along. A join never writes the link

@@ -80,8 +80,8 @@ module tb_reorder;
   );
 
   // Second wheel on a run mark four cycles after init_done_o, the phase of the stream open at the
-  // small and mid builds, with TICK_FACTOR 1 from reset. It takes no contexts, so the bench's own
-  // wheel and every case keep their timing.
+  // small and mid builds, with TICK_FACTOR 1 from reset. It takes contexts only from the bench,
+  // so the wheel of gk_reorder and every case keep their timing.
   localparam int unsigned OPEN_DELAY = 4;
   localparam int unsigned TICK_STARTS = 3;
 

@@ -861,12 +861,12 @@ on gk_rtimer. They were not run through ``make``.
        send at two offsets, against 12 to 267 at the others. The phase at the default and mid
        builds was not measured.
      - Serious
-     - Fixed. An insert into the bucket of the running tick that is not waiting in the queue
-       queues that bucket again, and ``rtimer_edge_insert_old`` checks that no such insert meets
-       a tick edge.
+     - Fixed. An insert in the first cycle of a tick into that tick's bucket is added to the list
+       queued at the edge, or queued alone (see X2, whose fix replaced the first one, which queued
+       the running tick's bucket again on any later insert).
      - ``make unit-reorder``, case "insert into the running tick's bucket after its edge", which
        inserts on the bench's second wheel in the first cycle of a tick and fails on the RTL
-       before the fix
+       before the first fix
    * - X2
      - The Timing table counts in n the contexts placed for C's tick before C, or for an
        earlier tick, that were still waiting when C's tick started. A context placed during

@@ -4,6 +4,7 @@ module gk_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
     // Size of the whole array that this instance is a part of, which decides flops or macros
     parameter int unsigned ARRAY_BITS = DEPTH * WIDTH,
+    parameter bit FALLING_EDGE_DATA = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -62,6 +63,13 @@ module gk_ram_1r1w #(
     logic [      ROW_W-1:0] wr_row;
     logic [      ROW_W-1:0] rd_row_q;
     logic [      PAD_W-1:0] wr_data_pad;
+    logic [       ROWS-1:0] row_rd_en;
+    logic [       ROWS-1:0] row_wr_en;
+    logic [TILE_ADDR_W-1:0] macro_rd_offset;
+    logic [TILE_ADDR_W-1:0] macro_wr_offset;
+    logic [      PAD_W-1:0] macro_wr_data;
+    logic [      ROW_W-1:0] macro_rd_row;
+    logic [      ROW_W-1:0] macro_wr_row;
     // The padding columns of the last tile are never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [      PAD_W-1:0] row_data    [ROWS];
@@ -102,25 +110,50 @@ module gk_ram_1r1w #(
 
     assign wr_data_pad = PAD_W'(wr_data_i);
 
+    if (FALLING_EDGE_DATA) begin : g_launch
+      // Launch the macro addresses and write data on the falling edge.
+      // From a rising-edge flop these pins miss their 50 ps hold wherever the macro clock arrives
+      // late, and clock tree synthesis runs out of hold buffers. From the falling edge they have
+      // about half a cycle of hold, and the macros still take the operation at the rising edge
+      // that ends its cycle. Only the tile row decode of the enables follows the launch, so
+      // rd_en_i and wr_en_i keep the whole cycle, because a user's write enable can be a long
+      // path.
+      always_ff @(negedge clk_i) begin
+        macro_rd_offset <= rd_offset;
+        macro_wr_offset <= wr_offset;
+        macro_wr_data   <= wr_data_pad;
+        macro_rd_row    <= rd_row;
+        macro_wr_row    <= wr_row;
+      end
+    end else begin : g_launch
+      assign macro_rd_offset = rd_offset;
+      assign macro_wr_offset = wr_offset;
+      assign macro_wr_data   = wr_data_pad;
+      assign macro_rd_row    = rd_row;
+      assign macro_wr_row    = wr_row;
+    end
+
+    // Decode the tile row enables
+    always_comb begin
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        row_rd_en[r] = rd_en_i && (macro_rd_row == ROW_W'(r));
+        row_wr_en[r] = wr_en_i && (macro_wr_row == ROW_W'(r));
+      end
+    end
+
     // Tile the array in depth and width
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      logic row_rd_en;
-      logic row_wr_en;
-
-      assign row_rd_en = rd_en_i && (rd_row == ROW_W'(r));
-      assign row_wr_en = wr_en_i && (wr_row == ROW_W'(r));
-
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         gk_ram_tile_1r1w #(
             .SHAPE(SHAPE)
         ) u_tile (
             .clk_i    (clk_i),
-            .rd_en_i  (row_rd_en),
-            .rd_addr_i(rd_offset),
+            .rd_en_i  (row_rd_en[r]),
+            .rd_addr_i(macro_rd_offset),
             .rd_data_o(row_data[r][c*TILE_WIDTH+:TILE_WIDTH]),
-            .wr_en_i  (row_wr_en),
-            .wr_addr_i(wr_offset),
-            .wr_data_i(wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH])
+            .wr_en_i  (row_wr_en[r]),
+            .wr_addr_i(macro_wr_offset),
+            .wr_data_i(macro_wr_data[c*TILE_WIDTH+:TILE_WIDTH])
         );
 
 `ifndef SYNTHESIS
@@ -145,7 +178,7 @@ module gk_ram_1r1w #(
     // Register the read row, as the tiles register their data
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
-        rd_row_q <= rd_row;
+        rd_row_q <= macro_rd_row;
       end
     end
 

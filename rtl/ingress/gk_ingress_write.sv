@@ -135,8 +135,9 @@ module gk_ingress_write
   end
 
   gk_ram_1r1w #(
-      .DEPTH(ROW_DEPTH),
-      .WIDTH(DATA_W)
+      .DEPTH            (ROW_DEPTH),
+      .WIDTH            (DATA_W),
+      .FALLING_EDGE_DATA(1'b1)
   ) u_low_ram (
       .clk_i    (clk_i),
       .rd_en_i  (row_read),
@@ -148,8 +149,9 @@ module gk_ingress_write
   );
 
   gk_ram_1r1w #(
-      .DEPTH(ROW_DEPTH),
-      .WIDTH(DATA_W)
+      .DEPTH            (ROW_DEPTH),
+      .WIDTH            (DATA_W),
+      .FALLING_EDGE_DATA(1'b1)
   ) u_high_ram (
       .clk_i    (clk_i),
       .rd_en_i  (row_read),

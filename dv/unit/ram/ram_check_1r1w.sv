@@ -1,9 +1,12 @@
 // Random check of one 1R1W wrapper against an array
+`timescale 1ns / 1ps
+
 module ram_check_1r1w #(
   parameter int unsigned DEPTH = 1024,
   parameter int unsigned WIDTH = 32,
   parameter int unsigned OPS = 4000,
   parameter int unsigned ARRAY_BITS = DEPTH * WIDTH,
+  parameter bit FALLING_EDGE_DATA = 1'b0,
   localparam int unsigned LOADS = 16,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -19,20 +22,62 @@ module ram_check_1r1w #(
   logic              wr_en;
   logic [ADDR_W-1:0] wr_addr;
   logic [ WIDTH-1:0] wr_data;
+  logic              ram_rd_en;
+  logic [ADDR_W-1:0] ram_rd_addr;
+  logic              ram_wr_en;
+  logic [ADDR_W-1:0] ram_wr_addr;
+  logic [ WIDTH-1:0] ram_wr_data;
 
   gk_ram_1r1w #(
       .DEPTH     (DEPTH),
       .WIDTH     (WIDTH),
-      .ARRAY_BITS(ARRAY_BITS)
+      .ARRAY_BITS         (ARRAY_BITS),
+      .FALLING_EDGE_DATA(FALLING_EDGE_DATA)
   ) u_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (rd_en),
-      .rd_addr_i(rd_addr),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(ram_rd_addr),
       .rd_data_o(rd_data),
-      .wr_en_i  (wr_en),
-      .wr_addr_i(wr_addr),
-      .wr_data_i(wr_data)
+      .wr_en_i  (ram_wr_en),
+      .wr_addr_i(ram_wr_addr),
+      .wr_data_i(ram_wr_data)
   );
+
+  // Apply the chosen operation.
+  // A wrapper with falling-edge data gets it early in the cycle and then scrambled addresses
+  // and data after the falling edge, which it must ignore. Any other path to the macros fails
+  // here.
+  if (FALLING_EDGE_DATA) begin : g_apply
+    always @(posedge clk_i) begin
+      #0.5;
+      ram_rd_en   = rd_en;
+      ram_rd_addr = rd_addr;
+      ram_wr_en   = wr_en;
+      ram_wr_addr = wr_addr;
+      ram_wr_data = wr_data;
+    end
+
+    // Scramble from a generator of its own, so that the draws of the other checks stay the same
+    logic [63:0] scramble = 64'h9e37_79b9_7f4a_7c15;
+
+    always @(negedge clk_i) begin
+      #0.25;
+      for (int unsigned k = 0; k < WIDTH; k += 64) begin
+        scramble = scramble ^ (scramble << 13);
+        scramble = scramble ^ (scramble >> 7);
+        scramble = scramble ^ (scramble << 17);
+        ram_wr_data = (ram_wr_data << 64) | WIDTH'(scramble);
+      end
+      ram_rd_addr = ADDR_W'(scramble[63:32] % DEPTH);
+      ram_wr_addr = ADDR_W'(scramble[31:0] % DEPTH);
+    end
+  end else begin : g_apply
+    assign ram_rd_en   = rd_en;
+    assign ram_rd_addr = rd_addr;
+    assign ram_wr_en   = wr_en;
+    assign ram_wr_addr = wr_addr;
+    assign ram_wr_data = wr_data;
+  end
 
   logic        [WIDTH-1:0] model  [DEPTH];
   bit                      written[DEPTH];
@@ -47,6 +92,16 @@ module ram_check_1r1w #(
     end
     return row;
   endfunction
+
+  // Wait for the point of the cycle where the next operation is chosen
+  task automatic step();
+    if (FALLING_EDGE_DATA) begin
+      @(posedge clk_i);
+      #0.25;
+    end else begin
+      @(negedge clk_i);
+    end
+  endtask
 
   // Compare the read data of the cycle before
   task automatic compare(input logic [WIDTH-1:0] expected, input int unsigned address,
@@ -81,7 +136,7 @@ module ram_check_1r1w #(
     expected = '0;
     address = 0;
     for (int unsigned op = 0; op < OPS; op++) begin
-      @(negedge clk_i);
+      step();
       if (check) begin
         compare(expected, address, "random");
         reads++;
@@ -102,7 +157,7 @@ module ram_check_1r1w #(
         written[wr_addr] = 1'b1;
       end
     end
-    @(negedge clk_i);
+    step();
     if (check) begin
       compare(expected, address, "random");
       reads++;
@@ -116,10 +171,10 @@ module ram_check_1r1w #(
       if (!written[address]) begin
         continue;
       end
-      @(negedge clk_i);
+      step();
       rd_en   = 1'b1;
       rd_addr = ADDR_W'(address);
-      @(negedge clk_i);
+      step();
       rd_en = 1'b0;
       compare(model[address], address, "read-modify-write");
       row = rd_data;
@@ -129,18 +184,18 @@ module ram_check_1r1w #(
       wr_addr = ADDR_W'(address);
       wr_data = row;
       model[address][7:0] = field;
-      @(negedge clk_i);
+      step();
       wr_en   = 1'b0;
       rd_en   = 1'b1;
       rd_addr = ADDR_W'(address);
-      @(negedge clk_i);
+      step();
       rd_en = 1'b0;
       compare(model[address], address, "read after read-modify-write");
       reads += 2;
     end
 
     // Preset rows in one time step through the simulation load, then read them back
-    @(negedge clk_i);
+    step();
     for (int unsigned k = 0; k < LOADS; k++) begin
       loaded[k] = $urandom_range(0, DEPTH - 1);
       row = random_row();
@@ -148,10 +203,10 @@ module ram_check_1r1w #(
       model[loaded[k]] = row;
     end
     for (int unsigned k = 0; k < LOADS; k++) begin
-      @(negedge clk_i);
+      step();
       rd_en   = 1'b1;
       rd_addr = ADDR_W'(loaded[k]);
-      @(negedge clk_i);
+      step();
       rd_en = 1'b0;
       compare(model[loaded[k]], loaded[k], "load");
       reads++;

@@ -3,7 +3,7 @@
 
 module tb_ram;
 
-  localparam int unsigned NUM_CHECKS = 14;
+  localparam int unsigned NUM_CHECKS = 16;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
 
   logic                         clk;
@@ -172,6 +172,29 @@ module tb_ram;
       .errors_o(errors[13])
   );
 
+  // Falling-edge addresses and data of a 1R1W wrapper, as the ingress row staging uses them
+  ram_check_1r1w #(
+      .DEPTH            (16),
+      .WIDTH            (512),
+      .FALLING_EDGE_DATA(1'b1)
+  ) u_regfile_shallow_falling (
+      .clk_i   (clk),
+      .start_i (start),
+      .done_o  (done[14]),
+      .errors_o(errors[14])
+  );
+
+  ram_check_1r1w #(
+      .DEPTH            (1000),
+      .WIDTH            (59),
+      .FALLING_EDGE_DATA(1'b1)
+  ) u_regfile_deep_falling (
+      .clk_i   (clk),
+      .start_i (start),
+      .done_o  (done[15]),
+      .errors_o(errors[15])
+  );
+
   // Name the checks
   initial begin
     names = '{
@@ -188,7 +211,9 @@ module tb_ram;
         "fakeram 2048x1024, two-cycle read",
         "flops 128x32, two-cycle read",
         "fakeram 2048x1024, deep tiles, falling-edge inputs",
-        "fakeram 5000x80, deep tiles, falling-edge inputs"
+        "fakeram 5000x80, deep tiles, falling-edge inputs",
+        "regfile 16x512, falling-edge data",
+        "regfile 1000x59, falling-edge data"
     };
   end
 

@@ -273,19 +273,21 @@ Hole timer
 
 gk_rtimer counts ticks of 256 × TICK_FACTOR cycles in a 7-bit tick number, and keeps a wheel of
 64 buckets, each a linked list of contexts through a NUM_CONTEXTS-entry link RAM. Its first
-256-cycle period starts in the first cycle that ``run_i`` is high. gk_tm drives ``run_i`` from
-the ``open_o`` output of gk_ingress, which is high from the cycle before ``s_axis_tready_o``
-first rises, so the first period starts in the cycle that the interface specification gives
-(Reordering, Timing) and tick edges can be placed from the port. At the small and mid builds
-that cycle comes four cycles after INIT_DONE, because the ingress waits for room in the admission
-and descriptor queues. The reorder unit bench runs the wheel that serves gk_reorder from the
-unit's ``init_done_o``, and beside it a second gk_rtimer that takes contexts only from the bench,
-with TICK_FACTOR 1 and a ``run_i`` that rises four cycles later, as the stream opens after
-INIT_DONE in gk_tm. In every cycle the bench compares ``now_tick_o`` of the first wheel with a
-model of the Hole timeout rules, through the TICK_FACTOR changes of its cases, and that of the
-second wheel with t0 + 256 × k from the Timing table. The case "first tick periods from the run
-start" fails on any mismatch and checks that ticks 1 to 3 of the second wheel start exactly 256,
-512 and 768 cycles after its ``run_i`` rose. The second wheel leaves the timing of every other
+256-cycle period starts in the cycle before ``run_i`` first rises. gk_tm drives ``run_i`` from
+the ``open_o`` output of gk_ingress, a flip-flop that rises with ``s_axis_tready_o``, so the
+first period starts in the cycle before ``s_axis_tready_o`` first rises, as the interface
+specification gives (Reordering, Timing), and tick edges can be placed from the port. The mark
+leaves gk_ingress from a flip-flop because the ready decision behind it takes most of the cycle.
+At the small and mid builds the first period starts four cycles after INIT_DONE, because the
+ingress waits for room in the admission and descriptor queues. The reorder unit bench runs the
+wheel that serves gk_reorder from the unit's ``init_done_o``, and beside it a second gk_rtimer
+that takes contexts only from the bench, with TICK_FACTOR 1 and a run mark four cycles later, as
+the stream opens after INIT_DONE in gk_tm. Each wheel gets its mark one cycle late, as in gk_tm,
+so its periods start with the mark. In every cycle the bench compares ``now_tick_o`` of the first
+wheel with a model of the Hole timeout rules, through the TICK_FACTOR changes of its cases, and
+that of the second wheel with t0 + 256 × k from the Timing table. The case "first tick periods
+from the run start" fails on any mismatch and checks that ticks 1 to 3 of the second wheel start
+exactly 256, 512 and 768 cycles after its run mark rose. The second wheel leaves the timing of every other
 case unchanged, so the sweep of the case "64 ahead at the timeout" still meets its context's
 timeout. A context is on the wheel at most once. Arming sets the deadline tick + TIMEOUT_TICKS + 1
 and appends the context to bucket deadline mod 64 if it is not on the wheel.
@@ -1404,8 +1406,7 @@ a port that is not listed is registered.
    * - chained
      - 1,700 ps
      - 750 ps
-     - ``open`` (gk_ingress ``open_o``, formed from ``adm_req_ready``) and ``credit_overflow``,
-       formed from the credit inputs of the chip
+     - ``credit_overflow``, formed from the credit inputs of the chip
    * - half
      - 850 ps
      - 350 ps from the falling edge

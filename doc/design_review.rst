@@ -279,11 +279,11 @@ known issues.
        ``s_axis_tready_o`` first rises, while the design notes start it with INIT_DONE, four cycles
        earlier at the small and mid builds.
      - Minor
-     - Fixed. The specification's cycle is kept. gk_ingress marks the cycle before
-       ``s_axis_tready_o`` first rises (``open_o``), and gk_rtimer counts from it at every build.
-     - ``make unit-ingress`` (``open_o`` rises exactly in the cycle before ``s_axis_tready_o``
-       first rises), ``make unit-reorder`` (case "first tick periods from the run start", in which
-       tick k of gk_rtimer starts 256 × k cycles after ``run_i`` first rises), and
+     - Fixed. The specification's cycle is kept. gk_ingress raises ``open_o`` with
+       ``s_axis_tready_o``, and gk_rtimer counts from the cycle before it at every build.
+     - ``make unit-ingress`` (``open_o`` rises exactly with ``s_axis_tready_o``),
+       ``make unit-reorder`` (case "first tick periods from the run start", in which tick k of
+       gk_rtimer starts 256 × k cycles after the cycle before ``run_i`` first rises), and
        ``make tb-reorder_burst_release BUILD=small`` and ``BUILD=mid`` (a gap fill swept around a
        tick edge that the reference model places from the cycle before ``s_axis_tready_o`` first
        rises). The top-level test fails when gk_tm starts the wheel with INIT_DONE, four cycles

@@ -45,7 +45,8 @@ set_load 2 [all_outputs]
 # an output that follows a handshake or a chip input is chained. The chip ports keep 750 ps for the
 # logic outside.
 # wr_slot is early because gk_egress forms packet buffer reads from it within half a cycle, and
-# adm_req_ready is late rather than a handshake because gk_ingress chains it into open_o.
+# adm_req_ready is late rather than a handshake because gk_ingress takes it through its room
+# checks into the tready decision.
 set cycle [expr {$clk_period - $clk_uncertainty}]
 array set arrival {early 400 registered 800 late 1100 handshake 1500 chained 1700 chip 750}
 
@@ -68,7 +69,7 @@ set port_class {
   gk_ingress {
     s_axis_tdata_i chip s_axis_tkeep_i chip s_axis_tlast_i chip s_axis_tuser_i chip
     s_axis_tvalid_i chip s_axis_tready_o chip adm_req_ready_i late wr_slot_i early
-    alloc_pop_o handshake splice_ready_i handshake open_o chained
+    alloc_pop_o handshake splice_ready_i handshake
     buf_wr_valid_o half buf_wr_row_o half buf_wr_data_o half
   }
   gk_bufmgr {
@@ -80,7 +81,7 @@ set port_class {
     splice_ready_i handshake
   }
   gk_rtimer {
-    run_i chained due_pop_i handshake
+    due_pop_i handshake
   }
   gk_qmgr {
     deq_rsp_o late

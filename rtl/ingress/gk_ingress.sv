@@ -634,8 +634,9 @@ module gk_ingress
     end
   end
 
-  // Open the stream at the first ready decision, the cycle before tready first rises, where the
-  // hole timer's first period starts.
+  // Open the stream at the first ready decision.
+  // open_o rises with tready, from a flip-flop, and the hole timer counts the cycle before it as
+  // the first of its first period, where the interface specification places it.
   logic open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -646,7 +647,7 @@ module gk_ingress
     end
   end
 
-  assign open_o = open_q || tready_d;
+  assign open_o = open_q;
 
   // Check the stream handshake
   `GK_ASSERT(TdataStable_A, s_axis_tvalid_i && !tready_q |=> s_axis_tvalid_i && $stable

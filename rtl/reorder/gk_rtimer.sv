@@ -33,13 +33,19 @@ module gk_rtimer
   assign factor_end = (factor_q + TICK_FACTOR_W'(1) >= global_cfg_i.tick_factor);
   assign tick_end   = run_i && (sub_q == '1) && factor_end;
 
+  // Count the cycle before run_i first rose as the first of the first period. run_i leaves
+  // gk_ingress from a flip-flop one cycle after the stream opens.
+  logic started_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      started_q <= 1'b0;
       sub_q <= '0;
       factor_q <= '0;
       tick_q <= '0;
     end else if (run_i) begin
-      sub_q <= sub_q + SUB_W'(1);
+      started_q <= 1'b1;
+      sub_q <= sub_q + (started_q ? SUB_W'(1) : SUB_W'(2));
       if (sub_q == '1) begin
         factor_q <= factor_end ? '0 : factor_q + TICK_FACTOR_W'(1);
       end

@@ -183,13 +183,13 @@ module tb_ingress;
   int unsigned admit_percent = 80;
   bit          hold_afull = 1'b0;
 
-  // Check the open mark, high from the cycle before tready first rises and never low again
-  OpenBeforeReady_A :
-  assert property (@(posedge clk) disable iff (!rst_n) s_tready |-> $past(stream_open));
+  // Check the open mark, high from the cycle tready first rises and never low again
+  OpenWithReady_A :
+  assert property (@(posedge clk) disable iff (!rst_n) s_tready |-> stream_open);
   OpenHeld_A :
   assert property (@(posedge clk) disable iff (!rst_n) $past(stream_open) |-> stream_open);
   OpenNotEarly_A :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(stream_open) |=> s_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(stream_open) |-> s_tready);
 
   // Write slots alternate from the first cycle after reset
   always @(posedge clk or negedge rst_n) begin

@@ -65,11 +65,27 @@ module tb_reorder;
       .timer_due_pop_o      (timer_due_pop)
   );
 
+  // Give each wheel its run mark one cycle late, as gk_tm does. The wheel counts the cycle
+  // before as the first of its first period, so its periods start with the mark itself.
+  logic stream_open;
+  logic run_late;
+  logic open_run_late;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_late <= 1'b0;
+      open_run_late <= 1'b0;
+    end else begin
+      run_late <= init_done;
+      open_run_late <= stream_open;
+    end
+  end
+
   gk_rtimer u_rtimer (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .global_cfg_i   (global_cfg),
-      .run_i          (init_done),
+      .run_i          (run_late),
       .now_tick_o     (now_tick),
       .insert_valid_i (timer_insert_valid),
       .insert_ctx_i   (timer_insert_ctx),
@@ -85,7 +101,6 @@ module tb_reorder;
   localparam int unsigned OPEN_DELAY = 4;
   localparam int unsigned TICK_STARTS = 3;
 
-  logic stream_open;
   int unsigned open_wait;
   gk_global_cfg_t open_cfg;
   logic [gk_reorder_pkg::TICK_W-1:0] open_tick;
@@ -105,7 +120,7 @@ module tb_reorder;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .global_cfg_i   (open_cfg),
-      .run_i          (stream_open),
+      .run_i          (open_run_late),
       .now_tick_o     (open_tick),
       .insert_valid_i (open_insert_valid),
       .insert_ctx_i   (open_insert_ctx),

@@ -159,7 +159,7 @@ These stand open. Each failing top-level test stays in the suite and is listed i
 `dv/tests/known_issues.txt` with the figure checks it misses. A listed test is reported as a known
 failure only when those named checks are its sole misses, and it fails `make test` on any other
 missed check, scoreboard error, watchdog stop or design assertion. Of the review
-findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, W2, W5, Z1 to Z9 and X2 stay open.
+findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, W2, W5 and Z1 to Z9 stay open.
 The full account of each row is in [doc/results.rst](doc/results.rst).
 
 | Item | What misses and its best figure | Make target |
@@ -176,7 +176,6 @@ The full account of each row is in [doc/results.rst](doc/results.rst).
 | Unit synthesis figures timed without the barred cells | Before commit f4ea369 the timing step did not apply the platform's list of barred cells, so its port buffers and net repair could use fractional cells that the layout bars. gk_sched, gk_admit, gk_ingress and gk_csr were timed with the list. The gk_bufmgr, gk_qmgr, gk_egress and gk_reorder figures were not rerun. See Results, section Unit synthesis figures timed without the barred cells. | `make synth UNIT=<unit> BUILD=default` |
 | Formal proofs are bounded | Only the release queue is proved for every depth. Cell conservation holds to 23 steps, release order to 18, classification to 8 and the cell count to 17, and `make -j2 formal` took 1,215 s, above the 15-minute aim. See Results, section Formal proofs are bounded. | `make formal`, `make formal-long` |
 | Counter wraps reached from a preloaded count | Drop counter high words and the CREDIT_OVERFLOWS wrap at 2^32 are reached only from a preloaded count. See Results, section Counter wraps reached from a preloaded count. | `make unit-csr` |
-| Hole timer review finding X2 | The review of the due bucket queue (doc/design_review.rst) found that a context placed during a tick into a bucket that is still queued ahead is issued before a waiting context without being counted in n, so the stated bound of 11 + 8n cycles can be exceeded (1,127 cycles against 715 in the reviewer's case, shown on a copy of the reorder unit testbench outside the tree). It is not fixed and no test in the tree covers it. Finding X1 of the same review is fixed. | `make unit-reorder` |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released. See Results, section Held-cell cap per context. | none |
 | `tb-uc5_commit_spacing` short in its 78-byte overload phases | In the overload phases added for review case Y1, 6 of 107,453 windows of the 23.5 bytes-per-cycle committed slice fall short, the least 1,530,688 bytes against 1,530,880 (default build, seed 1). The slice lies outside condition 2 of the committed guarantee. The COMMIT wait stays within its limit (at most 134 cycles against 137), and the three phases without overload pass. The test is listed in `dv/tests/known_issues.txt`, so its wait check no longer fails the suite on its own. | `make tb-uc5_commit_spacing` |
 | Credit returns that the 32-cell count does not cover | The count of decided work covers a returned maximum packet (144 units) while the MAC sends 150-byte packets. After a returned jumbo, 3-beat packets below 141 bytes can leave about 10 idle beats while credits allow (129-byte packets), as can a MAC that returns more than 144 units at once. One-beat packets are limited by the decision rate whatever the count. These come from the derivation in the interface specification (Decided work) and no test runs them. | none |

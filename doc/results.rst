@@ -1359,16 +1359,19 @@ against 27,641 bytes for the rules alone with 72 cells decided ahead and 12,654 
 ``tb-guarantee_full_2`` and ``tb-guarantee_full_8`` fail
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,007,552 bytes
-against 1,014,784 (228 of 1,253 windows short) and 245,373 against 246,784 (24 of 1,192) in a
-65,536-cycle window (seed 1, commit 7d46d8a). Their rates add up to 100 Gb/s of packet bytes, more
+Two 50 Gb/s and eight 12.5 Gb/s committed slices at the smallest depth get at least 1,008,872 bytes
+against 1,014,784 (254 of 1,256 windows short) and 244,198 against 246,784 (26 of 1,158) in a
+65,536-cycle window (seed 1, commit 6195193). Their rates add up to 100 Gb/s of packet bytes, more
 than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of
 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The
 specification now requires committed rates that fit the link in packet bytes (see Gakyid-TM
 interface specification, section Shaper), so these two runs lie outside it and stay in the suite as
-listed failures. At that limit ``tb-guarantee_fit_2`` and ``tb-guarantee_fit_8`` pass at seed 1,
-with least windows of 1,005,070 bytes against 1,001,468 and 244,133 against 243,456 (see Committed
-guarantee at the link's packet-byte rate).
+listed failures. At that limit, on commit 6195193, ``tb-guarantee_fit_2`` passes at seeds 1 to 6
+and fails at seeds 7 and 8 with one short window each (least 1,000,929 bytes against 1,001,468),
+and ``tb-guarantee_fit_8`` passes at seeds 1 to 4 and 6 and fails at seeds 5, 7 and 8 with two, two
+and one short windows (least 242,998 against 243,456). Both lie outside condition 2 of the
+committed guarantee and are listed at those seeds (see Committed guarantee at the link's
+packet-byte rate).
 
 Committed guarantee at the link's packet-byte rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1395,8 +1398,8 @@ model's rules alone meet the figure at every failing seed except seed 8 of guara
 bytes), so most of this miss is the design's.
 
 The new ``make tb-guarantee_fit_low`` (two slices at the packet-byte rate beside a slice at the
-lowest rate with a full 1,048,575-byte bucket) fails at seed 1 with 998,463 bytes against 1,001,340
-in 11 of 1,201 windows, and the unit cases commit_floor_8 and commit_lowest_deep fell 703 and 1,331
+lowest rate with a full 1,048,575-byte bucket) fails at seed 1 with 998,165 bytes against 1,001,340
+in 7 of 1,204 windows (commit 6195193), and the unit cases commit_floor_8 and commit_lowest_deep fell 703 and 1,331
 bytes short at the small build (``make unit-sched BUILD=small``) before the revised Selection rules
 and pass on them at the small and mid builds.
 
@@ -1602,7 +1605,8 @@ and 27,097 bytes (slice 4, weight 55). The rules of the reference model alone le
 and 26,602 bytes with 72 cells decided ahead but stay within 15,505, 17,152 and 16,715 bytes with
 one cell, so the lead is not yet separated from W2. At seeds 1, 2, 3 and 5 slices also fell 24,895
 to 32,581 bytes behind, which the model alone reproduces with 72 cells decided ahead. At the default
-build seed 1 fell 31,622 bytes behind (slice 13) and led by at most 16,403 bytes.
+build seed 1 fell 24,011 bytes behind (slice 13, 22 of 55,158 checks over) and led by at most 17,090
+bytes (commit 6195193).
 
 The weights of ``tb-weight_random16`` are committed once, before any traffic, so the hold never
 acts in it. On the RTL with the hold every figure above was measured again and is unchanged, at

@@ -31,12 +31,13 @@ TB_TESTS += cost_order mac_jumbo_short commit_release
 TB_TESTS += guarantee_edge_2 guarantee_edge_8 guarantee_edge_64 guarantee_edge_deep guarantee_y4
 TB_TESTS += slice_join timer_drain egress_head egress_head_flow
 TB_TESTS += gps_mix8 gps_switch4 gps_light63
+TB_TESTS += timer_rearm
 TB_LONG_TESTS := uc1_imix uc1_dup
 TB_REDUCED_TESTS := regs drops regress reorder_burst_release admit_alpha irq_credit reg_access peak_bound init_status cap_timing \
                     class_priority tick_start commit_release slice_join timer_drain egress_head \
                     egress_head_flow
-# Tests that need 16 slices run at the mid build as well
-TB_MID_TESTS := weight_random16
+# Tests that need 16 slices or more than 64 reorder contexts run at the mid build as well
+TB_MID_TESTS := weight_random16 timer_rearm
 # Weighted-share tests that also run on the eight slices of the small build
 TB_SMALL_TESTS := gps_mix8 gps_switch4
 TB_LOOP_TESTS := gen_check loop_traffic loop_corpora loop_reset loop_meter loop_meter_stall

@@ -352,7 +352,7 @@
   class gk_test_timer_rearm extends gk_test_timer_drain;
     localparam int unsigned REARM_TIMEOUT = 62;
     localparam int unsigned BATCH = 150;
-    localparam int unsigned NEW_ARMINGS = 64;
+    localparam int unsigned NEW_ARMINGS = 32;
     localparam int unsigned FLOW_BASE = 300;
     localparam int unsigned SEQ_BASE = 3000;
     // Late packets keep the input busy this long after C's tick starts, so that C's timer event

@@ -31,12 +31,12 @@ TB_TESTS += cost_order mac_jumbo_short commit_release
 TB_TESTS += guarantee_edge_2 guarantee_edge_8 guarantee_edge_64 guarantee_edge_deep guarantee_y4
 TB_TESTS += slice_join timer_drain egress_head egress_head_flow
 TB_TESTS += gps_mix8 gps_switch4 gps_light63
-TB_TESTS += timer_rearm
 TB_LONG_TESTS := uc1_imix uc1_dup
 TB_REDUCED_TESTS := regs drops regress reorder_burst_release admit_alpha irq_credit reg_access peak_bound init_status cap_timing \
                     class_priority tick_start commit_release slice_join timer_drain egress_head \
                     egress_head_flow
-# Tests that need 16 slices or more than 64 reorder contexts run at the mid build as well
+# Tests that need 16 slices run at the mid build as well. timer_rearm runs only there, on the
+# input of review finding X2, which needs more than the 64 contexts of the small build.
 TB_MID_TESTS := weight_random16 timer_rearm
 # Weighted-share tests that also run on the eight slices of the small build
 TB_SMALL_TESTS := gps_mix8 gps_switch4

@@ -371,6 +371,7 @@
     int unsigned timeout_ctx[$];
     string timeout_label[$];
     longint timeout_due[$];
+    int unsigned timeout_release[$];
 
     // Cycles in which irq_o rose and fell again
     longint skip_rise[$];
@@ -446,6 +447,7 @@
       timeout_ctx.push_back(armer.ctx);
       timeout_label.push_back(label);
       timeout_due.push_back(due);
+      timeout_release.push_back(armer.id);
     endfunction
 
     // Push late packets while the source runs low, until the given cycle
@@ -472,6 +474,9 @@
       longint ahead[$];
       longint worst_excess;
       int worst;
+      longint started[int unsigned];
+      longint shortest_path;
+      int unsigned out_of_order;
       total = timeout_ctx.size();
       foreach (skip_rise[i]) event_cycle.push_back(skip_rise[i] - 2);
 
@@ -504,9 +509,13 @@
         ahead.push_back(n);
       end
 
+      foreach (probe.sent[i]) started[probe.sent[i].id] = probe.sent[i].first_cycle;
+
       // Events are issued in that order, so the k-th timeout owns the k-th event. When events
       // merged into one interrupt, only a range is known.
       misses = 0;
+      out_of_order = 0;
+      shortest_path = -1;
       undecided = 0;
       worst = -1;
       worst_excess = 0;
@@ -531,6 +540,13 @@
           figure($sformatf("%s: tick from cycle %0d, n = %0d, bound %0d cycles, TIMEOUT_SKIP event %s cycles after the tick started",
                            timeout_label[k], timeout_due[k], ahead[k], bound - timeout_due[k],
                            place));
+        // The packet that the timeout releases cannot leave before the event of that timeout
+        if (low >= 0 && started.exists(timeout_release[k])) begin
+          longint path;
+          path = started[timeout_release[k]] - low;
+          if (shortest_path < 0 || path < shortest_path) shortest_path = path;
+          if (path <= 0) out_of_order++;
+        end
         if (low >= 0 && (worst < 0 || low - bound > worst_excess)) begin
           worst = k;
           worst_excess = low - bound;
@@ -554,6 +570,11 @@
       else if (worst >= 0)
         figure($sformatf("latest against its bound: %s, %0d cycles inside the bound",
                          timeout_label[worst], -worst_excess));
+      figure($sformatf("shortest time from a TIMEOUT_SKIP event to the first beat of the packet it released: %0d cycles",
+                       shortest_path));
+      if (out_of_order != 0)
+        gk_log::error($sformatf("%0d released packets left before the TIMEOUT_SKIP event matched to their timeout, so events were not issued in the specified order",
+                                out_of_order));
       gk_log::check("timer_bound", misses == 0 && undecided == 0,
                     $sformatf("%0d of %0d timeouts outside 11 + 8n cycles from the start of their tick, %0d more not placed",
                               misses, total, undecided));

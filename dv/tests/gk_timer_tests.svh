@@ -565,10 +565,10 @@
         end
       end
       if (worst >= 0 && worst_excess > 0)
-        figure($sformatf("latest against its bound: %s, %0d cycles past the bound",
+        figure($sformatf("latest against its bound: %s, TIMEOUT_SKIP event at the bound + %0d",
                          timeout_label[worst], worst_excess));
       else if (worst >= 0)
-        figure($sformatf("latest against its bound: %s, %0d cycles inside the bound",
+        figure($sformatf("latest against its bound: %s, TIMEOUT_SKIP event at the bound - %0d",
                          timeout_label[worst], -worst_excess));
       figure($sformatf("shortest time from a TIMEOUT_SKIP event to the first beat of the packet it released: %0d cycles",
                        shortest_path));

@@ -893,3 +893,77 @@ on gk_rtimer. They were not run through ``make``.
        cycles, bound 715) and passes after it (707 cycles). The small build has too few contexts
        to reach the case, so the case "insert into a queued bucket on the open wheel" places the
        pattern on the bench's second wheel, and fails before the fix at the small build
+
+Review of the hole timer's queue of due lists
+---------------------------------------------
+
+The fix of finding X2 in gk_rtimer was read against the interface specification (Hole timeout,
+Timing) and the design notes, and the new wheel was worked cycle by cycle. A bucket leaves the
+wheel at its tick edge, its queue entry keeps the head and tail of its list, and only an insert in
+the first cycle of a tick into that tick's bucket is due at once. That rule relies on gk_reorder
+reading the tick exactly one cycle before its insert lands. This holds in gk_reorder and in gk_tm,
+where the two units are connected directly, but no assertion ties the units to that latency.
+
+No fault was found in the fix. The cases worked were:
+
+- an insert into the new tick's bucket in the edge cycle, with that bucket empty and holding
+  contexts
+- an insert into the running tick's bucket in the first cycle of the tick, appended to the list
+  queued at the edge (also in the cycle in which that list joins as the due list), or queued
+  alone when the bucket was empty at the edge
+- an insert into the running tick's bucket later in the tick or in its edge cycle, which is for
+  64 ticks ahead and stays on the wheel
+- re-arms after a timeout and timer events that put a context back for the next tick, decided in
+  the last cycle of a tick
+- re-arms for 63 ticks ahead into the index of a list still queued ahead of a waiting context,
+  which is the case of X2
+- a tick cut to one period by a TICK_FACTOR commit
+- a reset of the wheel while its due list drains
+- the queue at its depth. The oldest list waits for at most NUM_CONTEXTS − 1 events of 8 cycles,
+  so about 3, 9 and 33 lists can be queued at the small, mid and default builds, against 4, 16
+  and 64 entries
+
+The rule for a context placed 64 ticks ahead in Hole timeout no longer describes anything the
+wheel does. It only makes n larger, so the bound stays true.
+
+``make unit-reorder`` passed at the small, mid and default builds on the fix (24 cases each), and
+the case "insert into a queued bucket ahead of a waiting one" gave 707 cycles against 715 at the
+mid and default builds. The other runs used a copy of the reorder unit bench kept outside the
+tree, at the small and mid builds unless named:
+
+- the X2 input with 150 contexts at the mid build, where C's TIMEOUT_SKIP came 963 cycles after
+  its tick on the RTL before the fix and 707 after it, against 715
+- a third wheel driven directly and checked against an order model. No context may come due
+  before its deadline tick or out of tick and placement order, each must be due within 6 cycles
+  once its tick has started, and none may be lost. The inputs were random inserts for 0 to 64
+  ticks ahead, pops in 2 to 60 percent of the cycles, inserts bunched in the cycles around tick
+  edges, TICK_FACTOR changed every few hundred cycles, and a reset in mid-drain. The cases with
+  slow drains fail on the RTL before the fix, with contexts due 35 to 57 ticks early, which is X2
+  seen at the wheel. All pass on the fix.
+- 1,000 contexts due in one tick behind a busy input FIFO at the default build, with one more
+  context due in each of the next 23 ticks. Every TIMEOUT_SKIP met 11 + 8n, and at most 23 lists
+  were queued.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X3
+     - On the RTL with the fix of X1, an insert into the running tick's bucket after its edge
+       queued that bucket again. An arming with TIMEOUT_TICKS 63 has the deadline tick + 64,
+       whose bucket is that of the running tick. Its timer event found the context not due and
+       put it back into the same bucket, which queued it again, so the context came due once
+       per timer event until the tick ended. At the small and mid builds, with TICK_FACTOR 1, one
+       such arming gave 36 timer events in its arming tick. With TICK_FACTOR 16, 400 in-order descriptors beside one such
+       context took 936 cycles instead of 781, with 78 timer events among them. The timeout
+       itself fired on time, 16,357 cycles after the arming.
+     - Minor
+     - Fixed by the fix of X2. An insert into the running tick's bucket after the first cycle of
+       the tick stays on the wheel for 64 ticks. The effect at the top level was not run.
+     - None in the tree. The review's copy of the unit bench counts timer events in the arming
+       tick. It fails on the RTL before the fix and passes after it, with no timer event

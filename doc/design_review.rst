@@ -944,6 +944,10 @@ tree, at the small and mid builds unless named:
   context due in each of the next 23 ticks. Every TIMEOUT_SKIP met 11 + 8n, and at most 23 lists
   were queued.
 
+The unit bench and these runs pass again, at the same builds, on the tree that also registers the
+stream open mark, where the wheel counts the cycle before its run mark as the first of its first
+period.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 8 27 20

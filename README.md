@@ -45,8 +45,8 @@ Features:
 The ports, registers and every rule a user or a verifier needs are in
 [doc/interface.rst](doc/interface.rst). Internal unit notes are in [doc/design.rst](doc/design.rst),
 and the review of the architecture with its covering tests is in
-[doc/design_review.rst](doc/design_review.rst). Every measured figure with the run that gave it,
-and each known issue in full, is in [doc/results.rst](doc/results.rst). Software uses the register
+[doc/design_review.rst](doc/design_review.rst). Every measured figure with the run that gave it is in
+[doc/results.rst](doc/results.rst), which also gives the longer known issues in full. Software uses the register
 header [include/gk_tm_regs.h](include/gk_tm_regs.h).
 
 This tree states no release version. Release 1.0 needs every requirement figure met, a finished
@@ -160,7 +160,7 @@ These stand open. Each failing top-level test stays in the suite and is listed i
 failure only when those named checks are its sole misses, and it fails `make test` on any other
 missed check, scoreboard error, watchdog stop or design assertion. Of the review
 findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, W2, W5 and Z1 to Z9 stay open.
-The full account of each row is in [doc/results.rst](doc/results.rst).
+Rows that name a section of Results are given in full there.
 
 | Item | What misses and its best figure | Make target |
 |---|---|---|

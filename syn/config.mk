@@ -75,7 +75,8 @@ export SETUP_SLACK_MARGIN = 0
 # Keep cells out of the design
 # The platform's list, which bars every fractional-size (xp) cell for its difficult pin access, is
 # kept as it is, so ASAP7's hold buffers HB1xp67 to HB4xp67 are not used and hold repair inserts
-# BUFx2. The layouts of gk_qmgr and gk_rtimer take the hold buffers off the list (see syn.mk).
+# BUFx2. The layouts of gk_qmgr, gk_rtimer and gk_ingress take the hold buffers off the list (see
+# syn.mk).
 
 # Per-corner figures for pnr_summary.py
 export POST_FINAL_REPORT_TCL = $(GK_SYN_DIR)/pnr_report.tcl

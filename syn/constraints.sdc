@@ -6,8 +6,10 @@ set hold_uncertainty 50
 # Define the core clock
 # Hold keeps the full 50 ps. Propagated arrivals after clock tree synthesis count the skew that the
 # tree builds, but not variation between two branches inside one die, which the WC and BC corners
-# do not model. Branches that split at the root insert up to about 400 ps at BC (the macro clocks
-# of gk_qmgr), and 50 ps covers one such branch 6% fast against another 6% slow.
+# do not model and for which neither the PDK nor the flow's platform gives a derate. The 50 ps is
+# this project's own assumption. Branches that split at the root insert up to about 400 ps at BC
+# (the macro clocks of gk_qmgr), and if one such branch runs 6% fast and another 6% slow they part
+# by 2 x 6% x 400 = 48 ps, which is rounded up to 50 ps. The 6% is assumed, not taken from the PDK.
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup $clk_uncertainty [get_clocks core_clock]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clock]

@@ -109,9 +109,9 @@ PNR_STEP ?= finish
 # Let hold repair use the hold buffers in gk_qmgr, gk_rtimer and gk_ingress
 # With 50 ps of hold uncertainty gk_qmgr and gk_rtimer need more BUFx2 than the flow's repair
 # limit: gk_qmgr at the write pins of its register files, which take them straight from rising-edge
-# flip-flops, and gk_rtimer on the short paths between the flip-flops of its due bucket queue.
-# gk_ingress ended its last layout at 10 ps of uncertainty with 21.9 ps of BC hold slack, so it
-# needs about 18 ps more repair at 50 ps, and is given the same cells. Only HB1xp67 to
+# flip-flops, and gk_rtimer on the short paths between the flip-flops of its queue of due lists.
+# gk_ingress ended its last finished layout at 10 ps of uncertainty with 21.9 ps of BC hold slack,
+# so it needs about 18 ps more repair at 50 ps, and is given the same cells. Only HB1xp67 to
 # HB4xp67, about 2.5 times the delay of a BUFx2 each, come off the platform's list of barred
 # fractional-size cells, and only in these layouts. The list is passed on the command line because
 # the platform's config.mk sets it after the design's.

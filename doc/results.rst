@@ -85,15 +85,15 @@ Top-level tests
      - ``make tb-guarantee_fit_8``
    * - Worst lag from fluid GPS, weights 1 to 4,095
      - 18,432 bytes
-     - 17,578 bytes, the worst of seeds 1 to 8 (seed 7), and 21,469 bytes at the small build at seed 1 (known issue)
+     - 13,352 bytes, and 19,372 bytes at the small build (known issue)
      - ``make tb-uc3_share``
    * - Worst lag from fluid GPS, weight 63 with 78-byte packets against weight 1 with 9,216-byte packets
      - 18,432 bytes
-     - 17,866 bytes, the worst of seeds 1 to 8 (seed 7), and 20,280 bytes at the small build at seed 1 (known issue)
+     - 9,024 bytes, and 14,352 bytes at the small build
      - ``make tb-uc3_share``
    * - Worst excess lag from fluid GPS, a 10 Gb/s committed slice moving between tiers
      - 18,432 bytes
-     - 9,506 bytes, the worst of seeds 1 to 8 (seed 2), and 19,625 bytes at the small build at seed 1 (known issue)
+     - 7,619 bytes, and 18,032 bytes at the small build
      - ``make tb-uc3_share``
    * - First beats left out of the GPS check, by the kinds of the Fluid reference rules
      - each by a rule
@@ -109,7 +109,7 @@ Top-level tests
      - ``make tb-corner_weight_drop``
    * - Worst lag from fluid GPS when a weight-4,095 slice joins a lone weight-1 slice of 9,216-byte packets, then a second one
      - 18,432 bytes
-     - 21,867 bytes at seed 1 (known issue), 15,711 bytes at the small build
+     - 12,654 bytes, and 15,141 bytes at the small build (at most 18,404 bytes over seeds 1 to 3 at both builds)
      - ``make tb-weight_join``
    * - Worst lag from fluid GPS, weights 4,000 and 3,972 with 1,518-byte packets, one slice emptying and rejoining 16 times
      - 18,432 bytes
@@ -242,9 +242,15 @@ They were measured in the following runs.
    * - Rows
      - Run
    * - The scheduler tests ``tb-uc2_guarantee``, ``tb-guarantee_fit_2``, ``tb-guarantee_fit_8``,
-       ``tb-guarantee_full_2``, ``tb-guarantee_full_8``, ``tb-uc3_share``, ``tb-weight_join``,
-       ``tb-uc5_reconfig`` and ``tb-uc5_commit_spacing``
+       ``tb-guarantee_full_2``, ``tb-guarantee_full_8``, ``tb-uc5_reconfig`` and
+       ``tb-uc5_commit_spacing``
      - The CI run of ``.ci/run`` on commit ffa0eaa, the revised Selection rules
+   * - ``tb-uc3_share`` at the default build
+     - ``make tb-uc3_share BUILD=default TB_JOBS=1 VJOBS=1`` at seed 1, on the RTL of commit
+       e277b5d
+   * - ``tb-uc3_share`` at the small build and ``tb-weight_join``
+     - ``make tb-uc3_share BUILD=small`` at seed 1 and ``make tb-weight_join BUILD=<build>`` at
+       seeds 1 to 3, on the RTL of commit c4879b5, which counts decided work cell by cell
    * - ``tb-corner_weight_drop``, ``tb-weight_rejoin``, ``tb-peak_bound`` and ``tb-reg_access``,
        and the seeds and builds other than seed 1 at the default build
      - ``make tb-<test>`` and ``TB_SEED`` on the same rules, before a raised winner was let take
@@ -272,8 +278,10 @@ They were measured in the following runs.
    * - Every other row
      - The CI run of commit c5e3a26
 
-Every run in this table predates the hold of S at a weight switch (review finding W4), which
-changes the decisions after a commit that changes a weight, as in ``tb-uc5_reconfig``.
+Only the runs on commits 0c93a4e, 31211ff and c4879b5 and the default-build run of
+``tb-uc3_share`` were made on RTL with the hold of S at a weight switch (review finding W4), which
+changes the decisions after a commit that changes a weight, as in ``tb-uc5_reconfig``. Every other
+run in this table predates it.
 
 The CI run of commit 09791b4, on the RTL with the hold, passed every top-level test in this table
 that CI runs, apart from the listed known failures. Its figures were not compared with the table
@@ -349,12 +357,16 @@ The figures below were measured on the RTL that counts decided work cell by cell
      - 0.500 at the small and mid builds
      - ``make unit-sched``
 
-``tb-backpressure`` and ``tb-credit_single`` pass at the default build, but neither test counts idle
-beats, so they show no idle-beat figure. The default build of ``make unit-sched`` and ``tb-uc3_share`` at the default build were started on this
-RTL and did not finish before the runs had to stop, so they have no figure here. ``make elab`` passed
-at the small and mid builds. At the default build Yosys was stopped by the machine's out-of-memory
-killer at 3.3 GB while a layout held most of the memory, so that build has no elaboration result. The run with a MAC that returns each packet's units when
-the packet leaves the wire (review case Y3) has not been run on this RTL.
+Every figure of this table was measured on the RTL of commit c4879b5, which introduced the count,
+and has not been rerun on the present RTL. ``tb-backpressure`` and ``tb-credit_single`` pass at the
+default build, but neither test counts idle beats, so they show no idle-beat figure. The default
+build of ``make unit-sched`` was started on that RTL and did not finish before the runs had to stop,
+so it has no figure here. ``make elab`` passed at the small and mid builds. At the default build
+Yosys was stopped by the machine's out-of-memory killer at 3.3 GB while a layout held most of the
+memory, so that build has no elaboration result. ``tb-uc3_share`` at the default build, which did
+not finish on that RTL, passes on the RTL of commit e277b5d (see the table of runs above). The run
+with a MAC that returns each packet's units when the packet leaves the wire (review case Y3) has not
+been run on that RTL.
 
 Synthesis
 ---------
@@ -977,13 +989,16 @@ Gate-level checks
 -----------------
 
 The gate-level checks (``make gate``) run on a synthesized gk_tm netlist, because no routed netlist
-of gk_tm exists. ``make pnr-synth UNIT=gk_tm SYN_HIERARCHICAL=1`` on commit 32b4048 wrote a
-hierarchical netlist of 797,940 cells, among them 58,931 flip-flops and 159 macros, on 206,167 µm²,
-in 255 modules, in 14 minutes of Yosys at a peak of 2.4 GiB. ABC maps each module of it on its own,
-so no logic is optimized across module boundaries. A flat synthesis of gk_tm was tried on an older
-commit, and the kernel killed ABC after 24 minutes at 12.3 GB, with Yosys holding 3.0 GB beside it,
-when the shared machine ran out of memory. The hierarchical netlist marks every module
-keep_hierarchy, which ``make gate-flat`` clears before it flattens.
+of gk_tm exists. Every check below was made on the netlist of commit 32b4048, and the present RTL
+has no gate-level result. Its RAM wrappers now launch macro inputs from falling-edge flip-flops,
+which synthesis maps to DFFLQx4, and dv/gate has no model of that cell, so the flat gates copy of a
+present netlist cannot be built until one is added. ``make pnr-synth UNIT=gk_tm SYN_HIERARCHICAL=1``
+on commit 32b4048 wrote a hierarchical netlist of 797,940 cells, among them 58,931 flip-flops and
+159 macros, on 206,167 µm², in 255 modules, in 14 minutes of Yosys at a peak of 2.4 GiB. ABC maps
+each module of it on its own, so no logic is optimized across module boundaries. A flat synthesis of
+gk_tm was tried on an older commit, and the kernel killed ABC after 24 minutes at 12.3 GB, with
+Yosys holding 3.0 GB beside it, when the shared machine ran out of memory. The hierarchical netlist
+marks every module keep_hierarchy, which ``make gate-flat`` clears before it flattens.
 
 Verilator does not build the netlist as the flow writes it. Its inlining of cell instances grows
 much faster than the instance count. Converting the first 20,000 and the first 80,000 cells of the
@@ -1010,10 +1025,11 @@ flip-flops as instances was tried first, and Verilator had not left its front en
 (5.4 GB), so it was stopped. The C++ of the flat copy is compiled at -O0, because gcc at -O1 had not
 finished either half of the model after 4 minutes.
 
-Every DFFASRHQNx1 instance in both netlists has RESETN or SETN tied high, so the flip-flop model's
-reset priority is never exercised against the liberty cell, whose output is low when both are
-asserted. In the netlist of commit 181dfb5 SETN is tied high on 37,333 of them and RESETN on 322,
-counted by a script run by hand over the tie cells of each module, not by a make target.
+In the gk_tm netlist of commit 181dfb5 every DFFASRHQNx1 instance has RESETN or SETN tied high
+(SETN on 37,333 and RESETN on 322), so the flip-flop model's reset priority is never exercised
+against the liberty cell, whose output is low when both are asserted. The ties were counted by a
+script run by hand over the tie cells of each module, not by a make target, and the netlists of
+commit 32b4048 were not counted.
 
 The flattening is checked in three ways. ``make gate-cells`` proves each of the 169 stripped models
 equal to the function of its cell in the PDK's liberty files (Yosys ``equiv_simple``). The
@@ -1329,32 +1345,31 @@ Known issues
 
 These stand open. Each failing top-level test stays in the suite and is listed in
 ``dv/tests/known_issues.txt`` with the figure checks that it misses. Those misses are reported but
-do not fail ``make test``, and the header of that file gives the rule. The findings of
-the review of the settings boundaries and the scheduler changes (R17 to R24), of the committed tier
-at the link rate (S3 and V1 to V11) and of the scheduler revision (S1 to S5 and W1 to W9) are in the
-Design review, where V1 to V3, S5, W2 and W5 stay open. The scheduler's S range holds in every
-cycle (review case R19). Every S below V − C is raised in the cycle V moves, the S and F range
-assertions are bound into every top-level bench, and the scheduler unit testbench's case
+do not fail ``make test``, and the header of that file gives the rule. The findings of the review of
+the settings boundaries and the scheduler changes (R17 to R24), of the committed tier at the link
+rate (S3 and V1 to V11), of the scheduler revision (S1 to S5 and W1 to W9), of the committed-tier
+rules (Z1 to Z9) and of the hole timer (X1 to X3) are in the Design review. V1 to V3, S5, W2, W5 and
+Z1 to Z9 stay open. X1, X2 and X3 are fixed, X3 by the same change as X2. The scheduler's S range
+holds in every cycle (review case R19). Every S below V − C is raised in the cycle V moves, the S
+and F range assertions are bound into every top-level bench, and the scheduler unit testbench's case
 peak_held_behind passes with every assertion on.
 
 ``tb-uc3_share`` fails at the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On the revised Selection rules, where V advances by the link cost over the effective weights of the
-slices in the excess set, ``make tb-uc3_share`` passes at the default build at seeds 1 to 8 (at most
-17,578, 17,866 and 9,506 bytes in its three phases against 18,432). At the small build (``make
-tb-uc3_share BUILD=small``, 8 slices, seed 1) it fails in all three phases, with 21,469 bytes with
-weights 1 to 4,095 (4 of 6,400 checks over), 20,280 bytes with weight 63 at 78 bytes against weight
-1 at 9,216 bytes (87 of 105,635) and 19,625 bytes in the tier hand-over (17 of 4,468).
+With decisions held to 32 cells ahead of the link, counted cell by cell, ``make tb-uc3_share
+BUILD=small`` (8 slices, seed 1, RTL of commit c4879b5) still fails in its first phase only. With
+weights 1 to 4,095 slice 2 falls 19,372 bytes behind fluid GPS, in 3 of 5,607 checks over 18,432
+bytes. The second phase (weight 63 at 78 bytes against weight 1 at 9,216 bytes) and the tier
+hand-over pass with 14,352 and 18,032 bytes. At the default build the test passes. ``make
+tb-uc3_share BUILD=default TB_JOBS=1 VJOBS=1`` at seed 1, on the RTL of commit e277b5d, gives
+13,352, 9,024 and 7,619 bytes in the three phases, and the known-issue list records seeds 1 to 8
+passing there, with at most 17,332 bytes in the first phase (seed 5).
 
-The Selection rules of the reference model alone, on the same releases, stay within 12,808 and 7,878
-bytes in the first two phases when one cell is decided ahead, but reach 23,068 and 21,372 bytes with
-the 72 cells that the Scheduler section lets the decisions run ahead. The fluid reference shares
-with a slice that joins the work of the packets already decided for the others (review case W2 in
-the Design review), so the bound does not follow from the rules at this build.
-
-``make tb-weight_join`` fails at the default build for the same reason (21,867 bytes at seed 1,
-against 27,641 bytes for the rules alone with 72 cells decided ahead and 12,654 bytes with one).
+The Selection rules of the reference model alone, on the releases of the small-build run, stay
+within 12,537 bytes in the first phase when one cell is decided ahead. The fluid reference shares with a slice that joins
+the work of the packets already decided for the others (review case W2 in the Design review), and
+the remaining lag is not separated from that case.
 
 ``tb-guarantee_full_2`` and ``tb-guarantee_full_8`` fail
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1364,13 +1379,13 @@ against 1,014,784 (254 of 1,256 windows short) and 244,198 against 246,784 (26 o
 65,536-cycle window (seed 1, commit 6195193). Their rates add up to 100 Gb/s of packet bytes, more
 than the line carries once the 20 bytes of wire overhead per packet are counted (98.7 Gb/s of
 1,518-byte packets), so the slices fill the link with no idle cycle and split it by deadline. The
-specification now requires committed rates that fit the link in packet bytes (see Gakyid-TM
-interface specification, section Shaper), so these two runs lie outside it and stay in the suite as
-listed failures. At that limit, on commit 6195193, ``tb-guarantee_fit_2`` passes at seeds 1 to 6
-and fails at seeds 7 and 8 with one short window each (least 1,000,929 bytes against 1,001,468),
-and ``tb-guarantee_fit_8`` passes at seeds 1 to 4 and 6 and fails at seeds 5, 7 and 8 with two, two
-and one short windows (least 242,998 against 243,456). Both lie outside condition 2 of the
-committed guarantee and are listed at those seeds (see Committed guarantee at the link's
+committed rates must fit the link in packet bytes, which is condition 1 of the Gakyid-TM interface
+specification, section Committed guarantee. The guarantee is given only under conditions 1 and 2,
+so these two runs lie outside it and stay in the suite as listed failures. On commit 6195193
+``tb-guarantee_fit_2`` passes at seeds 1 to 6 and fails at seeds 7 and 8 with one short window each
+(least 1,000,929 bytes against 1,001,468), and ``tb-guarantee_fit_8`` passes at seeds 1 to 4 and 6
+and fails at seeds 5, 7 and 8 with two, two and one short windows (least 242,998 against 243,456).
+Both lie outside condition 2 and are listed at those seeds (see Committed guarantee at the link's
 packet-byte rate).
 
 Committed guarantee at the link's packet-byte rate
@@ -1378,9 +1393,10 @@ Committed guarantee at the link's packet-byte rate
 
 The committed tier now carries 15 fraction bits in COMMIT_INV_RATE (at most 0.048% slow), 39-bit
 deadlines, a lowest committed rate, and a deadline that is no longer cut back to now at a win but
-may lead now by one maximum committed cost of the slice. The specification gives the guarantee for
-every set of rates up to and including the link's packet-byte rate, but the rules do not yet meet it
-there.
+may lead now by one maximum committed cost of the slice. The specification gives the guarantee only
+under conditions 1 and 2 of its section Committed guarantee. Every top-level test in this section
+uses rates at or near the link's packet-byte rate with packets of up to 9,216 bytes, so it lies
+outside condition 2, and the figures below show how far the rules fall short there.
 
 On the committed-tier revision merged with the register model (before the head FIFO change, which
 ``make unit-sched`` shows to change no decision), ``make tb-guarantee_fit_2`` passes at seeds 1 and
@@ -1395,27 +1411,24 @@ excess set) at the default build, ``make tb-guarantee_fit_2`` passes at seeds 1 
 seeds 2, 3 and 5 to 8 (least windows 998,585 to 1,001,278 bytes), and ``make tb-guarantee_fit_8``
 passes at seeds 1, 4, 6 and 7 and fails at seeds 2, 3, 5 and 8 with the same figures as before. The
 model's rules alone meet the figure at every failing seed except seed 8 of guarantee_fit_8 (242,096
-bytes), so most of this miss is the design's.
+bytes), so most of this miss is the design's. With decisions held to 32 cells, on commit 6195193,
+guarantee_fit_2 fails only at seeds 7 and 8 and guarantee_fit_8 only at seeds 5, 7 and 8 (see
+``tb-guarantee_full_2`` and ``tb-guarantee_full_8`` fail).
 
 The new ``make tb-guarantee_fit_low`` (two slices at the packet-byte rate beside a slice at the
 lowest rate with a full 1,048,575-byte bucket) fails at seed 1 with 998,165 bytes against 1,001,340
-in 7 of 1,204 windows (commit 6195193), and the unit cases commit_floor_8 and commit_lowest_deep fell 703 and 1,331
-bytes short at the small build (``make unit-sched BUILD=small``) before the revised Selection rules
-and pass on them at the small and mid builds.
+in 7 of 1,204 windows (commit 6195193), and the unit cases commit_floor_8 and commit_lowest_deep
+fell 703 and 1,331 bytes short at the small build (``make unit-sched BUILD=small``) before the
+revised Selection rules and pass on them at the small and mid builds.
 
-The unit case commit_fit_2 of ``make unit-sched`` commits two slices at 15.42 bytes per cycle
-(COMMIT_INV_RATE 2,125, the smallest depth) with 1,518 to 9,216-byte packets beside weight-1 flood
-slices, on a link that drains 30.84 bytes per cycle, and counts the bytes that each committed slice
-starts in every 65,536-cycle window against 1,001,350 bytes. It is listed as a known issue at every
-build. On the RTL with the hold its least windows are 1,000,205 and 1,001,043 bytes at the small
-build, 1,001,608 and 1,000,392 at the mid build and 999,824 and 999,912 at the default build
-(slices 0 and 1, seed 1). The link is busy throughout, and every decision, every D and key and every
-committed and peak bucket level matches the bench's own models of the Selection rules and the
-shaper. In each short window the flood slices start nothing and the other committed slice runs
-above its rate, because committed slices are ordered by key without preemption (review case V3), so
-at this rate the guarantee does not follow from the rules. The bench takes the cycle in which each
-decision starts, which the 72-cell limit sets, from the design. The figures of the top-level runs in
-this section were measured before a raised winner was let take part in the next decision.
+The unit case commit_fit_2 of ``make unit-sched`` commits two slices of 1,518-byte packets at the
+largest rate that condition 2 allows, on a link that carries the line's packet bytes for 1,518-byte
+packets (30.84 bytes per cycle), and counts the bytes that each committed slice starts in every
+65,536-cycle window against 486,102 bytes. It passes at seed 1 and is no longer listed. The least
+windows recorded in the bench with commit 83c5cf0 are 491,918 and 491,617 bytes at the small build
+and 491,589 and 492,171 at the mid build (slices 0 and 1). The default build has not been run on
+this case. The figures of the top-level runs in this section before the revised Selection rules
+were measured before a raised winner was let take part in the next decision.
 
 The model's rules alone fall short at seeds 3, 5, 6 and 7 of guarantee_fit_2 and on
 guarantee_fit_low, so part of the miss follows from the rules. The key order is not preemptive, so a
@@ -1428,24 +1441,26 @@ these figures.
 Timing not closed for every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-gk_sched with gk_shaper has no figure at the default build. The revision of this release, which
-moves V to the effective weights of the excess set, was not synthesized as a whole. Its new
-link-cost unit (gk_sched_link) and effective-weight unit (gk_sched_weight) were synthesized alone at
-the default build with registered inputs, with the same flow and constraints, and meet 400 MHz
-before placement with +458 ps and +564 ps (run by hand on a wrapper, not a make target). The leaf
-alone (gk_sched_leaf), on the RTL with the hold of S at a weight switch, meets 400 MHz at the
-default build with +819.0 ps, where the run before gave +771.9 ps. It was also run by hand, not by
-a make target.
+The only default-build figure of gk_sched with gk_shaper is −573.4 ps, on the RTL of commit 6e88411
+(described below), and the present RTL, where gk_sched and gk_shaper are separate units, has none.
+The revision that moves V to the effective weights of the excess set was first checked in parts. Its
+new link-cost unit (gk_sched_link) and effective-weight unit (gk_sched_weight) were synthesized
+alone at the default build with registered inputs, with the same flow and constraints, and meet 400
+MHz before placement with +458 ps and +564 ps (run by hand on a wrapper, not a make target). The
+leaf alone (gk_sched_leaf), on the RTL with the hold of S at a weight switch, meets 400 MHz at the
+default build with +819.0 ps, where the run before gave +771.9 ps. It was also run by hand, not by a
+make target.
 
-The best figure on record is at the mid build (16 slices), where the unit now meets 400 MHz. ``make
-synth UNIT=gk_sched BUILD=mid`` on commit 7bb2f10 gives 545,200 cells, 60,087 flops, 41,290 buffers
-added and a worst setup slack of +134.0 ps, between registers, from the sweep's cost switch to a
-head FIFO slot (63 levels), with 0 failing endpoints. The same run on commit 4f206ba gave −40.1 ps
-(+78.8 ps between registers), where all six failing endpoints were cap bucket tokens reached from
-the rate field of the configuration port through the 35-bit refill adder (42 levels). The refill now
-adds a registered copy of the rate. Before this release's scheduler changes the mid figure was −55.2
-ps. The default build has eight argmin groups where the mid build has two, and the cost switch
-drives four times the load, so the mid figure does not carry over.
+At the mid build (16 slices) the unit met 400 MHz on commit 7bb2f10, whose RTL predates the revised
+Selection rules, the fixed cost places and the registered commit pulse, and no later mid-build
+figure is recorded. ``make synth UNIT=gk_sched BUILD=mid`` on that commit gave 545,200 cells, 60,087
+flops, 41,290 buffers added and a worst setup slack of +134.0 ps, between registers, from the
+sweep's cost switch to a head FIFO slot (63 levels), with 0 failing endpoints. The same run on
+commit 4f206ba gave −40.1 ps (+78.8 ps between registers), where all six failing endpoints were cap
+bucket tokens reached from the rate field of the configuration port through the 35-bit refill adder
+(42 levels). The refill now adds a registered copy of the rate. Before this release's scheduler
+changes the mid figure was −55.2 ps. The default build has eight argmin groups where the mid build
+has two, and the cost switch drives four times the load, so the mid figure does not carry over.
 
 At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC,
 and two flat runs with the area script (``SYN_ABC_AREA=1``) were stopped there too. A hierarchical
@@ -1511,21 +1526,30 @@ Layouts not finished for every unit
 
 On the present constraints, with 50 ps of hold uncertainty and the port budgets, gk_admit passes
 ``make pnr`` at the small build, and so does gk_rtimer with the hold buffers allowed (see Layout).
-gk_qmgr failed hold in its first attempt, where hold repair after clock tree synthesis reached the
-flow's buffer limit with −51.4 ps left at BC, and passes at its second attempt, with the hold
-buffers allowed. Launching its register file inputs on the falling edge would remove the cause. gk_ingress passed on the earlier constraints, with
-10 ps of hold uncertainty, and has not been laid out on the present ones. gk_bufmgr failed
-in four floorplans, the last two in clock tree synthesis, where detailed placement could not place
-the hold buffers at its macro pins. gk_csr passed global routing with +272.9 ps in two runs.
-Detailed routing of the first was stopped at 90% of its second pass with 221 violations. That of
-the second, on commit 0c93a4e, spent about an hour in its pin access step while the shared machine
-ran at a load of 27 to 52 on 8 cores, and at the start of its first routing pass the kernel killed
-it for want of memory, with the router at 3.8 GB and the rest taken by other work. gk_egress, 48,833
-cells at the small build, was not laid out in this release. gk_reorder is far above the size that
-the flow routes in this machine's memory even without gk_rtimer (see Layout). gk_sched with
-gk_shaper is about 1.3 million gates at the small build, far
-beyond what the flow places and routes in this machine's memory, and it misses 400 MHz before
-placement (see Timing not closed for every unit). gk_bufmgr and gk_csr are past their second
+The gk_rtimer layout was made on commit 3114bed, before the fixes of review findings X1 and X2
+changed its due bucket queue into a queue of due lists, and the present RTL of gk_rtimer has not
+been laid out. gk_qmgr failed hold in its first attempt, where hold repair after clock tree
+synthesis reached the flow's buffer limit with −51.4 ps left at BC, and passes at its second
+attempt, with the hold buffers allowed. Launching its register file inputs on the falling edge
+would remove the cause. gk_ingress passed on the earlier constraints, with 10 ps of hold
+uncertainty, and has no finished layout on the present ones.
+
+gk_bufmgr failed in four floorplans, the last two in clock tree synthesis, where detailed placement
+could not place the hold buffers at its macro pins. Every one of those runs was made on RTL before
+commit c3361a8, which launches the packet buffer's macro inputs on the falling edge, and with the
+packet buffer tiled from 32 fakeram7_256x256. The present RTL tiles it from fakeram7_2048x39, and
+gk_bufmgr has not been laid out on it.
+
+gk_csr passed global routing with +272.9 ps in two runs. Detailed routing of the first was stopped
+at 90% of its second pass with 221 violations. That of the second, on commit 0c93a4e, spent about
+an hour in its pin access step while the shared machine ran at a load of 27 to 52 on 8 cores, and
+at the start of its first routing pass the kernel killed it for want of memory, with the router at
+3.8 GB and the rest taken by other work. gk_egress, 48,833 cells at the small build, was not laid
+out. gk_reorder is far above the size that the flow routes in this machine's memory even without
+gk_rtimer (see Layout). gk_sched with gk_shaper, far beyond what the flow places and routes in this
+machine's memory, misses 400 MHz before placement (see Timing not closed for every unit). Its
+part of the flat gates copy of the gk_tm small netlist of commit 32b4048 holds about 1.32 million
+primitive gates (see Gate-level checks), which are not library cells. gk_csr is past its second
 attempt, and every unit in this section stays listed.
 
 Flat gate-level copy not proved equivalent
@@ -1536,34 +1560,40 @@ The synthesized hierarchical netlist of gk_tm on commit 32b4048 passes the ``jum
 netlist itself and on its logic-only flat copy (see Gate-level checks). Verilator runs the flat gates
 copy, which ``make gate-flat`` writes module by module, and that copy is not proved equivalent to
 the netlist as one design. The checks run on a synthesized netlist, because the layout is made unit
-by unit and no routed gk_tm netlist exists.
+by unit and no routed gk_tm netlist exists. The present RTL has no gate-level result, and its
+falling-edge flip-flop DFFLQx4 has no model in dv/gate, so ``make gate-test`` needs that model
+before it can run on a present netlist.
 
 Open findings of the scheduler revision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Two Serious findings of the review of the revised Selection rules, W2 and W5, are not fixed, and W4
-is fixed (see the Design review). W2: the decisions run up to 72 cells ahead of the link, counted
-until a packet's last beat, and the fluid reference shares the work of those packets with a slice
-that joins, so a heavy slice that joins behind maximum packets falls behind fluid GPS by up to about
-three packets (``tb-weight_join``, and ``tb-uc3_share`` at the small build). A limit of one maximum
-packet counted until a packet's first beat was tried on the earlier V rule. It kept 0 idle beats in
+is fixed (see the Design review). W2: the decisions run ahead of the link, now by at most 32 cells
+counted cell by cell, and the fluid reference shares the work of those packets with a slice that
+joins, so a heavy slice that joins behind maximum packets can fall behind fluid GPS by more than two
+maximum packets. With 72 cells decided ahead this failed ``tb-weight_join`` and ``tb-uc3_share`` at
+the small build. With the present 32 cells counted cell by cell, ``tb-weight_join`` passes at seeds
+1 to 3 at the small and default builds, and only the first phase of ``tb-uc3_share`` at the small
+build still misses (see ``tb-uc3_share`` fails at the small build). A limit of one maximum packet
+counted until a packet's first beat was tried on the earlier V rule. It kept 0 idle beats in
 ``tb-uc1_78``, ``tb-long_short`` and ``tb-backpressure``, but ``tb-guarantee_fit_2`` and
 ``tb-guarantee_fit_8`` then failed at seed 1 (1,000,668 against 1,001,468 and 242,910 against
 243,456) and ``tb-uc3_share`` fell 24,959 bytes behind where it had 20,021, so it is not in the
 design.
 
-On the present rules the limit was swept in the reference model's rules alone, on the releases of
-``tb-weight_join``, ``tb-guarantee_fit_2`` and ``tb-guarantee_fit_8`` at the default build and of
+Before the 32-cell count, the limit was swept in the reference model's rules alone, on the releases
+of ``tb-weight_join``, ``tb-guarantee_fit_2`` and ``tb-guarantee_fit_8`` at the default build and of
 ``tb-uc3_share`` at the small build (plusarg ``+AHEAD_RULES`` of the model, run by hand, not a make
 target). A packet was counted until its last beat, until its first beat, or cell by cell until each
 cell's last beat. Counting to the first beat never brought ``weight_join`` under the bound, and
-neither did counting cells at 36. A limit of 18 cells counted cell by cell met every bound at seeds 1
-to 3 (``weight_join`` 18,427 bytes), but over seeds 1 to 8 it missed 8 of 40 checks, against 26 of
-40 for the present rule. Lowering the whole-packet limit left the link idle for up to 10,003 cycles.
-The 18-cell rule was built in the RTL on a side branch. It brought ``tb-weight_join`` under the
-bound at seeds 1 to 3 (12,654, 14,200 and 10,800 bytes), but ``tb-guarantee_fit_2`` then failed at
-seed 1 (999,929 against 1,001,468), where the rules alone meet it, so a test that passes now would
-fail, and the change is not in the design. No rule met every bound at every seed.
+neither did counting cells at 36. A limit of 18 cells counted cell by cell met every bound at seeds
+1 to 3 (``weight_join`` 18,427 bytes), but over seeds 1 to 8 it missed 8 of 40 checks, against 26 of
+40 for the 72-cell rule then in the design. Lowering the whole-packet limit left the link idle for
+up to 10,003 cycles. The 18-cell rule was built in the RTL on a side branch. It brought
+``tb-weight_join`` under the bound at seeds 1 to 3 (12,654, 14,200 and 10,800 bytes), but
+``tb-guarantee_fit_2`` then failed at seed 1 (999,929 against 1,001,468), where the rules alone meet
+it, so a test that passed would fail, and that change was not taken. No rule met every bound at
+every seed.
 
 W4: a commit that raised a slice's weight kept its S, so a slice raised from weight 1 to 4,095 just
 after a win waited about 75 MB of work in the reviewer's model. The switch now holds the S of a
@@ -1691,22 +1721,20 @@ the design:
   (1,995 decisions in 4,000 cycles) and ``enter_leave`` (0.491 decisions per cycle), and with the
   last eight decisions ``enter_leave`` (0.495).
 
-Scheduler unit cases listed as known issues
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Scheduler unit cases at the default build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On the revised Selection rules the scheduler unit testbench lists commit_fit_2 as a known issue at
-every build (see Committed guarantee at the link's packet-byte rate) and modular_wrap at the small
-build. In modular_wrap a slice leads the bench's fluid reference by more than two maximum packets,
-because two of the first decisions are made before the first head of a slice that has arrived can
-compete, which is review finding W2. The case runs its link at one 64-byte beat per cycle, the most
-that m_axis carries, because the fluid bound holds only at a rate that the egress can reach. The
-decision rate is 0.500 in every rate case at the three builds.
-
-On the RTL with the hold modular_wrap leads by 27,639 bytes at the small build (23 comparisons
-over the bound), and passes at the mid build with 18,416 bytes and at the default build with 9,214
-bytes (``make unit-sched BUILD=<build>``, seed 1). Every other case passes at the three builds (29,
-30 and 30 cases). The later case single_slice_costs passes at the three builds, in the whole bench at
-the small and mid builds and alone (``+test=single_costs``) at the default build.
+modular_wrap and commit_fit_2 are now ordinary cases of the scheduler unit testbench, which fail
+the bench on a miss. Only commit_floor at NUM_SLICES slices and commit_lowest_deep still report a
+miss as a known issue, and both passed at the small and mid builds when last run. In
+modular_wrap a slice can win the decisions made before the first head of another slice competes,
+which is review finding W2. With decisions held to 32 cells ahead of the link the case stays within
+the bound at both builds, at 18,425 bytes against 18,432, as recorded in the bench. The case runs
+its link at one 64-byte beat per cycle, the most that m_axis carries, because the fluid bound holds
+only at a rate that the egress can reach. commit_fit_2 is described in Committed guarantee at the
+link's packet-byte rate. Neither case has been run at the default build on the present lists,
+because the unit bench did not finish there on the loaded machine. The decision rate is 0.500 in
+every rate case at the three builds.
 
 Scheduler flip-flops above the target
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -285,7 +285,8 @@ run in this table predates it.
 
 The CI run of commit 09791b4, on the RTL with the hold, passed every top-level test in this table
 that CI runs, apart from the listed known failures. Its figures were not compared with the table
-row by row, and the tests outside CI were not repeated.
+row by row, and the tests outside CI were not repeated. ``tb-timer_rearm``, which runs at the mid
+build only, has no row, because no run of it on the present RTL is recorded.
 
 The order check of ``tb-cost_order`` sees only the ports. Both slices stay in the committed tier,
 because their committed rates add up to more than the link carries and their buckets stay full, so
@@ -1126,9 +1127,10 @@ bench first because it is the longest build, and then the longest top-level test
 runs 4 jobs, and under ``.ci/run`` it shares the job slots of the CI's make. The data of a test that
 fails its own checks is left out. Eleven top-level tests are not run at the small build, because
 uc2_guarantee and the five guarantee_full and guarantee_fit tests write slices beyond the eighth,
-uc4_reorder sends on contexts beyond the 64th, uc3_share and weight_raise are listed as failing
-their fluid GPS checks there, weight_random16 needs 16 slices and gps_light63 needs 64. uc5_commit_spacing and
-uc5_reconfig run and are merged. dv/coverage.mk gives the reason for each.
+uc4_reorder sends on contexts beyond the 64th, uc3_share fails its fluid GPS checks there (a listed
+known issue), as does weight_raise, which CI runs at the default build only, weight_random16 needs
+16 slices and gps_light63 needs 64. uc5_commit_spacing and uc5_reconfig run and are merged.
+dv/coverage.mk gives the reason for each.
 
 The rule fails when a unit is below 90% of lines or of branches, or when a cover point is never hit.
 The cover points are every drop reason, the five corner cases of the requirements, each of the six

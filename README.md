@@ -133,7 +133,7 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Least bytes of eight 12.5 Gb/s committed slices at the smallest depth against a flood, outside the guarantee's conditions | 246,784 | see Known issues | `make tb-guarantee_full_8` |
 | Least bytes of eight 12.34 Gb/s committed slices at the smallest depth, outside the guarantee's conditions | 243,456 | see Known issues | `make tb-guarantee_fit_8` |
 | Least window margin over committed bytes less one packet, at the edge of the guarantee's conditions with 2, 8 and 64 committed slices and a deep-bucket slice beside two high-rate ones | 0 or more | +3,725, +8,371, +7,549 and +4,950 bytes (0 short windows) | `make tb-guarantee_edge_2`, `_8`, `_64`, `_deep` |
-| Worst lag from fluid GPS in the three phases of uc3_share | 18,432 bytes | 13,352, 9,024 and 7,619 bytes, and 19,372 (known issue), 14,352 and 18,032 bytes at the small build | `make tb-uc3_share` |
+| Worst lag from fluid GPS in the three phases of uc3_share | 18,432 bytes | 13,352, 9,024 and 7,619 bytes (commit e277b5d), and 19,372 (known issue), 14,352 and 18,032 bytes at the small build (commit c4879b5) | `make tb-uc3_share` |
 | Worst lag from fluid GPS with a MAC that returns each packet's units as it leaves the wire: eight mixed slices of which six switch, four slices across six weight commits, and a weight-63 slice of 78-byte packets beside 63 weight-1 slices of 9,216-byte packets | 18,432 bytes | 20,515 and 19,766 bytes (known issue) and 18,285 bytes, and 22,016 (known issue) and 17,668 bytes at the small build | `make tb-gps_mix8`, `make tb-gps_switch4`, `make tb-gps_light63` |
 | Worst lag from fluid GPS when a weight-4,095 slice joins a lone weight-1 slice of 9,216-byte packets | 18,432 bytes | 12,654 bytes, and 15,141 bytes at the small build (at most 18,404 over seeds 1 to 3 at both builds) | `make tb-weight_join` |
 | Worst lag from fluid GPS across weight, rate and threshold commits | 18,432 bytes | 5,294 bytes | `make tb-uc5_reconfig` |
@@ -159,7 +159,7 @@ These stand open. Each failing top-level test stays in the suite and is listed i
 `dv/tests/known_issues.txt` with the figure checks it misses. A listed test is reported as a known
 failure only when those named checks are its sole misses, and it fails `make test` on any other
 missed check, scoreboard error, watchdog stop or design assertion. Of the review
-findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, W2, W5 and Z1 to Z9 stay open.
+findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, W2, W5 and Z1 to Z9 stay open, and X1 to X3 are fixed.
 Rows that name a section of Results are given in full there.
 
 | Item | What misses and its best figure | Make target |
@@ -171,7 +171,7 @@ Rows that name a section of Results are given in full there.
 | Layouts not finished for every unit | Hold is now timed with 50 ps of clock uncertainty, which covers variation between clock branches, and every unit port has a budget that adds up to the cycle with the port it faces (syn/constraints.sdc). On these constraints gk_admit passes `make pnr` at the small build with every net routed, no router DRC violation and no negative slack at WC and BC, and so does gk_rtimer with ASAP7's hold buffers allowed, on its RTL before the fix of review finding X1, which adds one register and a bucket compare to its due bucket queue and has not been laid out. gk_qmgr stopped in clock tree synthesis with −51.4 ps of hold at BC in its first attempt, because its register files take their write pins straight from rising-edge flip-flops, and passes at its second attempt with the hold buffers allowed. gk_ingress passed with 10 ps of hold uncertainty (+21.9 ps of hold at BC, about −18 ps at 50 ps by arithmetic) and has not been laid out on the present constraints or on its present RTL. gk_csr passed global routing in two runs and finished detailed routing in neither; the second was killed for want of memory on the shared machine in its first detailed-routing iteration. gk_bufmgr now launches every packet-buffer macro input on the falling edge from 27 fakeram7_2048x39 macros (review case Y5), and its layout has not been rerun on this RTL. gk_reorder is 135,782 cells at the small build with gk_rtimer and stays far above what the flow routes in this machine's memory alone, so it has no layout until its window logic is made smaller. gk_egress, gk_shaper and gk_sched have no layout. See Results, section Layouts not finished for every unit. | `make pnr UNIT=<unit>` |
 | Flat gate-level copy not proved equivalent | The synthesized gk_tm small netlist of commit 32b4048 passes the `jumbo` and `regress` top-level tests with every unit at gate level, and the Icarus reset check on the netlist and on its flat copy. Verilator runs a flat copy written module by module, which is not proved equivalent to the netlist as one design. See Results, section Flat gate-level copy not proved equivalent. | `make gate-flat`, `make gate-test` |
 | Open findings of the scheduler revision | Review findings W2 and W5 are not fixed, and W4 is fixed by holding S at a weight switch. With decisions held to 32 cells, counted cell by cell, `tb-weight_join` passes at seeds 1 to 3 at the small and default builds (at most 18,404 bytes against 18,432), and only the first phase of the small-build `tb-uc3_share` still misses. `tb-weight_raise` (W4) passes at seeds 1 to 3 at the default build and fails at the small build, outside CI, at seeds 1 and 3 (22,969 and 21,374 bytes ahead). `tb-weight_random16` (W5) fails at the mid build (seed 1, slice 13 22,069 bytes behind fluid GPS, 20 of 52,693 checks over). The inputs of `tb-gps_mix8` and `tb-gps_switch4`, with a MAC that returns each packet's units as it leaves the wire, fail at seed 1 (20,515 and 19,766 bytes at the default build, 22,016 bytes for `tb-gps_mix8` at the small build). A decision traced at the small build is won by a weight-1 slice while the joining slices have every released packet already decided and no head fetched. Holding decisions that only a lone recent winner can take was tried in two forms and is not in the design: the first made passing seeds fail, and the second broke the decision rate of the scheduler unit bench. See Results, section Open findings of the scheduler revision. | `make tb-gps_mix8`, `make tb-gps_switch4`, `make tb-weight_random16 BUILD=mid` |
-| Scheduler unit cases at the default build | modular_wrap now passes at the small and mid builds (18,425 bytes against 18,432), and commit_fit_2 was moved to the edge of condition 2 and passes at the small and mid builds (491,617 and 491,589 bytes against 486,102). Neither list change has been run at the default build, where the unit bench did not finish on the loaded machine. See Results, section Scheduler unit cases listed as known issues. | `make unit-sched BUILD=default` |
+| Scheduler unit cases at the default build | modular_wrap now passes at the small and mid builds (18,425 bytes against 18,432), and commit_fit_2 was moved to the edge of condition 2 and passes at the small and mid builds (491,617 and 491,589 bytes against 486,102). Neither list change has been run at the default build, where the unit bench did not finish on the loaded machine. See Results, section Scheduler unit cases at the default build. | `make unit-sched BUILD=default` |
 | Scheduler flip-flops above the target | 102,976 flip-flops at the default build against a target of about 85,000 (101,549 flip-flop cells after synthesis, before the fixed cost places). The fixed places keep as many flip-flops as the slots did (13,163 flip-flop bits against 13,080 at the small build). See Results, section Scheduler flip-flops above the target. | none, counted by hand with Yosys |
 | Unit synthesis figures timed without the barred cells | Before commit f4ea369 the timing step did not apply the platform's list of barred cells, so its port buffers and net repair could use fractional cells that the layout bars. gk_sched, gk_admit, gk_ingress and gk_csr were timed with the list. The gk_bufmgr, gk_qmgr, gk_egress and gk_reorder figures were not rerun. See Results, section Unit synthesis figures timed without the barred cells. | `make synth UNIT=<unit> BUILD=default` |
 | Formal proofs are bounded | Only the release queue is proved for every depth. Cell conservation holds to 23 steps, release order to 18, classification to 8 and the cell count to 17, and `make -j2 formal` took 1,215 s, above the 15-minute aim. See Results, section Formal proofs are bounded. | `make formal`, `make formal-long` |

@@ -285,8 +285,11 @@ run in this table predates it.
 
 The CI run of commit 09791b4, on the RTL with the hold, passed every top-level test in this table
 that CI runs, apart from the listed known failures. Its figures were not compared with the table
-row by row, and the tests outside CI were not repeated. ``tb-timer_rearm``, which runs at the mid
-build only, has no row, because no run of it on the present RTL is recorded.
+row by row, and the tests outside CI were not repeated. ``make tb-timer_rearm BUILD=mid`` (review
+finding X2, run at the mid build only) passed on commit c06bfa5, whose run log kept no figures. On
+commit b1b03b1, with the fix of X2 and before the registered stream open mark, context C's timer
+event came 664 cycles into its tick against the bound of 715 (n = 88), and on commit 6195193,
+before the fix, 1,154 cycles.
 
 The order check of ``tb-cost_order`` sees only the ports. Both slices stay in the committed tier,
 because their committed rates add up to more than the link carries and their buckets stay full, so

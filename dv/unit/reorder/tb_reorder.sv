@@ -1378,6 +1378,34 @@ module tb_reorder;
       edge_bucket_inserts++;
   end
 
+  // Cycles of the timer inserts and timer events of each context, and of each descriptor taken
+  longint insert_cycles[int][$];
+  longint event_cycles[int][$];
+  longint arrival_cycles[int][$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (timer_insert_valid) insert_cycles[int'(timer_insert_ctx)].push_back(cycle);
+      if (timer_due_pop) event_cycles[int'(timer_due_ctx)].push_back(cycle);
+      if (desc_valid) arrival_cycles[int'(desc.ctx)].push_back(cycle);
+    end
+  end
+
+  task automatic clear_timer_records();
+    insert_cycles.delete();
+    event_cycles.delete();
+    arrival_cycles.delete();
+  endtask
+
+  // Tick of a cycle on the bench wheel's model
+  function automatic int unsigned model_tick_of(longint at);
+    int unsigned tick = 0;
+    foreach (tick_start_cycle[k]) begin
+      if (tick_start_cycle[k] <= at && k > tick) tick = k;
+    end
+    return tick;
+  endfunction
+
   // Arm one context with TIMEOUT_TICKS 63 near each of a run of tick edges, from 12 cycles before
   // to 4 after. An arming decided in the cycle before an edge inserts into the running tick's
   // bucket in the edge cycle, for 64 ticks ahead.
@@ -1386,11 +1414,13 @@ module tb_reorder;
     int first = 40;
     int count = 17;
     int unsigned tick;
+    int unsigned armed_ticks[$];
+    int before_edge;
     longint edges[$];
-    longint late;
     begin_case("arming for 64 ticks ahead across a tick edge", eb);
     set_timer(1, 63);
     for (int i = 0; i < 66; i++) next_tick(tick);
+    clear_timer_records();
     for (int c = first; c < first + count; c++) send(c, 500 + c);
     edge_bucket_inserts = 0;
     skip_cycles.delete();
@@ -1407,20 +1437,116 @@ module tb_reorder;
              edge_bucket_inserts);
     check(edge_bucket_inserts != 0, "no arming inserted in the cycle of a tick edge");
 
-    // Expect each timeout 64 ticks after the tick of its arming
+    // Take each arming as decided in the cycle before its insert, which the assertions on the
+    // unit's timer inserts hold it to, and within 70 cycles of its packet
+    before_edge = 0;
+    for (int c = first; c < first + count; c++) begin
+      int i = c - first;
+      longint decided;
+      armed_ticks.push_back(0);
+      if (!insert_cycles.exists(c)) begin
+        check(0, $sformatf("context %0d: no timer insert at its arming", c));
+        continue;
+      end
+      decided = insert_cycles[c][0] - 1;
+      check(arrival_cycles[c].size() == 2 && decided > arrival_cycles[c][1] &&
+                decided <= arrival_cycles[c][1] + 70, $sformatf(
+            "context %0d armed in cycle %0d, not 1 to 70 cycles after its packet", c, decided));
+      armed_ticks[i] = model_tick_of(decided);
+      if (decided < edges[i]) before_edge++;
+    end
+    $display("[%0d] %0d of %0d armings decided before their edge", cycle, before_edge, count);
+    check(before_edge != 0 && before_edge != count,
+          "the armings do not fall on both sides of their edges");
+
+    // Expect each timeout in the tick 64 ticks after its arming tick
     for (int c = first; c < first + count; c++) model_timeout(c);
     wait_skips(count, edges[$] + 65 * 256);
     check(skip_cycles.size() == count, $sformatf("%0d of %0d timeouts", skip_cycles.size(),
                                                  count));
     foreach (skip_cycles[i]) begin
-      late = skip_cycles[i] - (edges[i] + 63 * 256);
-      check(late >= 0 && late <= 256 + SKIP_FIRST, $sformatf(
-            "timeout %0d at cycle %0d, %0d cycles from 63 ticks after its arming edge", i,
-            skip_cycles[i], late));
+      int unsigned due_tick = armed_ticks[i] + 64;
+      longint due_start = tick_start_cycle.exists(due_tick) ? tick_start_cycle[due_tick] : -1;
+      check(due_start >= 0 && skip_cycles[i] >= due_start &&
+                skip_cycles[i] <= due_start + SKIP_FIRST, $sformatf(
+            "timeout %0d at cycle %0d, tick %0d, expected in the first %0d cycles of tick %0d (cycle %0d)",
+            i, skip_cycles[i], model_tick_of(skip_cycles[i]), SKIP_FIRST + 1, due_tick,
+            due_start));
     end
     drain();
     set_timer(QUIET_FACTOR, QUIET_TICKS);
     end_case("arming for 64 ticks ahead across a tick edge", eb);
+  endtask
+
+  // Arm contexts with TIMEOUT_TICKS 63 at several points inside their ticks, one tick each. The
+  // deadline, 64 ticks ahead, is in the running tick's bucket, and no timer event of the context
+  // may come before that tick.
+  task automatic case_arming_63_events();
+    int eb;
+    int count = 3;
+    int first = NUM_CONTEXTS - 1 - count;
+    int offsets[3] = '{20, 100, 180};
+    int unsigned tick;
+    int unsigned armed_ticks[$];
+    longint edges[$];
+    begin_case("timer events of an arming for 64 ticks ahead", eb);
+
+    // Let the wheel come round once, so no entry of an earlier case is left
+    set_timer(1, 63);
+    for (int i = 0; i < 66; i++) next_tick(tick);
+    clear_timer_records();
+    for (int c = first; c < first + count; c++) send(c, 700 + c);
+    skip_cycles.delete();
+
+    // Send each holding packet at its offset into the next tick
+    for (int c = first; c < first + count; c++) begin
+      next_tick(tick);
+      while (cycle < tick_start_cycle[tick] + offsets[c-first]) @(posedge clk);
+      send(c, 702 + c, 1, 1, 0, 1, 1);
+      armed_ticks.push_back(tick);
+    end
+
+    // Check that each arming stayed inside its tick
+    idle(80);
+    for (int c = first; c < first + count; c++) begin
+      int i = c - first;
+      check(arrival_cycles.exists(c) && arrival_cycles[c].size() == 2 &&
+                model_tick_of(arrival_cycles[c][1] + 70) == armed_ticks[i], $sformatf(
+            "context %0d: its arming may fall outside tick %0d", c, armed_ticks[i]));
+    end
+
+    // Expect one timer event per context, in its deadline tick, and its timeout there
+    for (int c = first; c < first + count; c++) model_timeout(c);
+    wait_skips(count, tick_start_cycle[armed_ticks[count-1]] + 65 * 256 + SKIP_FIRST);
+    for (int c = first; c < first + count; c++) begin
+      int i = c - first;
+      int early = 0;
+      int in_arming_tick = 0;
+      longint deadline_start;
+      check(tick_start_cycle.exists(armed_ticks[i] + 64), $sformatf(
+            "bench wheel never reached tick %0d", armed_ticks[i] + 64));
+      deadline_start = tick_start_cycle.exists(armed_ticks[i] + 64) ?
+          tick_start_cycle[armed_ticks[i]+64] : cycle;
+      edges.push_back(deadline_start);
+      if (event_cycles.exists(c)) begin
+        foreach (event_cycles[c][k]) begin
+          if (event_cycles[c][k] < deadline_start) early++;
+          if (model_tick_of(event_cycles[c][k]) == armed_ticks[i]) in_arming_tick++;
+        end
+      end
+      $display("[%0d] context %0d armed in tick %0d: %0d timer events in that tick, %0d before tick %0d, %0d in all",
+               cycle, c, armed_ticks[i], in_arming_tick, early, armed_ticks[i] + 64,
+               event_cycles.exists(c) ? event_cycles[c].size() : 0);
+      check(early == 0, $sformatf("context %0d: %0d timer events before its deadline tick %0d", c,
+                                  early, armed_ticks[i] + 64));
+      check(event_cycles.exists(c) && event_cycles[c].size() == 1, $sformatf(
+            "context %0d: %0d timer events, expected 1", c,
+            event_cycles.exists(c) ? event_cycles[c].size() : 0));
+    end
+    check_skip_times(edges, "arming for 64 ticks ahead");
+    drain();
+    set_timer(QUIET_FACTOR, QUIET_TICKS);
+    end_case("timer events of an arming for 64 ticks ahead", eb);
   endtask
 
   initial begin
@@ -1489,6 +1615,7 @@ module tb_reorder;
     case_insert_into_queued_wheel();
     case_insert_into_queued();
     case_edge_arming_63();
+    case_arming_63_events();
 
     $display("%0d passed, %0d failed", passed_cases, failed_cases);
     $finish;

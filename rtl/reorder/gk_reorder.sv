@@ -539,6 +539,17 @@ module gk_reorder
   `GK_ASSERT(
       forward_matches,
       forward_q == (decide_op_q.valid && decide_op_q.touch && (decide_op_q.desc.ctx == read_op_q.desc.ctx)))
+  // gk_rtimer takes an insert into the running tick's bucket in the first cycle of a tick as due
+  // at once. That holds only if every insert lands one cycle after the tick it was computed from,
+  // so its deadline is 1 to 64 ticks after the tick of the cycle before it.
+  `GK_ASSERT(timer_insert_next_cycle,
+             timer_insert_valid_o |->
+                 (timer_insert_bucket_o == decide_row_q.deadline[BUCKET_W-1:0]) &&
+                 (TICK_W'(decide_row_q.deadline - $past(now_tick_i) - TICK_W'(1)) <
+                  TICK_W'(NUM_BUCKETS)))
+  `GK_ASSERT(timer_insert_deadline,
+             timer_insert_valid_o && (decide_row_q.deadline != $past(scan_row_q.deadline)) |->
+                 decide_row_q.deadline == $past(now_tick_i + TICK_W'(timeout_ticks) + TICK_W'(1)))
   `GK_ASSERT_KNOWN(enq_known, enq_valid_o)
   `GK_ASSERT_KNOWN(rel_known, rel_valid_o)
 

@@ -969,5 +969,8 @@ period.
      - Minor
      - Fixed by the fix of X2. An insert into the running tick's bucket after the first cycle of
        the tick stays on the wheel for 64 ticks. The effect at the top level was not run.
-     - None in the tree. The review's copy of the unit bench counts timer events in the arming
-       tick. It fails on the RTL before the fix and passes after it, with no timer event
+     - ``make unit-reorder``, case "timer events of an arming for 64 ticks ahead". Three
+       contexts are armed with TIMEOUT_TICKS 63 and TICK_FACTOR 1, at 20, 100 and 180 cycles into
+       their ticks, and any timer event of theirs before the deadline tick fails the case. Built
+       against the RTL before the fix, it gave 38, 25 and 12 timer events in the arming ticks at
+       the small and mid builds. It passes at the small, mid and default builds

@@ -298,7 +298,9 @@ of its list, so an insert into that bucket index after the edge starts a new lis
 later, and no context joins a list that is queued ahead of later ones (assertion
 ``rtimer_edge_taken``). The first cycle of a tick is the exception. gk_reorder reads the tick one
 cycle before its insert lands, so an insert into the running tick's bucket in that cycle was armed
-in the tick before and is due now. It is appended to the list queued at the edge
+in the tick before and is due now. Assertions in gk_reorder (``timer_insert_deadline`` and
+``timer_insert_next_cycle``) check that latency and that every deadline lies 1 to 64 ticks after
+the tick it was read from. It is appended to the list queued at the edge
 (``rtimer_append_last``), or queued alone if the bucket was empty. Such an insert comes from an
 arming or a re-arm after a timeout with TIMEOUT_TICKS 0, or from a timer event that puts a context
 back for the next tick, decided in the last cycle of a tick. Any later insert into the running

@@ -902,7 +902,8 @@ Timing) and the design notes, and the new wheel was worked cycle by cycle. A buc
 wheel at its tick edge, its queue entry keeps the head and tail of its list, and only an insert in
 the first cycle of a tick into that tick's bucket is due at once. That rule relies on gk_reorder
 reading the tick exactly one cycle before its insert lands. This holds in gk_reorder and in gk_tm,
-where the two units are connected directly, but no assertion ties the units to that latency.
+where the two units are connected directly, and the assertions ``timer_insert_deadline`` and
+``timer_insert_next_cycle`` in gk_reorder, added after this review, check it.
 
 No fault was found in the fix. The cases worked were:
 

@@ -204,6 +204,21 @@ class gk_cap_change;
   int unsigned value;
 endclass
 
+// Entry of the hole timer wheel. Its placement falls somewhere from first to last, and entries
+// placed the same way keep their order.
+class gk_wheel_entry;
+  int unsigned ctx;
+  int tick;
+  int late_tick;
+  bit by_timer;
+  longint first;
+  longint last;
+  longint order;
+  bit fired;
+  longint window_end;
+  gk_model_pkt released[$];
+endclass
+
 // Reorder context row
 class gk_ctx;
   bit synced;
@@ -215,8 +230,13 @@ class gk_ctx;
   int unsigned hold_slice;
   bit armed;
   longint arm_cycle;
+  longint arm_latest;
   int unsigned timeout_ticks;
   longint deadline;
+  int due_tick;
+  int late_tick;
+  gk_wheel_entry entry;
+  gk_wheel_entry fired_entry;
   gk_ctx pending;
   int unsigned pending_held[NUM_SLICES];
   longint window_end;
@@ -237,8 +257,11 @@ class gk_ctx;
     c.hold_slice = hold_slice;
     c.armed = armed;
     c.arm_cycle = arm_cycle;
+    c.arm_latest = arm_latest;
     c.timeout_ticks = timeout_ticks;
     c.deadline = deadline;
+    c.due_tick = due_tick;
+    c.late_tick = late_tick;
     return c;
   endfunction
 endclass

@@ -327,7 +327,7 @@ class gk_ref_model;
       ev = events.pop_front();
       case (ev.kind)
         EV_ADMIT: admit(ev);
-        EV_TIMEOUT: timeout(ev);
+        EV_TIMEOUT: wheel_tick(ev);
         EV_CLASSIFY: classify(ev.mp, ev.cycle);
         default: ;
       endcase

@@ -2,8 +2,10 @@
   gk_ctx contexts[int unsigned];
   int unsigned held_cells[NUM_SLICES];
   longint timeouts_fired;
-  longint timeout_slack = 64;
   longint issue_slack = 34;
+  longint class_latest = 70;
+  longint issue_base = 8;
+  longint issue_per_entry = 8;
   int unsigned open_outcomes;
   longint unsigned open_count[NUM_SLICES];
   longint unsigned open_bytes[NUM_SLICES];
@@ -20,6 +22,7 @@
     foreach (held_cells[s]) held_cells[s] = 0;
     timeouts_fired = 0;
     ticks_restart();
+    wheel_reset();
     open_outcomes = 0;
     foreach (open_count[s]) begin
       open_count[s] = 0;
@@ -127,8 +130,8 @@
     tick_periods = 0;
   endfunction
 
-  // The count-th tick edge after cycle
-  function longint tick_edge_after(longint cycle, int unsigned count);
+  // Number of the count-th tick edge after cycle, which is also the number of the tick it starts
+  function int tick_index_after(longint cycle, int unsigned count);
     int lo;
     forever begin
       if (tick_edges.size() > 0 && tick_edges[$] > cycle) begin
@@ -142,10 +145,20 @@
           if (tick_edges[mid] > cycle) hi = mid;
           else lo = mid + 1;
         end
-        if (lo + count - 1 < tick_edges.size()) return tick_edges[lo+count-1];
+        return lo + count - 1;
       end
       extend_ticks();
     end
+  endfunction
+
+  function longint tick_start(int index);
+    while (index >= tick_edges.size()) extend_ticks();
+    return tick_edges[index];
+  endfunction
+
+  // The count-th tick edge after cycle
+  function longint tick_edge_after(longint cycle, int unsigned count);
+    return tick_start(tick_index_after(cycle, count));
   endfunction
 
   function void extend_ticks();
@@ -161,40 +174,186 @@
     end
   endfunction
 
-  // A commit that changes the tick factor moves the edges after it and the armed deadlines
+  // A commit that changes the tick factor moves the edges after it. Tick numbers stay, so the
+  // wheel keeps its entries and only their issue cycles move.
   function void ticks_commit(gk_cfg_snapshot earlier, gk_cfg_snapshot later);
     if (earlier.global_cfg.tick_factor == later.global_cfg.tick_factor) return;
     ticks_restart();
-    foreach (contexts[c]) begin
-      gk_ctx x;
-      x = contexts[c];
-      if (x.armed && x.held_count > 0) begin
-        set_deadline(x);
-        schedule_timeout(c, x);
-      end
-    end
+    foreach (contexts[c]) if (contexts[c].armed && contexts[c].held_count > 0)
+      set_deadline(contexts[c]);
+    wheel_generation++;
+    wheel_queued.delete();
+    foreach (wheel[i]) if (!wheel_done.exists(i)) queue_tick(i);
+    foreach (maybe_wheel[i]) if (!wheel_done.exists(i)) queue_tick(i);
   endfunction
 
-  // Due at the T + 1-th tick edge after arming, a later arming can still cross one more edge
+  // Due at the T + 1-th tick edge after arming. The arming can come as late as arm_latest and
+  // then cross one more edge, into late_tick.
   function void set_deadline(gk_ctx x);
-    x.deadline = tick_edge_after(x.arm_cycle, x.timeout_ticks + 1);
-    x.window_end = tick_edge_after(x.arm_cycle + issue_slack, x.timeout_ticks + 1) +
-        timeout_slack;
+    x.due_tick = tick_index_after(x.arm_cycle, x.timeout_ticks + 1);
+    x.late_tick = tick_index_after(x.arm_latest, x.timeout_ticks + 1);
+    x.deadline = tick_start(x.due_tick);
   endfunction
 
-  function void schedule_timeout(int unsigned c, gk_ctx x);
+  // Hole timer wheel. Each tick keeps its entries in the order the model placed them, and an
+  // entry whose arming may fall past a tick edge is also listed for the later tick.
+  gk_wheel_entry wheel[int][$];
+  gk_wheel_entry maybe_wheel[int][$];
+  bit wheel_done[int];
+  bit wheel_queued[int];
+  longint tick_tail[int];
+  longint issued_latest[$];
+  longint wheel_order;
+  int unsigned wheel_generation;
+
+  function void wheel_reset();
+    wheel.delete();
+    maybe_wheel.delete();
+    wheel_done.delete();
+    wheel_queued.delete();
+    tick_tail.delete();
+    issued_latest.delete();
+    wheel_order = 0;
+    wheel_generation++;
+  endfunction
+
+  function void queue_tick(int index);
     gk_event ev;
-    if (dry) return;
-    ev = new_event(x.deadline, EV_TIMEOUT);
-    ev.index = c;
-    ev.value = 0;
+    if (wheel_queued.exists(index)) return;
+    wheel_queued[index] = 1'b1;
+    ev = new_event(tick_start(index), EV_TIMEOUT);
+    ev.index = index;
+    ev.value = wheel_generation;
     add_event(ev);
   endfunction
 
+  // Place an armed context that has no wheel entry, somewhere in cycles first to last
+  function void place_on_wheel(int unsigned c, gk_ctx x, bit by_timer, longint first,
+                               longint last);
+    gk_wheel_entry e;
+    if (dry || x.entry != null) return;
+    e = new();
+    e.ctx = c;
+    e.tick = x.due_tick;
+    e.late_tick = x.late_tick;
+    e.by_timer = by_timer;
+    e.first = first;
+    e.last = last;
+    e.order = wheel_order++;
+    wrap_entry(e, e.tick);
+    if (e.late_tick != e.tick) wrap_entry(e, e.late_tick);
+    wheel[e.tick].push_back(e);
+    queue_tick(e.tick);
+    if (e.late_tick != e.tick) begin
+      maybe_wheel[e.late_tick].push_back(e);
+      queue_tick(e.late_tick);
+    end
+    x.entry = e;
+  endfunction
+
+  // A placement for the tick 64 ahead of the current one, while entries of the current tick
+  // still wait, takes a timer event behind them and is placed again by that event. The event
+  // then holds back every later tick as one more entry ahead.
+  function void wrap_entry(gk_wheel_entry e, int tick);
+    int current;
+    longint from;
+    current = tick - 64;
+    if (current < 0 || !tick_tail.exists(current)) return;
+    from = e.first > tick_start(current) ? e.first : tick_start(current);
+    if (from > e.last || from >= tick_start(current + 1) || tick_tail[current] < from) return;
+    tick_tail[current] += issue_per_entry;
+    issued_latest.push_back(tick_tail[current]);
+    e.by_timer = 1'b1;
+    if (e.last < tick_tail[current]) e.last = tick_tail[current];
+  endfunction
+
+  // Entry j may have been placed ahead of entry k. Classifications place in descriptor order and
+  // timer events in wheel order, so only placements of different kinds can swap.
+  function bit may_be_ahead(gk_wheel_entry j, gk_wheel_entry k);
+    if (j == k) return 1'b0;
+    if (j.by_timer == k.by_timer) return j.order < k.order;
+    return j.first <= k.last;
+  endfunction
+
+  function int unsigned entries_ahead(gk_wheel_entry k, int index, int unsigned carry);
+    int unsigned n;
+    n = carry;
+    if (wheel.exists(index)) foreach (wheel[index][j]) if (may_be_ahead(wheel[index][j], k)) n++;
+    if (maybe_wheel.exists(index))
+      foreach (maybe_wheel[index][j]) if (may_be_ahead(maybe_wheel[index][j], k)) n++;
+    return n;
+  endfunction
+
+  // Issue the timer events of one tick, each at most issue_base + issue_per_entry * n cycles
+  // after the tick starts
+  function void wheel_tick(gk_event ev);
+    int index;
+    longint start;
+    longint kept[$];
+    longint latest[$];
+    longint tail;
+    int unsigned carry;
+    index = ev.index;
+    if (ev.value != wheel_generation || wheel_done.exists(index)) return;
+    wheel_done[index] = 1'b1;
+    start = tick_start(index);
+
+    // count entries of earlier ticks that the bound still lets wait past this start
+    foreach (issued_latest[i]) if (issued_latest[i] >= start) kept.push_back(issued_latest[i]);
+    issued_latest = kept;
+    carry = kept.size();
+
+    // bound every event first, so that a wrapped placement sees the tail of this tick
+    tail = start;
+    if (wheel.exists(index)) foreach (wheel[index][i]) begin
+      latest.push_back(start + issue_base + issue_per_entry * entries_ahead(wheel[index][i], index,
+                                                                            carry));
+      if (latest[$] > tail) tail = latest[$];
+    end
+    tick_tail[index] = tail;
+    foreach (latest[i]) issued_latest.push_back(latest[i]);
+
+    // widen the firing window of entries that may belong to this tick
+    if (maybe_wheel.exists(index)) foreach (maybe_wheel[index][i]) begin
+      gk_wheel_entry e;
+      e = maybe_wheel[index][i];
+      widen(e, start + issue_base + issue_per_entry * entries_ahead(e, index, carry) - 1);
+    end
+
+    if (wheel.exists(index)) foreach (wheel[index][i]) issue_entry(wheel[index][i], index, start,
+                                                                   latest[i]);
+    wheel.delete(index);
+    maybe_wheel.delete(index);
+  endfunction
+
+  // The timer event of one entry removes it, and fires the timeout or places the context again
+  function void issue_entry(gk_wheel_entry e, int index, longint start, longint latest);
+    gk_ctx x;
+    if (!contexts.exists(e.ctx)) return;
+    x = contexts[e.ctx];
+    if (x.entry == e) x.entry = null;
+    if (!x.armed || x.held_count == 0) return;
+    if (x.due_tick > index) place_on_wheel(e.ctx, x, 1'b1, start, latest);
+    else timeout(e, x, start, latest);
+  endfunction
+
+  function void widen(gk_wheel_entry e, longint window_end);
+    gk_ctx x;
+    if (window_end <= e.window_end) return;
+    e.window_end = window_end;
+    if (!e.fired) return;
+    foreach (e.released[i]) e.released[i].release_latest = window_end;
+    x = contexts[e.ctx];
+    if (x.fired_entry != e) return;
+    x.window_end = window_end;
+    if (x.pending != null) x.pending.window_end = window_end;
+  endfunction
+
   // Arm the hole timer when packets wait for E, with the timeout carried by the arming packet
-  // or, on a timeout, the one the context keeps
+  // or, on a timeout, the one the context keeps. A classification arms 1 to class_latest cycles
+  // after its descriptor arrives, and a timer event by latest.
   function void update_timer(int unsigned c, gk_ctx x, longint cycle, bit restart,
-                             int ticks = -1);
+                             int ticks = -1, longint latest = -1);
     if (x.held_count == 0) begin
       x.armed = 1'b0;
       return;
@@ -203,49 +362,60 @@
     if (ticks >= 0) x.timeout_ticks = ticks;
     x.armed = 1'b1;
     x.arm_cycle = cycle;
+    x.arm_latest = latest >= 0 ? latest : cycle + class_latest;
     set_deadline(x);
-    schedule_timeout(c, x);
+    if (latest >= 0) place_on_wheel(c, x, 1'b1, cycle, latest);
+    else place_on_wheel(c, x, 1'b0, cycle + 1, x.arm_latest);
   endfunction
 
-  // Skip the hole at E after its timeout
-  function void timeout(gk_event ev);
-    gk_ctx x;
-    if (!contexts.exists(ev.index)) return;
-    x = contexts[ev.index];
-    if (!x.armed || x.deadline != ev.cycle || x.held_count == 0) return;
+  // Skip the hole at E after its timeout. A descriptor that arrives by window_end may still be
+  // classified ahead of the timer event, because the arrival wins a tie.
+  function void timeout(gk_wheel_entry e, gk_ctx x, longint cycle, longint latest);
+    longint window_end;
+    window_end = latest - 1;
+    if (x.late_tick != e.tick && window_end < tick_start(x.late_tick) + issue_base - 1)
+      window_end = tick_start(x.late_tick) + issue_base - 1;
+    e.fired = 1'b1;
+    e.window_end = window_end;
+    x.fired_entry = e;
+    if (x.late_tick != e.tick && x.late_tick != e.late_tick && !wheel_done.exists(x.late_tick)) begin
+      maybe_wheel[x.late_tick].push_back(e);
+      queue_tick(x.late_tick);
+    end
+    x.window_end = window_end;
+
     // keep the branch in which the timer has not fired yet while the firing window is open
-    if (x.window_end > ev.cycle) begin
-      x.pending = x.clone();
-      x.pending.window_end = x.window_end;
-      x.pending_held = held_cells;
-      x.pend_pkts.delete();
-      x.pend_codes.delete();
-      x.act_pkts.delete();
-      x.act_codes.delete();
-      log_pkts.delete();
-      log_codes.delete();
-      logging = 1'b1;
-      fire(ev.index, x, ev.cycle);
-      logging = 1'b0;
-      x.act_pkts = log_pkts;
-      x.act_codes = log_codes;
-      // the timer event can issue anywhere in the window, so these may leave after packets of
-      // their flows that are released in the meantime
-      foreach (log_pkts[i]) if (log_codes[i] == 0) log_pkts[i].release_latest = x.window_end;
-    end else begin
-      x.pending = null;
-      fire(ev.index, x, ev.cycle);
+    x.pending = x.clone();
+    x.pending.window_end = window_end;
+    x.pending_held = held_cells;
+    x.pend_pkts.delete();
+    x.pend_codes.delete();
+    x.act_pkts.delete();
+    x.act_codes.delete();
+    log_pkts.delete();
+    log_codes.delete();
+    logging = 1'b1;
+    fire(e.ctx, x, cycle, latest);
+    logging = 1'b0;
+    x.act_pkts = log_pkts;
+    x.act_codes = log_codes;
+
+    // the timer event can issue anywhere in the window, so these may leave after packets of
+    // their flows that are released in the meantime
+    foreach (log_pkts[i]) if (log_codes[i] == 0) begin
+      log_pkts[i].release_latest = window_end;
+      e.released.push_back(log_pkts[i]);
     end
   endfunction
 
-  function void fire(int unsigned c, gk_ctx x, longint cycle);
+  function void fire(int unsigned c, gk_ctx x, longint cycle, longint latest);
     bit [SEQ_W-1:0] first;
     if (!x.armed || x.held_count == 0) return;
     first = x.expected;
     while (x.held[slot_of(first)] == null || x.held[slot_of(first)].seq != first) first++;
     if (!dry) timeouts_fired++;
     advance_to(x, first, cycle);
-    update_timer(c, x, cycle, 1'b1);
+    update_timer(c, x, cycle, 1'b1, -1, latest);
   endfunction
 
   // Classify one descriptor
@@ -284,7 +454,7 @@
       x.pend_codes.push_back(log_codes[i]);
     end
     alt = x.pending.clone();
-    if (alt.armed && alt.deadline == deadline) fire(mp.ctx, alt, cycle);
+    if (alt.armed && alt.deadline == deadline) fire(mp.ctx, alt, cycle, cycle);
     dry = 1'b0;
     held_cells = saved;
     alt_pkts = x.pend_pkts;

@@ -535,8 +535,8 @@ module tb_model;
       send_in(p[1]);
       sb.advance(clock + 30, 1'b1);
       deadline = model.contexts[22].deadline;
-      // the fill is classified 20 cycles after the tick edge, inside the issue window
-      clock = deadline + 20 - 26 - 1;
+      // the fill is classified 5 cycles after the tick edge, inside the issue window
+      clock = deadline + 5 - 26 - 1;
       p[2] = make_pkt(16, 6, 120, 1, 2, 22, 1);
       send_in(p[2]);
       sb.advance(clock + 100, 1'b1);
@@ -546,6 +546,46 @@ module tb_model;
       sb.on_egress(egress_copy(p[1], clock + 140));
       sb.final_check();
       check(sb.errors == 0, fill_sent ? "open fill sent in order" : "open fill dropped");
+    end
+  endtask
+
+  // A timer event with n entries ahead is issued by 8 + 8n cycles into its tick. A fill
+  // classified in the cycle before that bound may still come first, and one in the bound's own
+  // cycle meets a timeout that has fired.
+  task automatic test_timeout_window();
+    longint deadline;
+    int unsigned ctx;
+    int unsigned flow;
+    $display("test_timeout_window");
+    for (int behind = 0; behind < 2; behind++) begin
+      for (int late = 0; late < 2; late++) begin
+        fresh();
+        clock = model.tick_origin() + 100;
+
+        // context 24 is placed first and context 25 behind it, for the same tick
+        send_in(make_pkt(18, 6, 120, 1, 1, 24, 1));
+        send_in(make_pkt(18, 6, 120, 1, 3, 24, 1));
+        send_in(make_pkt(19, 6, 120, 1, 1, 25, 1));
+        send_in(make_pkt(19, 6, 120, 1, 3, 25, 1));
+        sb.advance(clock + 30, 1'b1);
+        deadline = model.contexts[24].deadline;
+        check(model.contexts[25].deadline == deadline &&
+              model.contexts[24].late_tick == model.contexts[24].due_tick &&
+              model.contexts[25].late_tick == model.contexts[25].due_tick,
+              "both contexts due in one tick, whatever their arming cycle");
+
+        // fill the hole in the last open cycle or the one after it
+        ctx = behind ? 25 : 24;
+        flow = behind ? 19 : 18;
+        clock = deadline + 8 + 8 * behind - 1 + late - 26 - 1;
+        send_in(make_pkt(flow, 6, 120, 1, 2, ctx, 1));
+        sb.advance(clock + 100, 1'b1);
+        check(model.open_outcomes == (late ? 0 : 1),
+              $sformatf("fill %0d cycles into the tick of entry %0d on the wheel is %s",
+                        8 + 8 * behind - 1 + late, behind, late ? "late" : "open"));
+        if (late) check(count_drops(DROP_LATE) == 1, "a fill after the window is late");
+        check(model.timeouts_fired == 2, "both timeouts fired");
+      end
     end
   endtask
 
@@ -1832,6 +1872,7 @@ module tb_model;
     test_held_cap();
     test_timeout();
     test_timeout_open();
+    test_timeout_window();
     test_timeout_jump();
     test_enable_change();
     test_boundary_admission();

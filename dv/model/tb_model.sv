@@ -589,6 +589,50 @@ module tb_model;
     end
   endtask
 
+  // Timer events of one tick can still wait when the next tick starts. With 40 entries due in
+  // one tick of 256 cycles, the last 9 may issue past its end, so they are ahead of an entry of
+  // the next tick, whose bound becomes 8 + 8 * 9 cycles.
+  task automatic test_timeout_carry();
+    longint arm_edge;
+    longint due;
+    $display("test_timeout_carry");
+    for (int late = 0; late < 2; late++) begin
+      fresh();
+      void'(apb_write(32'h0048, 1));
+      void'(apb_write(32'h004c, 1));
+      void'(apb_write(32'h0014, 1));
+      if (clock < model.tick_origin()) clock = model.tick_origin();
+      clock += 300;
+
+      // sync 41 contexts
+      for (int unsigned c = 0; c <= 40; c++) send_in(make_pkt(30 + c, 6, 120, 1, 1, c, 1));
+
+      // hold one packet on contexts 0 to 39 early in one tick, and on context 40 a tick later
+      arm_edge = model.tick_edge_after(clock + 100, 1);
+      clock = arm_edge - 24;
+      for (int unsigned c = 0; c < 40; c++) send_in(make_pkt(30 + c, 6, 120, 1, 3, c, 1));
+      clock = arm_edge + 256 - 24;
+      send_in(make_pkt(70, 6, 120, 1, 3, 40, 1));
+      sb.advance(clock + 100, 1'b1);
+      due = model.contexts[40].deadline;
+      check(model.contexts[0].deadline == due - 256 && model.contexts[39].deadline == due - 256 &&
+            model.contexts[0].late_tick == model.contexts[0].due_tick &&
+            model.contexts[39].late_tick == model.contexts[39].due_tick &&
+            model.contexts[40].late_tick == model.contexts[40].due_tick,
+            "40 contexts due in one tick and one in the next, whatever their arming cycle");
+
+      // fill context 40 in the last open cycle or the one after it
+      clock = due + 80 - 1 + late - 26 - 1;
+      send_in(make_pkt(70, 6, 120, 1, 2, 40, 1));
+      sb.advance(clock + 100, 1'b1);
+      check(model.open_outcomes == (late ? 0 : 1),
+            $sformatf("fill %0d cycles into the tick behind 9 waiting entries is %s", 79 + late,
+                      late ? "late" : "open"));
+      if (late) check(count_drops(DROP_LATE) == 1, "a fill after the window is late");
+      check(model.timeouts_fired == 41, "every timeout fired");
+    end
+  endtask
+
   // A packet exactly 64 ahead meets the timeout of its context in the same cycle
   task automatic test_timeout_jump();
     int unsigned order[$];
@@ -1873,6 +1917,7 @@ module tb_model;
     test_timeout();
     test_timeout_open();
     test_timeout_window();
+    test_timeout_carry();
     test_timeout_jump();
     test_enable_change();
     test_boundary_admission();

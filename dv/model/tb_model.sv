@@ -535,8 +535,8 @@ module tb_model;
       send_in(p[1]);
       sb.advance(clock + 30, 1'b1);
       deadline = model.contexts[22].deadline;
-      // the fill is classified 20 cycles after the tick edge, inside the issue window
-      clock = deadline + 20 - 26 - 1;
+      // the fill is classified 5 cycles after the tick edge, inside the issue window
+      clock = deadline + 5 - 26 - 1;
       p[2] = make_pkt(16, 6, 120, 1, 2, 22, 1);
       send_in(p[2]);
       sb.advance(clock + 100, 1'b1);
@@ -546,6 +546,90 @@ module tb_model;
       sb.on_egress(egress_copy(p[1], clock + 140));
       sb.final_check();
       check(sb.errors == 0, fill_sent ? "open fill sent in order" : "open fill dropped");
+    end
+  endtask
+
+  // A timer event with n entries ahead is issued by 8 + 8n cycles into its tick. A fill
+  // classified in the cycle before that bound may still come first, and one in the bound's own
+  // cycle meets a timeout that has fired.
+  task automatic test_timeout_window();
+    longint deadline;
+    int unsigned ctx;
+    int unsigned flow;
+    $display("test_timeout_window");
+    for (int behind = 0; behind < 2; behind++) begin
+      for (int late = 0; late < 2; late++) begin
+        fresh();
+        clock = model.tick_origin() + 100;
+
+        // context 24 is placed first and context 25 behind it, for the same tick
+        send_in(make_pkt(18, 6, 120, 1, 1, 24, 1));
+        send_in(make_pkt(18, 6, 120, 1, 3, 24, 1));
+        send_in(make_pkt(19, 6, 120, 1, 1, 25, 1));
+        send_in(make_pkt(19, 6, 120, 1, 3, 25, 1));
+        sb.advance(clock + 30, 1'b1);
+        deadline = model.contexts[24].deadline;
+        check(model.contexts[25].deadline == deadline &&
+              model.contexts[24].late_tick == model.contexts[24].due_tick &&
+              model.contexts[25].late_tick == model.contexts[25].due_tick,
+              "both contexts due in one tick, whatever their arming cycle");
+
+        // fill the hole in the last open cycle or the one after it
+        ctx = behind ? 25 : 24;
+        flow = behind ? 19 : 18;
+        clock = deadline + 8 + 8 * behind - 1 + late - 26 - 1;
+        send_in(make_pkt(flow, 6, 120, 1, 2, ctx, 1));
+        sb.advance(clock + 100, 1'b1);
+        check(model.open_outcomes == (late ? 0 : 1),
+              $sformatf("fill %0d cycles into the tick of entry %0d on the wheel is %s",
+                        8 + 8 * behind - 1 + late, behind, late ? "late" : "open"));
+        if (late) check(count_drops(DROP_LATE) == 1, "a fill after the window is late");
+        check(model.timeouts_fired == 2, "both timeouts fired");
+      end
+    end
+  endtask
+
+  // Timer events of one tick can still wait when the next tick starts. With 40 entries due in
+  // one tick of 256 cycles, the last 9 may issue past its end, so they are ahead of an entry of
+  // the next tick, whose bound becomes 8 + 8 * 9 cycles.
+  task automatic test_timeout_carry();
+    longint arm_edge;
+    longint due;
+    $display("test_timeout_carry");
+    for (int late = 0; late < 2; late++) begin
+      fresh();
+      void'(apb_write(32'h0048, 1));
+      void'(apb_write(32'h004c, 1));
+      void'(apb_write(32'h0014, 1));
+      if (clock < model.tick_origin()) clock = model.tick_origin();
+      clock += 300;
+
+      // sync 41 contexts
+      for (int unsigned c = 0; c <= 40; c++) send_in(make_pkt(30 + c, 6, 120, 1, 1, c, 1));
+
+      // hold one packet on contexts 0 to 39 early in one tick, and on context 40 a tick later
+      arm_edge = model.tick_edge_after(clock + 100, 1);
+      clock = arm_edge - 24;
+      for (int unsigned c = 0; c < 40; c++) send_in(make_pkt(30 + c, 6, 120, 1, 3, c, 1));
+      clock = arm_edge + 256 - 24;
+      send_in(make_pkt(70, 6, 120, 1, 3, 40, 1));
+      sb.advance(clock + 100, 1'b1);
+      due = model.contexts[40].deadline;
+      check(model.contexts[0].deadline == due - 256 && model.contexts[39].deadline == due - 256 &&
+            model.contexts[0].late_tick == model.contexts[0].due_tick &&
+            model.contexts[39].late_tick == model.contexts[39].due_tick &&
+            model.contexts[40].late_tick == model.contexts[40].due_tick,
+            "40 contexts due in one tick and one in the next, whatever their arming cycle");
+
+      // fill context 40 in the last open cycle or the one after it
+      clock = due + 80 - 1 + late - 26 - 1;
+      send_in(make_pkt(70, 6, 120, 1, 2, 40, 1));
+      sb.advance(clock + 100, 1'b1);
+      check(model.open_outcomes == (late ? 0 : 1),
+            $sformatf("fill %0d cycles into the tick behind 9 waiting entries is %s", 79 + late,
+                      late ? "late" : "open"));
+      if (late) check(count_drops(DROP_LATE) == 1, "a fill after the window is late");
+      check(model.timeouts_fired == 41, "every timeout fired");
     end
   endtask
 
@@ -1832,6 +1916,8 @@ module tb_model;
     test_held_cap();
     test_timeout();
     test_timeout_open();
+    test_timeout_window();
+    test_timeout_carry();
     test_timeout_jump();
     test_enable_change();
     test_boundary_admission();

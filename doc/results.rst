@@ -593,7 +593,10 @@ budgets and the 50 ps hold uncertainty of syn/constraints.sdc, one or two runs a
 SYN_ABC_AREA=1``, with ``SYN_HIERARCHICAL=1`` added for gk_reorder. Every run passed the slew and
 capacitance check with no net over a limit and has no failing endpoint, so at the small build and
 before placement every path between two of these units fits the cycle. The paths into and out of gk_sched are not covered,
-because gk_sched was not run on these budgets, and the default build was not run on them.
+because gk_sched was not run on these budgets. The gk_rtimer and gk_ingress rows were run again on
+commit ef263b7, with the queue of due lists, the falling-edge row staging and the registered stream
+open mark. gk_egress (its info FIFO) and gk_reorder (the hole timer inside it) have changed since
+commit 6761157 and were not run again at the small build.
 
 .. list-table::
    :header-rows: 1
@@ -647,20 +650,20 @@ because gk_sched was not run on these budgets, and the default build was not run
      - The splice FIFO read register to ``splice_o``
      - 15
      - +786.7 ps
-   * - gk_rtimer
-     - 8,184
-     - 1,266
-     - +270.5 ps
-     - ``run_i`` to the ``now_tick_o`` register
-     - 16
-     - +1,626.3 ps
-   * - gk_ingress
-     - 37,909
-     - 7,051
-     - +265.2 ps
-     - ``adm_req_ready_i`` to ``open_o``
-     - 8
-     - +1,047.1 ps
+   * - gk_rtimer (commit ef263b7)
+     - 7,990
+     - 1,323
+     - +492.1 ps
+     - The ``due_ctx_o`` register to ``due_ctx_o``
+     - 7
+     - +1,686.3 ps
+   * - gk_ingress (commit ef263b7)
+     - 38,911
+     - 7,681
+     - +302.0 ps
+     - The ``splice_rd_q`` register to ``splice_o``
+     - 13
+     - +924.0 ps
    * - gk_shaper
      - 53,991
      - 1,128
@@ -767,8 +770,8 @@ maximum delays, the maximum from the budget class of its net and the minimum 50 
 on outputs (see Gakyid-TM design notes, section Port constraints). Setup and hold both take 50 ps
 of clock uncertainty, which covers variation between clock branches, and the file sets no timing
 exception. The platform's list of barred cells is kept, so hold repair
-inserts BUFx2 and not the fractional hold buffers HB1xp67 to HB4xp67, apart from the second
-attempts of gk_qmgr and gk_rtimer, which may use them (``PNR_HOLD_BUFFER_UNITS`` in syn/syn.mk).
+inserts BUFx2 and not the fractional hold buffers HB1xp67 to HB4xp67, apart from gk_qmgr,
+gk_rtimer and gk_ingress, which may use them (``PNR_HOLD_BUFFER_UNITS`` in syn/syn.mk).
 
 A layout passes ``make pnr`` when every net is routed, the router leaves no DRC violation, and setup
 and hold slack are positive at WC and BC. gk_admit passes on the present constraints, with 50 ps of
@@ -778,23 +781,35 @@ in five passes (4,280, 523, 316, 19 and 0). Its worst setup path at WC runs from
 register. Hold repair inserted 2,218 buffers, against 348 with the earlier 10 ps, because every path
 inside the unit now keeps 40 ps more hold margin.
 
-gk_rtimer passes on the present constraints and on the RTL that queues due buckets, before the fix
-of review finding X1, which queues the bucket of the running tick again on a late insert and has
-not been laid out. Its first
-attempt (``make pnr UNIT=gk_rtimer SYN_CORES=3`` on commit 8583ef5) stopped in clock tree synthesis,
-where hold repair reached the flow's limit of 2,578 BUFx2 at +5.3 ps, short of its 20 ps target,
-on the short paths between the flip-flops of the due bucket queue. The second attempt went on from
-the same placement with the hold buffers allowed, and its detailed routing cleared its violations in
-six passes (2,102, 121, 58, 1, 1 and 0). Its worst setup path at WC runs from ``run_i``, the chained
-class, and its worst hold path at BC ends at ``now_tick_o``.
+gk_rtimer passes on the present constraints and on its present RTL, the queue of due lists with
+the run mark taken one cycle late (``make pnr UNIT=gk_rtimer SYN_CORES=4`` on commit 49c32e4), with
+the hold buffers allowed. Hold repair inserted 1,316 buffers after clock tree synthesis and none
+after global routing, and the routed netlist holds 1,316 HB4xp67 and 28 HB3xp67. Detailed routing
+cleared its violations in six passes (1,563, 119, 53, 3, 3 and 0) in 8 minutes at a peak of 4.2 GB.
+Its worst setup path at WC runs from the ``due_ctx_o`` register to its output port, and its worst
+hold path at BC is the write pointer of the due-list queue to itself. An earlier layout, on the RTL
+before the fixes of review findings X1 and X2 (commits 8583ef5 and 3114bed), stopped at the flow's
+limit of 2,578 BUFx2 in its first attempt and passed in its second with the hold buffers allowed.
 
-gk_ingress passed on the earlier constraints, with 10 ps of hold uncertainty and 750 ps on every
-port, and has not been laid out on the present ones, so its row is not a result at the present
-margin. Its BC hold slack of +21.9 ps was measured against 10 ps of uncertainty. The uncertainty
-comes straight off the slack of every path inside a unit, so with 50 ps and no further repair that
-layout would have about −18.1 ps (worked out, not measured).
+gk_ingress passes on the present constraints at its third attempt (``make pnr UNIT=gk_ingress
+SYN_CORES=4`` on commit 00c2c0c), with the hold buffers allowed. The first attempt (commit 6195193)
+stopped in clock tree synthesis. Before repair 7,951 endpoints missed hold, the worst by 120.3 ps at
+the write data pins of the row staging register files (fakeregfile_32x46), which took their inputs
+straight from rising-edge flip-flops, and repair reached the flow's limit of 8,314 buffers with
+−87.8 ps left at those pins. gk_ram_1r1w now launches the macro addresses and write data on the
+falling edge where the user asks for it (``FALLING_EDGE_DATA``), and the row staging does. The
+second attempt (commit 431beec) met hold after clock tree synthesis with 7,719 buffers, but after
+global routing the path from ``adm_req_ready_i`` through the ready decision to ``open_o`` missed
+setup at WC by 7.1 ps, and the run was stopped in detailed routing. ``open_o`` now leaves a
+flip-flop and gk_rtimer counts the cycle before it (see Gakyid-TM design notes, section Hole
+timer). In the third attempt hold repair inserted 7,731 buffers after clock tree synthesis and 39
+after global routing, and the routed netlist holds 7,768 HB4xp67, 1,891 HB3xp67 and 12 HB1xp67.
+Detailed routing cleared its violations in seven passes (10,261, 1,173, 662, 15, 1, 1 and 0) in 43
+minutes at a peak of 15.5 GB. Its worst setup path at WC runs from ``splice_rd_q`` to the output
+``splice_o``, and its worst hold path at BC from ``index_q`` to the write enable of a row staging
+register file.
 
-gk_qmgr does not pass at 50 ps of hold uncertainty. Its 32 register files (fakeregfile_128x64)
+gk_qmgr needed two attempts at 50 ps of hold uncertainty. Its 32 register files (fakeregfile_128x64)
 take their write address, data and enable straight from rising-edge flip-flops, and the macro
 library gives 50 ps of hold time at every corner. After clock tree synthesis the macro clocks arrive
 at 201 to 404 ps at BC against about 207 to 270 ps at the flip-flops, because the tree clusters the
@@ -814,7 +829,7 @@ off the barred list for this unit (``PNR_HOLD_BUFFER_UNITS`` in syn/syn.mk) and 
 vertical halo, which leaves rows beside the macro clock pins. The cause lies in the RTL, which
 launches every register file input from a rising-edge flip-flop. Launching them on the falling edge,
 as the packet buffer of gk_bufmgr does (see Gakyid-TM design notes, section Hold at the macros),
-would leave those pins about half a cycle of hold margin, and that change has not been made. The
+would leave those pins about half a cycle of hold margin, and that change is not in this tree. The
 second attempt (``make pnr UNIT=gk_qmgr`` on commit 0d3c65a) went on from the placement of the
 first, and hold repair after clock tree synthesis reached +20.1 ps with 2,326 hold buffers. It was
 stopped in global routing when its shell ended, and a third run of the same command on commit
@@ -863,18 +878,18 @@ ea7c0e8 went on from the clock tree results on disk and passes.
      - Passes, at the second attempt, with the hold buffers allowed. 2,326 hold buffers after clock tree synthesis, and the routed netlist names HB1xp67 to HB4xp67 2,248 times. Detailed routing took 36 minutes, peak 7.9 GB
      - ``make pnr UNIT=gk_qmgr`` on commit 8583ef5, then on commit 0d3c65a going on from the same placement, then on commit ea7c0e8 going on from the clock tree results
    * - gk_ingress
-     - 41,694
+     - 48,044
      - 24 fakeregfile_32x46
-     - 8,239 on a 19,992 die
-     - 43,021
+     - 9,153 on a 20,462 die
+     - 49,343
      - 0
      - 0
-     - +314.7 ps
-     - +50.6 ps
-     - +664.4 ps
-     - +21.9 ps
-     - Passed on the earlier constraints (10 ps of hold uncertainty, 750 ps on every port), not rerun on the present ones. 2,354 hold buffers. Detailed routing took 48 minutes, peak 14.7 GB
-     - ``make pnr UNIT=gk_ingress SYN_CORES=3`` on commit cb9b7d0
+     - +156.2 ps
+     - +78.2 ps
+     - +487.2 ps
+     - +10.9 ps
+     - Passes, at the third attempt, with the hold buffers allowed. 7,731 hold buffers after clock tree synthesis and 39 after global routing. Detailed routing took 43 minutes, peak 15.5 GB
+     - ``make pnr UNIT=gk_ingress SYN_CORES=4`` on commit 00c2c0c
    * - gk_bufmgr
      - none
      - none
@@ -928,18 +943,18 @@ ea7c0e8 went on from the clock tree results on disk and passes.
      - Not laid out. With gk_rtimer it synthesizes to 135,782 cells at the small build, and gk_reorder holds 14,596 of their 15,495 flip-flop bits, so it stays far above the about 60,000 cells that the flow routes in this machine's memory
      - ``make pnr-synth UNIT=gk_reorder`` on commit 0c93a4e
    * - gk_rtimer
-     - 13,842
+     - 10,080
      - none
-     - 1,783 on a 4,104 die
-     - 13,782
+     - 1,323 on a 3,015 die
+     - 10,033
      - 0
      - 0
-     - +48.4 ps
-     - +58.5 ps
-     - +430.2 ps
-     - +13.4 ps
-     - Passes, at the second attempt, with the hold buffers allowed. Repair after clock tree synthesis inserted 991 hold buffers and none after global routing, and the routed netlist holds 1,647 HB4xp67. Detailed routing took 11 minutes, peak 4.6 GB
-     - ``make pnr UNIT=gk_rtimer SYN_CORES=3`` on commit 3114bed, going on from the placement of the first attempt on commit 8583ef5
+     - +357.2 ps
+     - +62.3 ps
+     - +597.3 ps
+     - +15.8 ps
+     - Passes, with the hold buffers allowed. 1,316 hold buffers after clock tree synthesis and none after global routing. Detailed routing took 8 minutes, peak 4.2 GB
+     - ``make pnr UNIT=gk_rtimer SYN_CORES=4`` on commit 49c32e4
    * - gk_sched with gk_shaper
      - none
      - none

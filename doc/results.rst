@@ -969,10 +969,6 @@ ea7c0e8 went on from the clock tree results on disk and passes.
      - Not laid out in this release
      - none
 
-The gk_ingress run on commit cb9b7d0 used the configuration of syn/config.mk, which has changed
-since only for gk_bufmgr, and the earlier constraints. Its detailed routing went from 10,780
-violations after the first pass to 0 after the fifth.
-
 gk_reorder with gk_rtimer synthesizes at the small build to 135,782 cells, among them 14,740
 flip-flops and 36 macros (16 fakeregfile_32x46 and 20 fakeregfile_64x64), on 22,558 µm²
 (``make pnr-synth UNIT=gk_reorder`` on commit 0c93a4e, 4.4 minutes of Yosys at a peak of 2.0 GB).
@@ -1544,15 +1540,12 @@ the active settings change in that cycle.
 Layouts not finished for every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On the present constraints, with 50 ps of hold uncertainty and the port budgets, gk_admit passes
-``make pnr`` at the small build, and so does gk_rtimer with the hold buffers allowed (see Layout).
-The gk_rtimer layout was made on commit 3114bed, before the fixes of review findings X1 and X2
-changed its due bucket queue into a queue of due lists, and the present RTL of gk_rtimer has not
-been laid out. gk_qmgr failed hold in its first attempt, where hold repair after clock tree
-synthesis reached the flow's buffer limit with −51.4 ps left at BC, and passes at its second
-attempt, with the hold buffers allowed. Launching its register file inputs on the falling edge
-would remove the cause. gk_ingress passed on the earlier constraints, with 10 ps of hold
-uncertainty, and has no finished layout on the present ones.
+On the present constraints, with 50 ps of hold uncertainty and the port budgets, four units pass
+``make pnr`` at the small build on their present RTL (see Layout): gk_admit, gk_rtimer and
+gk_ingress, the last two with the hold buffers allowed, and gk_qmgr at its second attempt with the
+hold buffers allowed, after its first reached the flow's buffer limit with −51.4 ps left at BC.
+Launching the register file inputs of gk_qmgr on the falling edge, as the ingress row staging now
+does, would remove the cause; that change is not in this tree.
 
 gk_bufmgr failed in four floorplans, the last two in clock tree synthesis, where detailed placement
 could not place the hold buffers at its macro pins. Every one of those runs was made on RTL before

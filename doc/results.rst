@@ -364,49 +364,58 @@ and OpenROAD on ASAP7 at 400 MHz (2,500 ps) and times the data pins at the WC co
 placement. RAM arrays over 4,096 bits are tiled from the PDK's macros by the RAM wrappers, as in the
 layout, so the macro timing is part of every figure. Any memory that Yosys infers above 4,096 bits
 would be mocked as one row, and the table gives the bits of such memories before they were shrunk
-(none in these runs). The rows below were timed with 750 ps of input and of output delay on every
-port, which does not cover the paths between units. Unit ports now take the budgets of the design
-notes (section Port constraints), in which the parts of a path between two units add up to the cycle
-less the setup uncertainty, and the small-build runs in Port budgets below were made on them.
+(none in these runs). Unit ports take the budgets of the design notes (section Port constraints),
+in which the two parts of a path between units add up to the cycle less the setup uncertainty, and
+the chip ports take 750 ps.
 
 Before timing, every loaded input port except the clock gets one buffer (``buffer_ports -inputs``,
 as in the layout's global placement). Nets over the library's capacitance or slew limits are then
-buffered with ``repair_design -pre_placement``, because one address or data net of a tiled RAM
-drives up to 256 macros and reads as 3 to 16 ns unbuffered. Without the port buffers, repair_design
-leaves a net driven by a port alone. Neither step restructures the logic, and the table gives the
-buffers they added. The timing step then counts the nets still over a slew or capacitance limit, and
+buffered with ``repair_design -pre_placement``, because an address or data net of a tiled RAM
+drives many macros and is far outside the library's range unbuffered. Without the port buffers,
+repair_design leaves a net driven by a port alone. Neither step restructures the logic, and the
+table gives the buffers they added. Both steps use the platform's list of barred cells, as the
+layout does. The timing step then counts the nets still over a slew or capacitance limit, and
 ``make synth`` fails if there is one, because slack computed outside the library's range is not a
 reliable figure. ``make synth-timing UNIT=<unit>`` repeats the timing step alone on the last
 netlist.
 
 gk_tm holds no logic beyond the unit instances and is given here unit by unit, because the whole
 design at the default build is far beyond what the flow finishes in an hour on this machine. The
-smaller units were mapped with the flow's default ABC speed script. gk_qmgr, gk_reorder and
-gk_ingress were run with ABC's area script (``SYN_ABC_AREA=1``), because earlier flat runs of those
-units with the speed script spent 45 to 80 minutes in ABC and were stopped without a report.
-gk_reorder with gk_rtimer is also synthesized with its hierarchy kept (``SYN_HIERARCHICAL=1``),
-because its flat netlist hands ABC about 334,000 gates and needs 16 GB, which this machine cannot
-give beside the other work. With the hierarchy kept, ABC maps each module on its own, and an
-earlier run of this kind peaked at 1.5 GB. No logic is optimized across a module boundary in that run, so its figure is
-conservative. gk_sched with gk_shaper is synthesized with its hierarchy kept as well, with the
-grouping described in Timing not closed for every unit, and is the only unit that misses.
+smaller units are mapped with the flow's default ABC speed script. gk_qmgr, gk_reorder and
+gk_ingress are run with ABC's area script (``SYN_ABC_AREA=1``), because flat runs of those units
+with the speed script spent 45 to 80 minutes in ABC without finishing. gk_reorder with gk_rtimer is
+also synthesized with its hierarchy kept (``SYN_HIERARCHICAL=1``), because its flat netlist hands
+ABC about 334,000 gates and needs 16 GB, which this machine cannot give beside the other work. With
+the hierarchy kept, ABC maps each module on its own, and no logic is optimized across a module
+boundary, so that figure is conservative.
 
-The gk_admit, gk_ingress and gk_csr rows were measured on commit 0c93a4e, one at a time with
-``SYN_CORES=2``, with the platform's list of barred cells in the timing step. The gk_bufmgr and
-gk_qmgr rows were measured on commit 7b7b065 and the gk_egress and gk_reorder rows on commit
-3280c16, before the timing step applied that list (see Unit synthesis figures timed without
-the barred cells). Every run buffered the input ports and
-passed the slew and capacitance check with no net over a limit, and no path has negative slack.
-The gk_sched row was built on commit 6e88411 and timed with ``make synth-timing`` on commit f4ea369,
-and it fails by 573.4 ps on paths from ``commit_i``.
-Since commit 7b7b065 the RTL of the units in the table has changed only in gk_csr and in the
-configuration fields that gk_csr and gk_sched read.
+The rows of gk_admit, gk_bufmgr, gk_qmgr, gk_egress, gk_csr and gk_ingress were measured on commit
+6195193, one run at a time with ``SYN_CORES=2``, beside a layout of gk_ingress. Run time is the
+wall time of ``make synth`` and peak memory the largest resident set of one process, both taken
+with ``/usr/bin/time -v``. Every run buffered the input ports and passed the slew and capacitance
+check with no net over a limit.
+
+gk_csr misses 400 MHz by 179.6 ps, and ``make synth UNIT=gk_csr BUILD=default`` fails. Its 12
+failing endpoints (total −1,162.0 ps) are all in the 32-bit credit overflow counter
+(``credit_overflows_q``), the worst at bit 31. The path starts at ``credit_overflow_i``, which arrives at 1,700 ps in the
+chained class, and runs through the counter's carry chain of nine OR gates, eight of them followed by
+a gain buffer from repair_design (21 levels). At the small build the same path meets with +156.3 ps
+(see Port budgets). Every other unit run here meets 400 MHz with no failing endpoint.
+
+The gk_reorder and gk_sched rows are from the earlier budget of 750 ps of input and output delay on
+every port, which does not cover the paths between units, and have not been rerun on the present
+budgets. The gk_reorder row was measured on commit 3280c16, before the timing step applied the list
+of barred cells, and its peak memory was not recorded. The gk_sched row was synthesized with
+gk_shaper as one unit on commit 6e88411 and timed with ``make synth-timing`` on commit f4ea369, and
+it fails by 573.4 ps on paths from ``commit_i``. ``make synth UNIT=gk_sched`` now synthesizes
+gk_sched alone, and gk_shaper is its own unit (see Timing not closed for every unit).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Make target
+     - Commit
      - Cells
      - Flops
      - Buffers added
@@ -417,88 +426,95 @@ configuration fields that gk_csr and gk_sched read.
      - Register to register
    * - gk_admit
      - ``make synth UNIT=gk_admit BUILD=default``
+     - 6195193
      - 68,849
      - 4,586
      - 13,568
      - 2,179
      - 128 fakeregfile_128x64
      - 0
-     - +681.1 ps
+     - +149.8 ps
      - +920.2 ps
    * - gk_bufmgr
      - ``make synth UNIT=gk_bufmgr BUILD=default``
-     - 52,436
-     - 1,763
-     - 48,413
-     - 1,195
-     - 256 fakeram7_256x256, 64 fakeregfile_128x64
+     - 6195193
+     - 14,101
+     - 2,711
+     - 9,736
+     - 1,193
+     - 216 fakeram7_2048x39, 64 fakeregfile_128x64
      - 0
-     - +719.7 ps
-     - +1,405.7 ps
+     - +117.0 ps
+     - +885.8 ps
    * - gk_qmgr
      - ``make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1``
-     - 122,323
+     - 6195193
+     - 122,322
      - 15,941
-     - 24,487
+     - 27,983
      - 106
      - 512 fakeregfile_128x64
      - 0
-     - +805.1 ps
-     - +1,014.3 ps
+     - +76.9 ps
+     - +1,146.7 ps
    * - gk_egress
      - ``make synth UNIT=gk_egress BUILD=default``
-     - 27,059
-     - 4,196
-     - 4,443
+     - 6195193
+     - 27,275
+     - 4,202
+     - 4,379
      - 1,115
      - 4 fakeregfile_32x46, 16 fakeregfile_64x64
      - 0
-     - +331.9 ps
-     - +1,633.1 ps
+     - +148.1 ps
+     - +1,571.9 ps
    * - gk_csr
      - ``make synth UNIT=gk_csr BUILD=default``
-     - 190,188
+     - 6195193
+     - 190,340
      - 48,218
-     - 19,386
-     - 155
+     - 18,478
+     - 154
      - 8 fakeram7_256x32, 8 fakeregfile_128x64, 2 fakeregfile_64x64
      - 0
-     - +399.8 ps
-     - +1,338.5 ps
+     - −179.6 ps
+     - +1,334.8 ps
    * - gk_reorder with gk_rtimer
      - ``make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1``
+     - 3280c16
      - 200,145
      - 18,950
      - 22,483
      - 77
      - 208 fakeregfile_128x64
      - 0
-     - +465.2 ps
+     - +465.2 ps (750 ps on every port)
      - +465.2 ps
    * - gk_ingress
      - ``make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1``
-     - 42,444
-     - 7,929
-     - 6,407
+     - 6195193
+     - 42,698
+     - 8,039
+     - 6,486
      - 673
      - 24 fakeregfile_32x46
      - 0
-     - +596.0 ps
-     - +1,004.9 ps
+     - +238.1 ps
+     - +1,024.2 ps
    * - gk_sched with gk_shaper
      - ``make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1``
+     - 6e88411, timed on f4ea369
      - 2,218,571
      - 101,549
      - 290,524
      - 16,593
      - 15 fakeregfile_128x64
      - 0
-     - −573.4 ps
+     - −573.4 ps (750 ps on every port)
      - +110.5 ps
 
 Cells include the RAM macros. The worst path of each run, its run time and its peak memory are
-given below. The run time and memory of the gk_bufmgr and gk_qmgr runs and the memory of the
-gk_reorder run were not recorded, and for gk_ingress only the memory of Yosys was.
+given below.
 
 .. list-table::
    :header-rows: 1
@@ -509,29 +525,29 @@ gk_reorder run were not recorded, and for gk_ingress only the memory of Yosys wa
      - Run time
      - Peak memory
    * - gk_admit
-     - ``commit_i`` to ``cap_req_ready_o``
-     - 7
-     - 768 s
+     - ``commit_i`` to ``adm_req_ready_o`` (late)
+     - 4
+     - 217 s
      - 0.77 GB
    * - gk_bufmgr
-     - ``ing_splice_valid_i`` to ``ro_splice_ready_o``
-     - 7
-     - not recorded
-     - not recorded
+     - The prefetch FIFO count (``fifo_count_q``) through the free-cell sum to ``free_cells_o``
+     - 15
+     - 50 s
+     - 0.44 GB
    * - gk_qmgr
-     - A read row register of the packet information RAM to ``deq_rsp_o``
-     - 23
-     - not recorded
-     - not recorded
+     - A read row register of the packet information RAM to ``deq_rsp_o`` (late)
+     - 26
+     - 326 s
+     - 1.49 GB
    * - gk_egress
-     - ``credit_valid_i`` to ``credit_overflow_o``
-     - 16
-     - 131 s
+     - ``wr_slot_i`` (early) to ``buf_rd_valid_o`` (half)
+     - 9
+     - 41 s
      - 0.47 GB
    * - gk_csr
-     - ``psel_i`` to ``pslverr_o``
-     - 17
-     - 972 s
+     - ``credit_overflow_i`` (chained) to ``credit_overflows_q[31]``
+     - 21
+     - 262 s
      - 1.60 GB
    * - gk_reorder with gk_rtimer
      - ``rd_row_q`` (a context row read register) to ``scan_sums_q`` (the scan stage's held-cell
@@ -540,33 +556,21 @@ gk_reorder run were not recorded, and for gk_ingress only the memory of Yosys wa
      - 956 s
      - not recorded
    * - gk_ingress
-     - ``init_done_i`` to ``open_o``
+     - ``adm_req_ready_i`` (late) to ``open_o`` (chained)
      - 9
-     - 182 s
-     - 0.48 GB (Yosys)
+     - 63 s
+     - 0.53 GB
    * - gk_sched with gk_shaper
      - ``commit_i`` to a head FIFO slot register (``u_head/next_part_q``)
      - 62
      - 12 min synthesis, 32 min timing
      - 1.51 GB synthesis, 12.73 GB timing
 
-Most of gk_csr is the shadow and the active configuration sets (21,700 bits each at the default
-build), which the one-cycle commit and the parallel reads of the units need. By their field widths
-they were 43,484 of its 46,459 flip-flops on commit 257d8f1, and every field in them is read by at
-least one unit. The wider INV_WEIGHT, COMMIT_INV_RATE and the refusals have added 1,759 flip-flops
-since.
-gk_egress is mostly its 512-bit data path. The release queue of gk_reorder is 16 of the unit's 208
-macros (184 hold the context rows and 8 the timer wheel links).
-
-In gk_bufmgr and gk_qmgr an input port drives 64 macro pins (``buf_wr_data_i`` and ``pinfo_wr_i``).
-Before the port buffers, those nets reached 2,272 ps of slew against the library's 320 ps limit, and
-the earlier figure of +624.1 ps for both units was computed outside the library's range. On the
-gk_bufmgr netlist of the present run, repair_design alone leaves 1,114 slew and 1,024 capacitance
-violations, and with the port buffers none. The worst path from either port has +1,499.2 ps, through
-one BUFx2 and three levels of BUFx10, with 22 ps of slew at the macro. That path was measured by
-hand on the two netlists, with the same steps as the timing run. Of those two units, the buffers
-added by ``make synth`` rose from 10,343 to 48,413 for gk_bufmgr and from 20,875 to 24,487 for
-gk_qmgr with the port buffers.
+The shadow and the active configuration sets of gk_csr take 22,592 flip-flops each at the default
+build, 45,184 of its 48,218, because the one-cycle commit and the parallel reads of the units need
+both. gk_egress is mostly its 512-bit data path.
+The release queue of gk_reorder is 16 of the unit's 208 macros (184 hold the context rows and 8 the
+timer wheel links).
 
 Port budgets
 ~~~~~~~~~~~~

@@ -397,10 +397,11 @@ check with no net over a limit.
 
 gk_csr misses 400 MHz by 179.6 ps, and ``make synth UNIT=gk_csr BUILD=default`` fails. Its 12
 failing endpoints (total −1,162.0 ps) are all in the 32-bit credit overflow counter
-(``credit_overflows_q``), the worst at bit 31. The path starts at ``credit_overflow_i``, which arrives at 1,700 ps in the
-chained class, and runs through the counter's carry chain of nine OR gates, eight of them followed by
-a gain buffer from repair_design (21 levels). At the small build the same path meets with +156.3 ps
-(see Port budgets). Every other unit run here meets 400 MHz with no failing endpoint.
+(``credit_overflows_q``), the worst at bit 31. The path starts at ``credit_overflow_i``, which
+arrives at 1,700 ps in the chained class, and runs through the counter's carry chain of nine OR
+gates, eight of them followed by a gain buffer from repair_design (21 levels). At the small build
+the same path meets with +156.3 ps (see Port budgets). Every other unit run here meets 400 MHz with
+no failing endpoint.
 
 The gk_reorder and gk_sched rows are from the earlier budget of 750 ps of input and output delay on
 every port, which does not cover the paths between units, and have not been rerun on the present

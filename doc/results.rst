@@ -390,10 +390,11 @@ the hierarchy kept, ABC maps each module on its own, and no logic is optimized a
 boundary, so that figure is conservative.
 
 The rows of gk_admit, gk_bufmgr, gk_qmgr, gk_egress, gk_csr and gk_ingress were measured on commit
-6195193, one run at a time with ``SYN_CORES=2``, beside a layout of gk_ingress. Run time is the
-wall time of ``make synth`` and peak memory the largest resident set of one process, both taken
-with ``/usr/bin/time -v``. Every run buffered the input ports and passed the slew and capacitance
-check with no net over a limit.
+6195193, and the gk_reorder row on commit ebf24cd, which adds the due-list queue of the hole timer
+(review finding X2). The runs were made one at a time with ``SYN_CORES=2``, beside a layout of
+gk_ingress. Run time is the wall time of ``make synth`` and peak memory the largest resident set of
+one process, both taken with ``/usr/bin/time -v``. Every run buffered the input ports and passed the
+slew and capacitance check with no net over a limit.
 
 gk_csr misses 400 MHz by 179.6 ps, and ``make synth UNIT=gk_csr BUILD=default`` fails. Its 12
 failing endpoints (total −1,162.0 ps) are all in the 32-bit credit overflow counter
@@ -403,13 +404,12 @@ gates, eight of them followed by a gain buffer from repair_design (21 levels). A
 the same path meets with +156.3 ps (see Port budgets). Every other unit run here meets 400 MHz with
 no failing endpoint.
 
-The gk_reorder and gk_sched rows are from the earlier budget of 750 ps of input and output delay on
-every port, which does not cover the paths between units, and have not been rerun on the present
-budgets. The gk_reorder row was measured on commit 3280c16, before the timing step applied the list
-of barred cells, and its peak memory was not recorded. The gk_sched row was synthesized with
-gk_shaper as one unit on commit 6e88411 and timed with ``make synth-timing`` on commit f4ea369, and
-it fails by 573.4 ps on paths from ``commit_i``. ``make synth UNIT=gk_sched`` now synthesizes
-gk_sched alone, and gk_shaper is its own unit (see Timing not closed for every unit).
+The gk_sched row is from the earlier budget of 750 ps of input and output delay on every port,
+which does not cover the paths between units, and has not been rerun on the present budgets. It was
+synthesized with gk_shaper as one unit on commit 6e88411 and timed with ``make synth-timing`` on
+commit f4ea369, and it fails by 573.4 ps on paths from ``commit_i``. ``make synth UNIT=gk_sched``
+now synthesizes gk_sched alone, and gk_shaper is its own unit (see Timing not closed for every
+unit).
 
 .. list-table::
    :header-rows: 1
@@ -482,15 +482,15 @@ gk_sched alone, and gk_shaper is its own unit (see Timing not closed for every u
      - +1,334.8 ps
    * - gk_reorder with gk_rtimer
      - ``make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1``
-     - 3280c16
-     - 200,145
-     - 18,950
-     - 22,483
+     - ebf24cd
+     - 206,889
+     - 20,254
+     - 29,524
      - 77
      - 208 fakeregfile_128x64
      - 0
-     - +465.2 ps (750 ps on every port)
-     - +465.2 ps
+     - +186.6 ps
+     - +658.4 ps
    * - gk_ingress
      - ``make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1``
      - 6195193
@@ -551,11 +551,10 @@ given below.
      - 262 s
      - 1.60 GB
    * - gk_reorder with gk_rtimer
-     - ``rd_row_q`` (a context row read register) to ``scan_sums_q`` (the scan stage's held-cell
-       sums)
-     - 55
-     - 956 s
-     - not recorded
+     - The splice FIFO read register (``splice_rd_q``) to ``splice_o``
+     - 16
+     - 310 s
+     - 1.44 GB
    * - gk_ingress
      - ``adm_req_ready_i`` (late) to ``open_o`` (chained)
      - 9

@@ -404,12 +404,16 @@ gates, eight of them followed by a gain buffer from repair_design (21 levels). A
 the same path meets with +156.3 ps (see Port budgets). Every other unit run here meets 400 MHz with
 no failing endpoint.
 
-The gk_sched row is from the earlier budget of 750 ps of input and output delay on every port,
-which does not cover the paths between units, and has not been rerun on the present budgets. It was
-synthesized with gk_shaper as one unit on commit 6e88411 and timed with ``make synth-timing`` on
-commit f4ea369, and it fails by 573.4 ps on paths from ``commit_i``. ``make synth UNIT=gk_sched``
-now synthesizes gk_sched alone, and gk_shaper is its own unit (see Timing not closed for every
-unit).
+The gk_sched row is from the earlier budget of 750 ps of input and output delay on every port, which
+does not cover the paths between units. It was synthesized with gk_shaper as one unit on commit
+6e88411 and timed with ``make synth-timing`` on commit f4ea369, and it fails by 573.4 ps on paths
+from ``commit_i``. ``make synth UNIT=gk_sched`` now synthesizes gk_sched alone, and gk_shaper is its
+own unit (see Timing not closed for every unit). On the present budgets, ``make synth UNIT=gk_sched
+BUILD=default SYN_HIERARCHICAL=1`` on commit bd95803 built the netlist of gk_sched alone in 10
+minutes (Yosys at 1.25 GB), with 1,688,758 cells and 92,982 flip-flops. That run could start only
+once the layout beside it had freed its memory, and it was stopped 32 minutes after its start, after
+the net repair (197,909 buffers, no net over a limit) and before the path search of the timing step
+had written a report. The row therefore keeps the earlier figure, and gk_shaper was not run.
 
 .. list-table::
    :header-rows: 1

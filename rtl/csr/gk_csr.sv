@@ -62,6 +62,8 @@ module gk_csr
   logic [31:0] scratch_q;
   logic [INT_W-1:0] int_status_q, int_enable_q;
   logic           [          31:0] credit_overflows_q;
+  logic                            credit_overflow_q;
+  logic           [          31:0] credit_overflows_now;
   logic                            irq_q;
   logic                            init_done_q;
   logic                            commit_busy;
@@ -179,7 +181,7 @@ module gk_csr
           ADDR_STATUS: read_value = status_value;
           ADDR_FREE_CELLS: read_value = 32'(free_cells_i);
           ADDR_COMMIT_DECISIONS: read_value = commit_decisions_i;
-          default: read_value = credit_overflows_q;
+          default: read_value = credit_overflows_now;
         endcase
       end
       SEL_SCRATCH: read_value = scratch_q;
@@ -559,6 +561,7 @@ module gk_csr
       irq_q              <= 1'b0;
       init_done_q        <= 1'b0;
       credit_overflows_q <= '0;
+      credit_overflow_q  <= 1'b0;
     end else begin
       if (apply && (sel_q == SEL_INT_STATUS)) begin
         int_status_q <= (int_status_q & ~clear_q) | int_set;
@@ -567,11 +570,15 @@ module gk_csr
       end
       irq_q       <= |(int_status_q & int_enable_q);
       init_done_q <= init_done_d;
-      if (credit_overflow_i) begin
-        credit_overflows_q <= credit_overflows_q + 1'b1;
-      end
+      credit_overflow_q  <= credit_overflow_i;
+      credit_overflows_q <= credit_overflows_now;
     end
   end
+
+  // Count a credit overflow one cycle late and add it back on reads.
+  // credit_overflow_i arrives late in the cycle from the chip's credit inputs, too late for the
+  // carry of a 32-bit counter, and the read still sees the event from the cycle after it.
+  assign credit_overflows_now = credit_overflows_q + 32'(credit_overflow_q);
 
   assign irq_o       = irq_q;
   assign init_done_o = init_done_q;

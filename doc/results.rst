@@ -412,13 +412,14 @@ gk_ingress. Run time is the wall time of ``make synth`` and peak memory the larg
 one process, both taken with ``/usr/bin/time -v``. Every run buffered the input ports and passed the
 slew and capacitance check with no net over a limit.
 
-gk_csr misses 400 MHz by 179.6 ps, and ``make synth UNIT=gk_csr BUILD=default`` fails. Its 12
-failing endpoints (total −1,162.0 ps) are all in the 32-bit credit overflow counter
-(``credit_overflows_q``), the worst at bit 31. The path starts at ``credit_overflow_i``, which
-arrives at 1,700 ps in the chained class, and runs through the counter's carry chain of nine OR
-gates, eight of them followed by a gain buffer from repair_design (21 levels). At the small build
-the same path meets with +156.3 ps (see Port budgets). Every other unit run here meets 400 MHz with
-no failing endpoint.
+On commit 6195193 gk_csr missed 400 MHz by 179.6 ps at 12 endpoints (total −1,162.0 ps), all in
+the 32-bit credit overflow counter. The path started at ``credit_overflow_i``, which arrives at
+1,700 ps in the chained class, and ran through the counter's carry chain (21 levels), while at the
+small build it met with +156.3 ps (see Port budgets). gk_csr now registers the overflow event and
+adds it to the counter a cycle later, and a read adds the waiting event, so the read still sees the
+event from the cycle after it. The gk_csr row is from commit 251f11e with that change, run with
+``SYN_CORES=4`` and without the time measurement. Every unit run here meets 400 MHz with no failing
+endpoint.
 
 The gk_sched row is from the earlier budget of 750 ps of input and output delay on every port, which
 does not cover the paths between units. It was synthesized with gk_shaper as one unit on commit
@@ -491,15 +492,15 @@ had written a report. The row therefore keeps the earlier figure, and gk_shaper 
      - +1,571.9 ps
    * - gk_csr
      - ``make synth UNIT=gk_csr BUILD=default``
-     - 6195193
-     - 190,340
-     - 48,218
-     - 18,478
-     - 154
+     - 251f11e
+     - 195,800
+     - 48,219
+     - 25,930
+     - 155
      - 8 fakeram7_256x32, 8 fakeregfile_128x64, 2 fakeregfile_64x64
      - 0
-     - −179.6 ps
-     - +1,334.8 ps
+     - +368.7 ps
+     - +1,348.0 ps
    * - gk_reorder with gk_rtimer
      - ``make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1``
      - ebf24cd
@@ -566,10 +567,10 @@ given below.
      - 41 s
      - 0.47 GB
    * - gk_csr
-     - ``credit_overflow_i`` (chained) to ``credit_overflows_q[31]``
-     - 21
-     - 262 s
-     - 1.60 GB
+     - ``pstrb_i`` to ``pslverr_o``
+     - 17
+     - not recorded
+     - not recorded
    * - gk_reorder with gk_rtimer
      - The splice FIFO read register (``splice_rd_q``) to ``splice_o``
      - 16

@@ -417,7 +417,9 @@ the 32-bit credit overflow counter. The path started at ``credit_overflow_i``, w
 1,700 ps in the chained class, and ran through the counter's carry chain (21 levels), while at the
 small build it met with +156.3 ps (see Port budgets). gk_csr now registers the overflow event and
 adds it to the counter a cycle later, and a read adds the waiting event, so the read still sees the
-event from the cycle after it. The gk_csr row is from commit 251f11e with that change, run with
+event from the cycle after it. The gk_ingress row is from commit e149690, with the falling-edge row staging
+and the registered stream open mark, where its register-to-register figure is the half cycle from a
+falling-edge launch to a register file. The gk_csr row is from commit 251f11e with that change, run with
 ``SYN_CORES=4`` and without the time measurement. Every unit run here meets 400 MHz with no failing
 endpoint.
 
@@ -514,15 +516,15 @@ had written a report. The row therefore keeps the earlier figure, and gk_shaper 
      - +658.4 ps
    * - gk_ingress
      - ``make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1``
-     - 6195193
-     - 42,698
-     - 8,039
-     - 6,486
+     - e149690
+     - 43,603
+     - 8,559
+     - 6,056
      - 673
      - 24 fakeregfile_32x46
      - 0
-     - +238.1 ps
-     - +1,024.2 ps
+     - +314.3 ps
+     - +924.0 ps
    * - gk_sched with gk_shaper
      - ``make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1``
      - 6e88411, timed on f4ea369
@@ -577,9 +579,9 @@ given below.
      - 310 s
      - 1.44 GB
    * - gk_ingress
-     - ``adm_req_ready_i`` (late) to ``open_o`` (chained)
-     - 9
-     - 63 s
+     - The ``splice_wr_q`` register to ``splice_valid_o``
+     - 13
+     - 69 s
      - 0.53 GB
    * - gk_sched with gk_shaper
      - ``commit_i`` to a head FIFO slot register (``u_head/next_part_q``)

@@ -1777,18 +1777,6 @@ span per slice. This is past the second attempt at the target, and it stays list
 On the RTL with the hold (commit 32b4048) the same count gives 102,976 flip-flops, and the
 synthesized netlist above has 101,549 flip-flop cells.
 
-Unit synthesis figures timed without the barred cells
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Before commit f4ea369 the timing step of ``make synth`` buffered ports and repaired nets without the
-platform's list of barred cells, which the layout applies first. Its port buffers could then be the
-fractional hold buffer HB3xp67, and the net repair could pick any barred fractional cell. The
-gk_sched figure (see Timing not closed for every unit) was timed with the list. gk_admit,
-gk_ingress and gk_csr were synthesized and timed again with the list on commit 0c93a4e, and each
-still meets 400 MHz with a worst setup slack 28 to 52 ps better than before. The gk_bufmgr,
-gk_qmgr, gk_egress and gk_reorder figures were made before the list and have not been rerun, so
-each may change a little when it is.
-
 Formal proofs are bounded
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

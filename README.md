@@ -142,7 +142,7 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Least bytes of a 23.5 B/cycle committed slice in a 65,536-cycle window with commits every 640, 100 and 40 cycles | 1,530,880 | 1,543,808, 1,539,712 and 1,539,776, and 1,530,688 in the 78-byte overload phases (known issue) | `make tb-uc5_commit_spacing` |
 | Longest wait from a COMMIT access to the switch to its set, with commits every 640 to 40 cycles and under 78-byte overload | 2 × NUM_SLICES + 9 = 137 cycles | 134 cycles (70 and 134 under 78-byte overload) | `make tb-uc5_commit_spacing` |
 | Decisions against the smaller committed key, two committed slices across commits | all | all (5,434 decisions checked) | `make tb-cost_order` |
-| Clock of each unit at the WC corner, before placement, with port budgets that add up to the cycle at every unit boundary | 400 MHz | met at the small build by every unit but gk_sched, which was not run (+154.0 to +446.9 ps, `make synth UNIT=<unit> BUILD=small SYN_ABC_AREA=1`). At the default build, timed with the earlier budget of 750 ps on every port: met by seven units with the port buffers and no net over a slew or capacitance limit. gk_ingress (+596.0 ps), gk_admit (+681.1 ps) and gk_csr (+399.8 ps) are timed with the barred cells. gk_sched and gk_shaper are now separate units with no figure yet, and the combined unit missed by 573.4 ps from `commit_i` before the pulse was registered (known issue) | `make synth UNIT=<unit> BUILD=default` |
+| Clock of each unit at the WC corner, before placement, with port budgets that add up to the cycle at every unit boundary | 400 MHz | met at the default build by gk_admit, gk_bufmgr, gk_qmgr, gk_egress, gk_csr, gk_ingress and gk_reorder with gk_rtimer (+76.9 to +368.7 ps, no net over a slew or capacitance limit). gk_sched has only its figure on the earlier 750 ps budgets, with gk_shaper as one unit, which missed by 573.4 ps from `commit_i` before the pulse was registered, and gk_shaper alone has no figure (known issue). At the small build, gk_ingress (+302.0 ps) and gk_rtimer (+492.1 ps) meet on their present RTL | `make synth UNIT=<unit> BUILD=default`, `make synth UNIT=<unit> BUILD=small SYN_ABC_AREA=1` |
 | Unit layouts finished at the small build, with 50 ps of hold uncertainty and the unit port budgets | every unit | gk_admit (+41.4 ps of setup at WC, +12.5 ps of hold at BC), gk_qmgr (+111.1 ps, +12.0 ps), gk_ingress (+156.2 ps, +10.9 ps) and gk_rtimer (+357.2 ps, +15.8 ps) of ten (known issue) | `make pnr UNIT=<unit>` |
 | Line coverage per unit at the small build | 90% | 99.2% overall, lowest unit gk_sched at 97.8% | `make coverage` |
 | Branch coverage per unit, same runs | 90% | 99.5% overall, lowest unit gk_sched at 98.5% | `make coverage` |
@@ -173,7 +173,6 @@ Rows that name a section of Results are given in full there.
 | Open findings of the scheduler revision | Review findings W2 and W5 are not fixed, and W4 is fixed by holding S at a weight switch. With decisions held to 32 cells, counted cell by cell, `tb-weight_join` passes at seeds 1 to 3 at the small and default builds (at most 18,404 bytes against 18,432), and only the first phase of the small-build `tb-uc3_share` still misses. `tb-weight_raise` (W4) passes at seeds 1 to 3 at the default build and fails at the small build, outside CI, at seeds 1 and 3 (22,969 and 21,374 bytes ahead). `tb-weight_random16` (W5) fails at the mid build (seed 1, slice 13 22,069 bytes behind fluid GPS, 20 of 52,693 checks over). The inputs of `tb-gps_mix8` and `tb-gps_switch4`, with a MAC that returns each packet's units as it leaves the wire, fail at seed 1 (20,515 and 19,766 bytes at the default build, 22,016 bytes for `tb-gps_mix8` at the small build). A decision traced at the small build is won by a weight-1 slice while the joining slices have every released packet already decided and no head fetched. Holding decisions that only a lone recent winner can take was tried in two forms and is not in the design: the first made passing seeds fail, and the second broke the decision rate of the scheduler unit bench. See Results, section Open findings of the scheduler revision. | `make tb-gps_mix8`, `make tb-gps_switch4`, `make tb-weight_random16 BUILD=mid` |
 | Scheduler unit cases at the default build | modular_wrap now passes at the small and mid builds (18,425 bytes against 18,432), and commit_fit_2 was moved to the edge of condition 2 and passes at the small and mid builds (491,617 and 491,589 bytes against 486,102). Neither list change has been run at the default build, where the unit bench did not finish on the loaded machine. See Results, section Scheduler unit cases at the default build. | `make unit-sched BUILD=default` |
 | Scheduler flip-flops above the target | 102,976 flip-flops at the default build against a target of about 85,000 (101,549 flip-flop cells after synthesis, before the fixed cost places). The fixed places keep as many flip-flops as the slots did (13,163 flip-flop bits against 13,080 at the small build). See Results, section Scheduler flip-flops above the target. | none, counted by hand with Yosys |
-| Unit synthesis figures timed without the barred cells | Before commit f4ea369 the timing step did not apply the platform's list of barred cells, so its port buffers and net repair could use fractional cells that the layout bars. gk_sched, gk_admit, gk_ingress and gk_csr were timed with the list. The gk_bufmgr, gk_qmgr, gk_egress and gk_reorder figures were not rerun. See Results, section Unit synthesis figures timed without the barred cells. | `make synth UNIT=<unit> BUILD=default` |
 | Formal proofs are bounded | Only the release queue is proved for every depth. Cell conservation holds to 23 steps, release order to 18, classification to 8 and the cell count to 17, and `make -j2 formal` took 1,215 s, above the 15-minute aim. See Results, section Formal proofs are bounded. | `make formal`, `make formal-long` |
 | Counter wraps reached from a preloaded count | Drop counter high words and the CREDIT_OVERFLOWS wrap at 2^32 are reached only from a preloaded count. See Results, section Counter wraps reached from a preloaded count. | `make unit-csr` |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released. See Results, section Held-cell cap per context. | none |

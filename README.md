@@ -167,7 +167,7 @@ Rows that name a section of Results are given in full there.
 | `tb-uc3_share` fails at the small build | With decisions held to 32 cells ahead of the link, the first phase (weights 1 to 4,095) still falls 19,372 bytes behind fluid GPS against 18,432, in 3 of 5,607 checks (seed 1). The second and third phases now pass (14,352 and 18,032 bytes). See Results, section `tb-uc3_share` fails at the small build. | `make tb-uc3_share BUILD=small` |
 | Guarantee tests outside the conditions of the committed guarantee | The interface specification now gives the committed guarantee under two conditions derived in the design notes (Committed bound). `tb-guarantee_full_2` and `tb-guarantee_full_8` exceed condition 1 by 26,983 bytes per window, and `tb-guarantee_fit_2`, `tb-guarantee_fit_8` and `tb-guarantee_fit_low` exceed condition 2 by 18,381, 11,388 and 22,936 bytes at the limit of 32 decided cells (and `tb-guarantee_fit_8` condition 1 by 8 bytes per window). `tb-guarantee_fit_2` passes at seeds 1 to 6 and fails at seeds 7 and 8, and `tb-guarantee_fit_8` passes at seeds 1 to 4 and 6 and fails at seeds 5, 7 and 8, one or two windows short at each, so the list names those seeds. `tb-guarantee_y4` (review case Y4) shows the miss outside the conditions, 48 of 3,873 windows short, the fast slice at 1,990,098 bytes against 1,993,434. Each is listed in `dv/tests/known_issues.txt` with its excess. | `make tb-guarantee_full_2`, `make tb-guarantee_fit_2`, `make tb-guarantee_y4` |
 | Revised committed rules not yet in the RTL, and open findings of their review | The specification and the reference model now take D itself as the committed key and hold D at now, not at now + one maximum committed cost, before a win adds its cost. The RTL still compares D + committed cost and holds D at now + LEAD, so the guarantee edge tests (`tb-guarantee_edge_2`, `_8`, `_64`, `_deep`) check the design on rules that the derivation does not cover. The review of the revised rules (Z1 to Z9 in doc/design_review.rst) found three serious faults that stay open: the start lag has no MAC credit term (Z1), a commit keeps a lead in D earned at the old rate (Z2), and the conditions were written for 30 decided cells where the design decides up to 32 (Z3). The conditions are now worked at 32 cells, where `guarantee_edge_2` and `guarantee_edge_deep` lie outside condition 2 by 201 and 140 bytes and still pass, and the model tests of the edges still run at 30. The condition is narrower than the one the plan proposed, because that form admits a single committed slice of 9,216-byte packets beside a flood that misses the figure in the model. | `make unit-model`, `make tb-guarantee_edge_2` |
-| Timing not closed for every unit | gk_sched with gk_shaper missed 400 MHz at the default build by 573.4 ps, on 439 endpoints all reached from `commit_i` through its fan-out to 2.2 million cells (commit f4ea369). gk_sched now registers `commit_i` and keeps its front costs in fixed places, and `make synth UNIT=gk_sched` synthesizes it without the shaper, which is its own unit (`make synth UNIT=gk_shaper`). Neither has a default-build figure on the new RTL, because the run of `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1` was stopped in ABC after 73 minutes, and gk_shaper was not run. gk_shaper still takes `commit_i` straight to its refill hold. See Results, section Timing not closed for every unit. | `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`, `make synth UNIT=gk_shaper BUILD=default` |
+| Timing not closed for every unit | gk_sched with gk_shaper missed 400 MHz at the default build by 573.4 ps, on 439 endpoints all reached from `commit_i` through its fan-out to 2.2 million cells (commit f4ea369). gk_sched now registers `commit_i` and keeps its front costs in fixed places, and `make synth UNIT=gk_sched` synthesizes it without the shaper, which is its own unit (`make synth UNIT=gk_shaper`). Neither has a default-build figure on the new RTL. A run of `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1` was stopped in ABC after 73 minutes, and `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1` on commit bd95803 built 1,688,758 cells with 92,982 flip-flops and was stopped in its timing step before a report, and gk_shaper was not run. gk_shaper still takes `commit_i` straight to its refill hold. See Results, section Timing not closed for every unit. | `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`, `make synth UNIT=gk_shaper BUILD=default` |
 | Layouts not finished for every unit | Hold is timed with 50 ps of clock uncertainty, which covers variation between clock branches, and every unit port has a budget that adds up to the cycle with the port it faces (syn/constraints.sdc). On these constraints gk_admit, gk_qmgr, gk_ingress and gk_rtimer pass `make pnr` at the small build on their present RTL, with every net routed, no router DRC violation and no negative slack at WC and BC. gk_qmgr, gk_ingress and gk_rtimer need ASAP7's hold buffers HB1xp67 to HB4xp67 (`PNR_HOLD_BUFFER_UNITS` in syn/syn.mk). gk_qmgr passes at its second attempt, because its register files take their inputs straight from rising-edge flip-flops. gk_ingress passes at its third: its row staging register files now take addresses and data from the falling edge, and its stream open mark leaves a flip-flop. gk_csr passed global routing in two runs and finished detailed routing in neither; the second was killed for want of memory on the shared machine in its first detailed-routing iteration. gk_bufmgr now launches every packet-buffer macro input on the falling edge from 27 fakeram7_2048x39 macros (review case Y5), and its layout has not been rerun on this RTL. gk_reorder is 135,782 cells at the small build with gk_rtimer (commit 0c93a4e) and stays far above what the flow routes in this machine's memory alone, so it has no layout until its window logic is made smaller. gk_egress, gk_shaper and gk_sched have no layout. See Results, sections Layout and Layouts not finished for every unit. | `make pnr UNIT=<unit>` |
 | Flat gate-level copy not proved equivalent | The synthesized gk_tm small netlist of commit 32b4048 passes the `jumbo` and `regress` top-level tests with every unit at gate level, and the Icarus reset check on the netlist and on its flat copy. Verilator runs a flat copy written module by module, which is not proved equivalent to the netlist as one design. See Results, section Flat gate-level copy not proved equivalent. | `make gate-flat`, `make gate-test` |
 | Open findings of the scheduler revision | Review findings W2 and W5 are not fixed, and W4 is fixed by holding S at a weight switch. With decisions held to 32 cells, counted cell by cell, `tb-weight_join` passes at seeds 1 to 3 at the small and default builds (at most 18,404 bytes against 18,432), and only the first phase of the small-build `tb-uc3_share` still misses. `tb-weight_raise` (W4) passes at seeds 1 to 3 at the default build and fails at the small build, outside CI, at seeds 1 and 3 (22,969 and 21,374 bytes ahead). `tb-weight_random16` (W5) fails at the mid build (seed 1, slice 13 22,069 bytes behind fluid GPS, 20 of 52,693 checks over). The inputs of `tb-gps_mix8` and `tb-gps_switch4`, with a MAC that returns each packet's units as it leaves the wire, fail at seed 1 (20,515 and 19,766 bytes at the default build, 22,016 bytes for `tb-gps_mix8` at the small build). A decision traced at the small build is won by a weight-1 slice while the joining slices have every released packet already decided and no head fetched. Holding decisions that only a lone recent winner can take was tried in two forms and is not in the design: the first made passing seeds fail, and the second broke the decision rate of the scheduler unit bench. See Results, section Open findings of the scheduler revision. | `make tb-gps_mix8`, `make tb-gps_switch4`, `make tb-weight_random16 BUILD=mid` |

@@ -1294,6 +1294,16 @@ synthesis, and the ``.ci/run`` runs were made on a clean clone.
      - Passed with 65 top-level runs (58 passed and 7 listed known failures), 5 proofs, every unit
        testbench with its listed cases, 28 mutants killed and 2 waived, and coverage at 99.1% of
        lines and 99.4% of branches with 36 of 36 cover points
+   * - ``.ci/run`` on commit 9558df8, with an empty HOME, beside one unit layout
+     - 1,502 s (25.0 minutes)
+     - Passed with 92 top-level runs (82 passed and 10 listed known failures), 5 proofs, every unit
+       testbench, 29 mutants killed, 1 waived and 3 rows gone, and coverage at 99.2% of lines and
+       99.5% of branches with 36 of 36 cover points
+   * - ``.ci/run`` on commit 907d12a, with an empty HOME, on an otherwise idle machine
+     - 1,646 s (27.4 minutes, 136 CPU minutes)
+     - Passed with 93 top-level runs (83 passed and 10 listed known failures), 5 proofs, every unit
+       testbench, 29 mutants killed, 1 waived and 3 rows gone, and coverage at 99.1% of lines and
+       99.2% of branches with 36 of 36 cover points
 
 The mutant runner of the failed run held each bench's whole output in memory. It now streams each
 run's output and keeps only the first 20,000 lines in the row's log, and the scheduler testbench

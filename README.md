@@ -100,11 +100,12 @@ Select a build with `BUILD=small`, `BUILD=mid` or `BUILD=default` (the default).
 
 ### CI run time
 
-The last `.ci/run` before this tree, on a clean clone of commit 9558df8 with an empty HOME, passed
-in 1,502 s (25 minutes) on the shared 8-core machine beside one unit layout: lint and elab at the
-three builds, the 5 proofs, every unit testbench, 82 top-level runs passed and 10 listed known
-failures, 29 mutants killed, 1 waived and 3 rows gone, and coverage of 99.2% of lines and 99.5% of
-branches with 36 of 36 cover points. The commits after it change documents only.
+The last `.ci/run` before this tree, on a clean clone of commit 907d12a with an empty HOME,
+passed in 1,646 s (27 minutes) on the 8-core machine with nothing else running: lint and elab at
+the three builds, the 5 proofs, every unit testbench, 93 top-level runs with 83 passed and 10
+listed known failures, 29 mutants killed, 1 waived and 3 rows gone, and coverage of 99.1% of lines
+and 99.2% of branches with 36 of 36 cover points. The commits after it change README.md and
+doc/results.rst only.
 A run writes about 6 GB under build/, and `.ci/run` stops at the start when less than 10 GB are
 free. The schedule and build times of earlier runs are in [Results](doc/results.rst), section CI
 run time.
@@ -144,8 +145,8 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Decisions against the smaller committed key, two committed slices across commits | all | all (5,434 decisions checked) | `make tb-cost_order` |
 | Clock of each unit at the WC corner, before placement, with port budgets that add up to the cycle at every unit boundary | 400 MHz | met at the default build by gk_admit, gk_bufmgr, gk_qmgr, gk_egress, gk_csr, gk_ingress and gk_reorder with gk_rtimer (+76.9 to +368.7 ps, no net over a slew or capacitance limit). gk_sched has only its figure on the earlier 750 ps budgets, with gk_shaper as one unit, which missed by 573.4 ps from `commit_i` before the pulse was registered, and gk_shaper alone has no figure (known issue). At the small build, gk_ingress (+302.0 ps) and gk_rtimer (+492.1 ps) meet on their present RTL | `make synth UNIT=<unit> BUILD=default`, `make synth UNIT=<unit> BUILD=small SYN_ABC_AREA=1` |
 | Unit layouts finished at the small build, with 50 ps of hold uncertainty and the unit port budgets | every unit | gk_admit (+41.4 ps of setup at WC, +12.5 ps of hold at BC), gk_qmgr (+111.1 ps, +12.0 ps), gk_ingress (+156.2 ps, +10.9 ps) and gk_rtimer (+357.2 ps, +15.8 ps) of ten (known issue) | `make pnr UNIT=<unit>` |
-| Line coverage per unit at the small build | 90% | 99.2% overall, lowest unit gk_sched at 97.8% | `make coverage` |
-| Branch coverage per unit, same runs | 90% | 99.5% overall, lowest unit gk_sched at 98.5% | `make coverage` |
+| Line coverage per unit at the small build | 90% | 99.1% overall, lowest unit gk_sched at 97.8% | `make coverage` |
+| Branch coverage per unit, same runs | 90% | 99.2% overall, lowest units gk_sched and gk_reorder at 98.5% | `make coverage` |
 | Cover points hit, same runs | all | 36 of 36 | `make coverage` |
 | Mutants killed or waived | 30, at most 2 waived | 29 killed, 1 waived (rows 8, 9 and 25 left the table with their lines, and rows 31 to 33 were drawn in their place) | `make mutants` |
 

@@ -1176,13 +1176,13 @@ dv/coverage/exclusions.txt lists no other exclusion.
      - Target
      - Measured
      - Make target
-   * - Line coverage of the RTL over the unit testbenches and the top-level tests at the small build, CI run on commit 09791b4
+   * - Line coverage of the RTL over the unit testbenches and the top-level tests at the small build, CI run on commit 907d12a
      - 90% per unit
-     - 99.1% overall (2,880 of 2,905), lowest unit gk_sched at 97.7%
+     - 99.1% overall (2,939 of 2,965), lowest unit gk_sched at 97.8%
      - ``make coverage``
    * - Branch coverage, same runs
      - 90% per unit
-     - 99.4% overall (1,042 of 1,048), lowest unit gk_sched at 98.5%
+     - 99.2% overall (1,056 of 1,064), lowest units gk_sched and gk_reorder at 98.5%
      - ``make coverage``
    * - Cover points hit, same runs
      - all

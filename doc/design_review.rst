@@ -924,8 +924,8 @@ No fault was found in the fix. The cases worked were:
   so about 3, 9 and 33 lists can be queued at the small, mid and default builds, against 4, 16
   and 64 entries
 
-The rule for a context placed 64 ticks ahead in Hole timeout no longer describes anything the
-wheel does. It only makes n larger, so the bound stays true.
+Hole timeout has no rule for a context placed 64 ticks ahead, because such a context never takes
+a timer event with the current tick.
 
 ``make unit-reorder`` passed at the small, mid and default builds on the fix (24 cases each), and
 the case "insert into a queued bucket ahead of a waiting one" gave 707 cycles against 715 at the

@@ -638,9 +638,7 @@ row. The Timing table below bounds the TIMEOUT_SKIP event of a timeout that fire
 the number of wheel entries ahead of its event. These are the contexts placed on the wheel for
 the same tick before it, or for an earlier tick, whose timer events had not been issued when its
 tick started. They include contexts that have since emptied, been flushed or been armed again
-for a later tick. A context placed for a tick 64 ticks ahead, while contexts placed for the
-current tick still wait behind timer events of earlier ticks, counts as placed for the current
-tick.
+for a later tick.
 
 An arrival and a timer event for one context that meet are applied arrival first. If the arrival
 moves E and the context still holds packets, the context is armed again and the timeout does not

@@ -178,6 +178,6 @@ Rows that name a section of Results are given in full there.
 | Counter wraps reached from a preloaded count | Drop counter high words and the CREDIT_OVERFLOWS wrap at 2^32 are reached only from a preloaded count. See Results, section Counter wraps reached from a preloaded count. | `make unit-csr` |
 | Reference model's hole timeout window | The model judges each timer event by the 8 + 8n cycles of the interface specification (Hole timeout, Timing) from a wheel it keeps. Where it cannot know whether an entry was placed ahead of another (a classification and a timer event for the same tick, or an earlier tick's event that was allowed to wait past the tick start), it counts the entry, so n can be larger than the design's and a late event between the two bounds is accepted. A fill whose descriptor arrives up to 69 cycles before a due edge is still applied ahead of the timeout, although the design may classify it after the timer event, which the specification allows; no test has met that case. | `make unit-model`, `make tb-timer_rearm BUILD=mid` |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released. See Results, section Held-cell cap per context. | none |
-| `tb-uc5_commit_spacing` short in its 78-byte overload phases | In the overload phases added for review case Y1, 6 of 107,453 windows of the 23.5 bytes-per-cycle committed slice fall short, the least 1,530,688 bytes against 1,530,880 (default build, seed 1). The slice lies outside condition 2 of the committed guarantee. The COMMIT wait stays within its limit (at most 134 cycles against 137), and the three phases without overload pass. The test is listed in `dv/tests/known_issues.txt`, so its wait check no longer fails the suite on its own. | `make tb-uc5_commit_spacing` |
+| `tb-uc5_commit_spacing` short in its 78-byte overload phases | In the overload phases added for review case Y1, 6 of 107,453 windows of the 23.5 bytes-per-cycle committed slice fall short, the least 1,530,688 bytes against 1,530,880 (default build, seed 1). The slice lies outside condition 2 of the committed guarantee. The COMMIT wait stays within its limit (at most 134 cycles against 137), and the three phases without overload pass. The entry excuses only the short windows (`guarantee_overload`); a COMMIT wait over 2 × NUM_SLICES + 9 cycles still fails `make test`. | `make tb-uc5_commit_spacing` |
 | Credit returns that the 32-cell count does not cover | The count of decided work covers a returned maximum packet (144 units) while the MAC sends 150-byte packets. After a returned jumbo, 3-beat packets below 141 bytes can leave about 10 idle beats while credits allow (129-byte packets), as can a MAC that returns more than 144 units at once. One-beat packets are limited by the decision rate whatever the count. These come from the derivation in the interface specification (Decided work) and no test runs them. | none |
 | Gate-level model of the falling-edge flip-flops | The packet buffer now uses DFFLQx4 falling-edge flip-flops, which the flat Verilator gate-level copy has no model for, so `make gate-test` on a new gk_tm netlist needs that model first. The gate-level checks were not run on the RTL of this tree. | `make gate-test` |

@@ -1012,6 +1012,277 @@
     endtask
   endclass
 
+  // Weighted share under a MAC that holds 144 to 300 credit units and returns each packet's
+  // units once the packet has left a line-rate wire
+  virtual class gk_test_gps_open extends gk_test_weight_share;
+    // ALPHA_SHIFT of k = 3, alpha 8
+    localparam int unsigned ALPHA_EIGHT = 3;
+    localparam int unsigned POOL_MIN = 144;
+    localparam int unsigned POOL_MAX = 300;
+    int unsigned mac_pool;
+
+    // Draw the pool, and hold it back from reset when asked
+    function void open_mac(bit hold);
+      mac_pool = $urandom_range(POOL_MAX, POOL_MIN);
+      env.credit.drain = gk_credit_model::DRAIN_PACKET;
+      env.credit.pool = hold ? 0 : mac_pool;
+      progress($sformatf("MAC credit pool of %0d units%s", mac_pool,
+                         hold ? ", held until the backlog is in" : ""));
+    endfunction
+
+    // Fail the run when the build has too few slices
+    function bit enough_slices(int unsigned needed);
+      if (NUM_SLICES >= needed) return 1'b1;
+      gk_log::error($sformatf("the test needs %0d slices and this build has %0d", needed,
+                              NUM_SLICES));
+      return 1'b0;
+    endfunction
+  endclass
+
+  // Eight slices of mixed weights and lengths. The first two stay on, and each of the other six
+  // switches on and off on its own random spans.
+  class gk_test_gps_onoff8 extends gk_test_gps_open;
+    localparam int unsigned SLICES = 8;
+    localparam int unsigned ALWAYS_ON = 2;
+    localparam longint ON_MIN = 1500;
+    localparam longint ON_MAX = 30000;
+    localparam longint OFF_MIN = 1000;
+    localparam longint OFF_MAX = 22500;
+    localparam real SHARE_WHILE_ON = 0.25;
+    localparam longint DEFAULT_RUN_CYCLES = 50000;
+    localparam longint SMALL_RUN_CYCLES = 160000;
+    int unsigned default_numbers[SLICES] = '{8, 17, 58, 27, 4, 37, 54, 47};
+    int unsigned default_weights[SLICES] = '{1, 3118, 712, 472, 282, 1000, 17, 1593};
+    int unsigned small_weights[SLICES] = '{1, 1288, 2, 1055, 63, 3264, 17, 3000};
+    int unsigned shortest[SLICES] = '{1500, 64, 64, 1500, 64, 64, 1500, 64};
+    int unsigned longest[SLICES] = '{9216, 1518, 200, 9216, 1518, 200, 9216, 1518};
+
+    static function longint span(bit on);
+      return on ? $urandom_range(ON_MAX, ON_MIN) : $urandom_range(OFF_MAX, OFF_MIN);
+    endfunction
+
+    virtual task body();
+      int unsigned slices[$];
+      int unsigned weights[SLICES];
+      bit on[SLICES];
+      longint switch_at[SLICES];
+      longint run_cycles;
+      int unsigned switches;
+      max_cycles = SMALL_RUN_CYCLES + 400000;
+      expect_all_delivered = 0;
+      if (!enough_slices(SLICES)) return;
+      open_mac(1'b0);
+      start_test();
+
+      // Take the slices and weights of the default build where it has them
+      if (NUM_SLICES >= 64) begin
+        foreach (default_numbers[i]) slices.push_back(default_numbers[i]);
+        weights = default_weights;
+        run_cycles = DEFAULT_RUN_CYCLES;
+      end else begin
+        for (int unsigned i = 0; i < SLICES; i++) slices.push_back(i);
+        weights = small_weights;
+        run_cycles = SMALL_RUN_CYCLES;
+      end
+
+      // Commit the weights before any traffic
+      foreach (slices[i]) begin
+        regs.slice_write(slices[i], S_INV_WEIGHT, inv_weight(weights[i]));
+        regs.slice_write(slices[i], S_ALPHA_SHIFT, ALPHA_EIGHT);
+        progress($sformatf("slice %0d: weight %0d, %0d to %0d bytes%s", slices[i], weights[i],
+                           shortest[i], longest[i], i < ALWAYS_ON ? ", always on" : ""));
+      end
+      regs.commit();
+
+      // Draw the first state and span of every switching slice
+      begin_phase();
+      foreach (on[i]) begin
+        on[i] = i < ALWAYS_ON || $urandom_range(1) == 1;
+        switch_at[i] = phase_start + span(on[i]);
+      end
+      switches = 0;
+      while (env.vif.cycle < phase_start + run_cycles) begin
+        string listed;
+        longint next_switch;
+
+        // Offer a quarter of the line rate to every slice that is on
+        mix.clear();
+        listed = "";
+        foreach (on[i]) begin
+          if (!on[i]) continue;
+          mix.add(slices[i], 1.0, shortest[i], longest[i], 4);
+          listed = {listed, $sformatf(" %0d", slices[i])};
+        end
+        env.source.rate = SHARE_WHILE_ON * real'(mix.slices.size());
+        progress($sformatf("slices%s on", listed));
+
+        // Run to the next end of a span
+        next_switch = phase_start + run_cycles;
+        for (int unsigned i = ALWAYS_ON; i < SLICES; i++)
+          if (switch_at[i] < next_switch) next_switch = switch_at[i];
+        feed_until(next_switch);
+
+        // Switch every slice whose span has ended
+        for (int unsigned i = ALWAYS_ON; i < SLICES; i++)
+          if (switch_at[i] <= env.vif.cycle) begin
+            on[i] = !on[i];
+            switch_at[i] = env.vif.cycle + span(on[i]);
+            switches++;
+          end
+      end
+      quiet_drain();
+      end_phase("gps_onoff", $sformatf("eight slices, six switching %0d times in %0d cycles",
+                                       switches, run_cycles), slices);
+      end_run();
+    endtask
+  endclass
+
+  // Four backlogged slices, each offered half the line rate. Six commits alternately raise
+  // slice 0 from weight 1 to 4,095 with the others at 1 to 50, and give every slice a random
+  // weight from 1 to 4,095.
+  class gk_test_gps_switch4_half extends gk_test_gps_open;
+    localparam int unsigned SLICES = 4;
+    localparam int unsigned COMMITS = 6;
+    localparam longint DEFAULT_SPACING = 6000;
+    localparam longint SMALL_SPACING = 20000;
+    localparam real SHARE = 0.5;
+    int unsigned slices[$];
+
+    task set_weights(int unsigned weights[SLICES]);
+      string listed;
+      listed = "";
+      foreach (weights[i]) begin
+        regs.slice_write(slices[i], S_INV_WEIGHT, inv_weight(weights[i]));
+        listed = {listed, $sformatf(" %0d", weights[i])};
+      end
+      regs.commit();
+      progress($sformatf("weights%s committed on slices %0d, %0d, %0d and %0d", listed,
+                         slices[0], slices[1], slices[2], slices[3]));
+    endtask
+
+    virtual task body();
+      int unsigned weights[SLICES];
+      longint spacing;
+      max_cycles = SMALL_SPACING * (COMMITS + 1) + 400000;
+      expect_all_delivered = 0;
+      if (!enough_slices(SLICES)) return;
+      open_mac(1'b0);
+      start_test();
+
+      // Spread the slices over the build
+      for (int unsigned i = 0; i < SLICES; i++) slices.push_back(i * NUM_SLICES / SLICES);
+      spacing = NUM_SLICES >= 64 ? DEFAULT_SPACING : SMALL_SPACING;
+      foreach (slices[i]) regs.slice_write(slices[i], S_ALPHA_SHIFT, ALPHA_EIGHT);
+      weights = '{1, 4095, 4095, 4095};
+      set_weights(weights);
+
+      // Offer every slice half the line rate
+      mix.clear();
+      foreach (slices[i]) mix.add(slices[i], SHARE, 64, i == 0 ? MAX_PKT_BYTES : 1518, 4);
+      env.source.rate = SHARE * real'(SLICES);
+      progress($sformatf("%0.2f of the line rate offered, commits %0d cycles apart",
+                         env.source.rate, spacing));
+      begin_phase();
+      feed_until(env.vif.cycle + spacing);
+
+      // Alternate the raise of slice 0 with random weights on every slice
+      for (int unsigned k = 0; k < COMMITS; k++) begin
+        if (k % 2 == 0) begin
+          weights[0] = 4095;
+          for (int unsigned i = 1; i < SLICES; i++) weights[i] = $urandom_range(50, 1);
+        end else begin
+          foreach (weights[i]) weights[i] = $urandom_range(4095, 1);
+        end
+        set_weights(weights);
+        feed_until(env.vif.cycle + spacing);
+      end
+      quiet_drain();
+      end_phase("gps_switch_half", $sformatf("four slices at half the line rate across %0d commits",
+                                             COMMITS), slices);
+      end_run();
+    endtask
+  endclass
+
+  // One weight-63 slice of 78-byte packets beside 63 weight-1 slices of 9,216-byte packets, all
+  // backlogged before the first start
+  class gk_test_gps_light63_open extends gk_test_gps_open;
+    localparam int unsigned SLICES = 64;
+    localparam int unsigned LIGHT_SLICE = 20;
+    localparam int unsigned LIGHT_WEIGHT = 63;
+    localparam int unsigned LIGHT_BYTES = 78;
+    localparam int unsigned LIGHT_RESERVED = 64;
+    localparam int unsigned HEAVY_RESERVED = 40;
+    localparam int unsigned HEAVY_BACKLOG = 2;
+    localparam real LIGHT_BYTES_PER_CYCLE = 24.0;
+    localparam real HEAVY_BYTES_PER_CYCLE = 40.0;
+    localparam longint RUN_CYCLES = 60000;
+
+    function gk_packet backlog_packet(int unsigned s, int unsigned k);
+      gk_packet p;
+      p = plain(uc_flow(s, s == LIGHT_SLICE ? k % 4 : 0), s,
+                s == LIGHT_SLICE ? LIGHT_BYTES : MAX_PKT_BYTES);
+      p.may_drop = 1;
+      return p;
+    endfunction
+
+    virtual task body();
+      int unsigned slices[$];
+      int unsigned waiting;
+      real line;
+      max_cycles = RUN_CYCLES + 400000;
+      expect_all_delivered = 0;
+      if (!enough_slices(SLICES)) return;
+      open_mac(1'b1);
+      env.source.rate = 0.0;
+      start_test();
+
+      // Commit the weights and reservations before any traffic
+      for (int unsigned s = 0; s < SLICES; s++) begin
+        regs.slice_write(s, S_INV_WEIGHT, inv_weight(s == LIGHT_SLICE ? LIGHT_WEIGHT : 1));
+        regs.slice_write(s, S_RESERVED_CELLS, s == LIGHT_SLICE ? LIGHT_RESERVED : HEAVY_RESERVED);
+        slices.push_back(s);
+      end
+      regs.commit();
+      progress($sformatf("slice %0d at weight %0d with %0d-byte packets and %0d reserved cells, %0d slices at weight 1 with %0d-byte packets and %0d",
+                         LIGHT_SLICE, LIGHT_WEIGHT, LIGHT_BYTES, LIGHT_RESERVED, SLICES - 1,
+                         MAX_PKT_BYTES, HEAVY_RESERVED));
+
+      // Fill the backlog with the credits held
+      begin_phase();
+      for (int unsigned s = 0; s < SLICES; s++) begin
+        int unsigned count;
+        count = s == LIGHT_SLICE ? LIGHT_RESERVED : HEAVY_BACKLOG;
+        for (int unsigned k = 0; k < count; k++) env.source.push(backlog_packet(s, k));
+      end
+      wait_source_idle();
+      env.wait_cycles(200);
+      waiting = 0;
+      foreach (slices[s]) if (probe.last_in.exists(s)) waiting++;
+      if (waiting < SLICES)
+        gk_log::error($sformatf("only %0d of %0d slices had a packet in before the credits came",
+                                waiting, SLICES));
+      if (env.out_monitor.packets != 0)
+        gk_log::error($sformatf("%0d packets left before any credit", env.out_monitor.packets));
+
+      // Return the pool and offer 24 and 40 bytes per cycle of the 31.25-byte line.
+      // Together they are above what s_axis carries in 78-byte packets, so the source runs back
+      // to back and the shares set the split.
+      env.credit.pending += mac_pool;
+      line = real'(LINE_QBYTES_PER_CYCLE) / 4.0;
+      env.source.rate = (LIGHT_BYTES_PER_CYCLE + HEAVY_BYTES_PER_CYCLE) / line;
+      mix.clear();
+      for (int unsigned s = 0; s < SLICES; s++)
+        if (s == LIGHT_SLICE) mix.add(s, LIGHT_BYTES_PER_CYCLE, LIGHT_BYTES, LIGHT_BYTES, 4);
+        else mix.add(s, HEAVY_BYTES_PER_CYCLE / real'(SLICES - 1), MAX_PKT_BYTES, MAX_PKT_BYTES, 1);
+      progress($sformatf("every slice has its backlog in, %0d credit units returned, %0.2f of the line rate offered",
+                         mac_pool, env.source.rate));
+      feed_until(env.vif.cycle + RUN_CYCLES);
+      quiet_drain();
+      end_phase("gps_light_open", "weight 63 of 78 bytes beside 63 slices of weight 1", slices);
+      end_run();
+    endtask
+  endclass
+
   // Scheduler tests by name
   function automatic gk_test sched_test(string name);
     case (name)
@@ -1079,6 +1350,9 @@
       "gps_mix8": begin gk_test_gps_mix8 t = new(); return t; end
       "gps_switch4": begin gk_test_gps_switch4 t = new(); return t; end
       "gps_light63": begin gk_test_gps_light63 t = new(); return t; end
+      "gps_onoff8": begin gk_test_gps_onoff8 t = new(); return t; end
+      "gps_switch4_half": begin gk_test_gps_switch4_half t = new(); return t; end
+      "gps_light63_open": begin gk_test_gps_light63_open t = new(); return t; end
       default: return null;
     endcase
   endfunction

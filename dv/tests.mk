@@ -49,8 +49,7 @@ TB_RUN := $(TB_PY) dv/scripts/run_tests.py --out $(TB_OUT) --seed $(TB_SEED) -j 
 TB_LONGEST := uc5_commit_spacing uc3_share uc2_guarantee backpressure uc5_reconfig uc1_78 \
               guarantee_fit_8 guarantee_full_8 guarantee_fit_2 guarantee_fit_low guarantee_full_2 \
               weight_random16 weight_rejoin weight_join weight_raise guarantee_edge_64 guarantee_edge_8 \
-              guarantee_edge_2 guarantee_edge_deep guarantee_y4 gps_mix8 gps_light63 gps_switch4 \
-              gps_light63_open gps_onoff8 gps_switch4_half
+              guarantee_edge_2 guarantee_edge_deep guarantee_y4 gps_mix8 gps_light63 gps_switch4
 TB_ORDERED := $(filter $(TB_TESTS),$(TB_LONGEST)) $(filter-out $(TB_LONGEST),$(TB_TESTS))
 
 .PHONY: tb-venv tb-corpora tb-build tb-loop tb-verdict tb-test tb-long tb-regress

@@ -1026,8 +1026,8 @@
       mac_pool = $urandom_range(POOL_MAX, POOL_MIN);
       env.credit.drain = gk_credit_model::DRAIN_PACKET;
       env.credit.pool = hold ? 0 : mac_pool;
-      progress($sformatf("MAC credit pool of %0d units%s", mac_pool,
-                         hold ? ", held until the backlog is in" : ""));
+      if (hold) progress($sformatf("MAC credit pool of %0d units, held until the backlog is in", mac_pool));
+      else progress($sformatf("MAC credit pool of %0d units", mac_pool));
     endfunction
 
     // Fail the run when the build has too few slices
@@ -1087,10 +1087,13 @@
 
       // Commit the weights before any traffic
       foreach (slices[i]) begin
+        string pattern;
+        pattern = "switching";
+        if (i < ALWAYS_ON) pattern = "always on";
         regs.slice_write(slices[i], S_INV_WEIGHT, inv_weight(weights[i]));
         regs.slice_write(slices[i], S_ALPHA_SHIFT, ALPHA_EIGHT);
-        progress($sformatf("slice %0d: weight %0d, %0d to %0d bytes%s", slices[i], weights[i],
-                           shortest[i], longest[i], i < ALWAYS_ON ? ", always on" : ""));
+        progress($sformatf("slice %0d: weight %0d, %0d to %0d bytes, %s", slices[i], weights[i],
+                           shortest[i], longest[i], pattern));
       end
       regs.commit();
 
@@ -1247,13 +1250,14 @@
                          LIGHT_SLICE, LIGHT_WEIGHT, LIGHT_BYTES, LIGHT_RESERVED, SLICES - 1,
                          MAX_PKT_BYTES, HEAVY_RESERVED));
 
-      // Fill the backlog with the credits held
+      // Fill the backlog with the credits held. The light slice goes in first, so that the
+      // cells decided before the other slices arrive are its 78-byte packets and no heavy slice
+      // starts with a jumbo packet decided ahead.
       begin_phase();
-      for (int unsigned s = 0; s < SLICES; s++) begin
-        int unsigned count;
-        count = s == LIGHT_SLICE ? LIGHT_RESERVED : HEAVY_BACKLOG;
-        for (int unsigned k = 0; k < count; k++) env.source.push(backlog_packet(s, k));
-      end
+      for (int unsigned k = 0; k < LIGHT_RESERVED; k++) env.source.push(backlog_packet(LIGHT_SLICE, k));
+      for (int unsigned s = 0; s < SLICES; s++)
+        if (s != LIGHT_SLICE)
+          for (int unsigned k = 0; k < HEAVY_BACKLOG; k++) env.source.push(backlog_packet(s, k));
       wait_source_idle();
       env.wait_cycles(200);
       waiting = 0;

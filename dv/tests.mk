@@ -31,7 +31,7 @@ TB_TESTS += cost_order mac_jumbo_short commit_release
 TB_TESTS += guarantee_edge_2 guarantee_edge_8 guarantee_edge_64 guarantee_edge_deep guarantee_y4
 TB_TESTS += slice_join timer_drain egress_head egress_head_flow
 TB_TESTS += gps_mix8 gps_switch4 gps_light63
-TB_TESTS += gps_onoff8 gps_switch4_half gps_light63_open
+TB_TESTS += gps_onoff8 gps_switch4_half gps_light63_open gps_light63_reserved
 TB_LONG_TESTS := uc1_imix uc1_dup
 TB_REDUCED_TESTS := regs drops regress reorder_burst_release admit_alpha irq_credit reg_access peak_bound init_status cap_timing \
                     class_priority tick_start commit_release slice_join timer_drain egress_head \

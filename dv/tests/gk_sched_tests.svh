@@ -1207,7 +1207,8 @@
   endclass
 
   // One weight-63 slice of 78-byte packets beside 63 weight-1 slices of 9,216-byte packets, all
-  // backlogged before the first start
+  // backlogged before the first start. With a backlog of one packet a heavy slice holds only
+  // what its 40 reserved cells take.
   class gk_test_gps_light63_open extends gk_test_gps_open;
     localparam int unsigned SLICES = 64;
     localparam int unsigned LIGHT_SLICE = 20;
@@ -1215,10 +1216,11 @@
     localparam int unsigned LIGHT_BYTES = 78;
     localparam int unsigned LIGHT_RESERVED = 64;
     localparam int unsigned HEAVY_RESERVED = 40;
-    localparam int unsigned HEAVY_BACKLOG = 2;
     localparam real LIGHT_BYTES_PER_CYCLE = 24.0;
     localparam real HEAVY_BYTES_PER_CYCLE = 40.0;
     localparam longint RUN_CYCLES = 60000;
+    int unsigned heavy_backlog = 2;
+    string check = "gps_light_open";
 
     function gk_packet backlog_packet(int unsigned s, int unsigned k);
       gk_packet p;
@@ -1246,9 +1248,9 @@
         slices.push_back(s);
       end
       regs.commit();
-      progress($sformatf("slice %0d at weight %0d with %0d-byte packets and %0d reserved cells, %0d slices at weight 1 with %0d-byte packets and %0d",
+      progress($sformatf("slice %0d at weight %0d with %0d-byte packets and %0d reserved cells, %0d slices at weight 1 with %0d-byte packets, %0d reserved cells and a backlog of %0d",
                          LIGHT_SLICE, LIGHT_WEIGHT, LIGHT_BYTES, LIGHT_RESERVED, SLICES - 1,
-                         MAX_PKT_BYTES, HEAVY_RESERVED));
+                         MAX_PKT_BYTES, HEAVY_RESERVED, heavy_backlog));
 
       // Fill the backlog with the credits held. The light slice goes in first, so that the
       // cells decided before the other slices arrive are its 78-byte packets and no heavy slice
@@ -1257,7 +1259,7 @@
       for (int unsigned k = 0; k < LIGHT_RESERVED; k++) env.source.push(backlog_packet(LIGHT_SLICE, k));
       for (int unsigned s = 0; s < SLICES; s++)
         if (s != LIGHT_SLICE)
-          for (int unsigned k = 0; k < HEAVY_BACKLOG; k++) env.source.push(backlog_packet(s, k));
+          for (int unsigned k = 0; k < heavy_backlog; k++) env.source.push(backlog_packet(s, k));
       wait_source_idle();
       env.wait_cycles(200);
       waiting = 0;
@@ -1282,7 +1284,7 @@
                          mac_pool, env.source.rate));
       feed_until(env.vif.cycle + RUN_CYCLES);
       quiet_drain();
-      end_phase("gps_light_open", "weight 63 of 78 bytes beside 63 slices of weight 1", slices);
+      end_phase(check, "weight 63 of 78 bytes beside 63 slices of weight 1", slices);
       end_run();
     endtask
   endclass
@@ -1357,6 +1359,12 @@
       "gps_onoff8": begin gk_test_gps_onoff8 t = new(); return t; end
       "gps_switch4_half": begin gk_test_gps_switch4_half t = new(); return t; end
       "gps_light63_open": begin gk_test_gps_light63_open t = new(); return t; end
+      "gps_light63_reserved": begin
+        gk_test_gps_light63_open t = new();
+        t.heavy_backlog = 1;
+        t.check = "gps_light_reserved";
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -395,6 +395,38 @@ class gk_gps_checker;
     end
   endfunction
 
+  // Largest lead and largest lag over fluid among the kept checks, with their slices and cycles
+  function string kept_extremes();
+    real lead;
+    real lag;
+    int unsigned lead_slice;
+    int unsigned lag_slice;
+    longint lead_cycle;
+    longint lag_cycle;
+    lead = 0.0;
+    lag = 0.0;
+    lead_slice = 0;
+    lag_slice = 0;
+    lead_cycle = -1;
+    lag_cycle = -1;
+    foreach (kept_cycle[i]) begin
+      real diff;
+      diff = kept_served[i] - kept_fluid[i];
+      if (diff > lead) begin
+        lead = diff;
+        lead_slice = kept_slice[i];
+        lead_cycle = kept_cycle[i];
+      end
+      if (-diff > lag) begin
+        lag = -diff;
+        lag_slice = kept_slice[i];
+        lag_cycle = kept_cycle[i];
+      end
+    end
+    return $sformatf("largest lead %0.0f bytes (slice %0d at %0d), largest lag %0.0f bytes (slice %0d at %0d)",
+                     lead, lead_slice, lead_cycle, lag, lag_slice, lag_cycle);
+  endfunction
+
   // Figures of the check, with the skipped first beats by kind
   function string summary();
     return $sformatf("%0d checks at %0d excess first beats, worst lag %0.0f bytes (slice %0d at %0d, %s fluid), %0d errors, %0d committed first beats, skipped: %0d shaped, %0d open, %0d reset",

@@ -124,6 +124,24 @@ class gk_sched_model;
   // S - V of each slice at the last switch, before the hold
   longint switch_offset[NUM_SLICES];
 
+  // Pending-slice rules. A slice is pending from the enqueue note of a packet until the start of
+  // its last decided packet on m_axis. Pending excess slices without a competing head count in
+  // W_x, and a pending slice joins only at its enqueue note.
+  bit pending_rules;
+  // Hold a rule 3 decision while the decided count is at least hold_count and a pending excess
+  // slice has no head competing
+  bit hold_rule;
+  longint hold_count;
+  // Decided work ahead of the link in the first cycle of the next decision, set by the caller
+  longint decided_count;
+  // Decided packets of each slice that have not started, and the starts still to come in
+  // decision order
+  int unsigned waiting[NUM_SLICES];
+  longint start_cycle[$];
+  int unsigned start_slice[$];
+  longint pending_holds;
+  longint pending_joins;
+
   function new(gk_cfg_snapshot cfg);
     foreach (slices[s]) slices[s] = new();
     this.cfg = cfg;
@@ -172,9 +190,43 @@ class gk_sched_model;
     end
   endfunction
 
+  function bit pending(int unsigned s);
+    return slices[s].size() > 0 || waiting[s] > 0;
+  endfunction
+
+  // First beat of the packet of the last decision, which stays pending until then
+  function void note_start(int unsigned s, longint cycle);
+    start_cycle.push_back(cycle);
+    start_slice.push_back(s);
+  endfunction
+
+  // Starts before the given cycle end the wait of their packets
+  function void take_starts(longint cycle);
+    while (start_cycle.size() > 0 && start_cycle[0] < cycle) begin
+      void'(start_cycle.pop_front());
+      waiting[start_slice.pop_front()]--;
+    end
+  endfunction
+
+  // Tier of a slice without a competing head, as the shaper gives it
+  function bit excess_tier(int unsigned s);
+    return peak_credit(s) && !commit_credit(s);
+  endfunction
+
   function void enqueue(gk_sched_pkt p);
     gk_sched_slice x;
     x = slices[p.slice];
+
+    // join at S = max(S, V) when the enqueue note makes the slice pending
+    if (pending_rules) begin
+      while (updates.size() > 0 && updates[0].cycle < p.release_cycle)
+        apply_update(updates.pop_front());
+      take_starts(p.release_cycle);
+      if (!pending(p.slice)) begin
+        if (x.start < vtime) x.start = vtime;
+        pending_joins++;
+      end
+    end
     if (p.cls < FIRST_DRR_CLASS) x.classes[p.cls].push(p, cfg.global_cfg.flow_quantum);
     else begin
       if (x.classes[p.cls].size() == 0) begin
@@ -252,13 +304,15 @@ class gk_sched_model;
     end
     foreach (slices[s]) begin
       gk_sched_slice x;
+      bit joins;
       x = slices[s];
-      if (x.start < vtime - max_cost || (u.absent[s] && x.start < vtime)) begin
-        x.start = u.absent[s] ? vtime : vtime - max_cost;
+      joins = !pending_rules || !pending(s);
+      if (x.start < vtime - max_cost || (u.absent[s] && joins && x.start < vtime)) begin
+        x.start = u.absent[s] && joins ? vtime : vtime - max_cost;
         raises++;
         if (s != winner && x.size() > 0) x.finish = x.start + cost(s, head_bytes(s));
       end
-      if (x.size() == 0 && x.start < vtime) x.start = vtime;
+      if (x.size() == 0 && joins && x.start < vtime) x.start = vtime;
     end
   endfunction
 
@@ -307,8 +361,10 @@ class gk_sched_model;
     int c;
     longint won_start;
     bit [NUM_SLICES-1:0] absent;
+    bit absent_pending;
 
-    // updates made before this decision's first cycle
+    // updates made and packets started before this decision's first cycle
+    take_starts(now);
     while (updates.size() > 0 && updates[0].cycle < now) apply_update(updates.pop_front());
     refill(now - 2);
     now_fine = now << COMMIT_FRAC_BITS;
@@ -323,12 +379,12 @@ class gk_sched_model;
       x = slices[s];
       if (x.size() == 0) begin
         x.had_head = 1'b0;
-        if (x.start < vtime) x.start = vtime;
+        if (x.start < vtime && !(pending_rules && pending(s))) x.start = vtime;
       end else if (!x.had_head) begin
         // a head at an empty slice joins at S = max(S, V) and competes from the next slot
         x.had_head = 1'b1;
         x.compete_from = slots + join_slots;
-        if (x.start < vtime) x.start = vtime;
+        if (x.start < vtime && !pending_rules) x.start = vtime;
       end
       if (x.size() == 0 || slots < x.compete_from) absent[s] = 1'b1;
       if (x.size() == 0 || slots < x.compete_from || pick_class(s) < 0 || !peak_credit(s)) begin
@@ -346,8 +402,13 @@ class gk_sched_model;
     min_slice = -1;
     min_start = 0;
     weight_sum = 0.0;
+    absent_pending = 1'b0;
     foreach (slices[s]) begin
       x = slices[s];
+      if (pending_rules && !x.in_excess && !x.in_commit && pending(s) && excess_tier(s)) begin
+        weight_sum += effective_weight(cfg.inv_weight[s]);
+        absent_pending = 1'b1;
+      end
       if (!x.in_excess) continue;
       weight_sum += effective_weight(cfg.inv_weight[s]);
       if (min_slice < 0 || x.start < min_start ||
@@ -378,7 +439,14 @@ class gk_sched_model;
           best_finish = x.finish;
         end
       end
-      if (best < 0) best = min_slice;
+      if (best < 0) begin
+        best = min_slice;
+        // hold a rule 3 pick while a pending excess slice waits for its head
+        if (hold_rule && absent_pending && decided_count >= hold_count && best >= 0) begin
+          best = -1;
+          pending_holds++;
+        end
+      end
     end
     if (best < 0) begin
       // an update due in this cycle is still made
@@ -404,6 +472,7 @@ class gk_sched_model;
     if (x.size() == 0) x.had_head = 1'b0;
     p.committed = best_commit;
     last_weight_sum = weight_sum;
+    if (pending_rules) waiting[best]++;
 
     // the V update of this decision, in cycle now + 4
     u = new();

@@ -37,11 +37,21 @@ class gk_ahead_rule;
   bit to_first;
   // Each cell of a decided packet counts until the cycle after its own last beat
   bit per_cell;
+  // Each 64-byte beat counts until the cycle after its own acceptance, and the limit is in beats
+  bit per_beat;
   // Cycles from a decision to the earliest first beat of its packet
   int unsigned start_delay;
+  // Pending-slice rules of the model, with the hold from a decided count of hold_count
+  bit pending;
+  bit hold;
+  int unsigned hold_count;
+  // Cycles from the arrival at the fluid reference to the enqueue note of the model
+  int unsigned fetch_delay;
   // Link figures of the last run: cycles the link waited while a released packet waited too
   longint idle_cycles;
   longint decisions;
+  // Slots held by the pending rules in the last run
+  longint holds;
 
   function new(int unsigned cells = 72, bit to_first = 1'b0, int unsigned start_delay = 1);
     this.cells = cells;
@@ -49,13 +59,37 @@ class gk_ahead_rule;
     this.start_delay = start_delay;
   endfunction
 
+  function string unit();
+    return per_beat ? "beats" : "cells";
+  endfunction
+
   function string name();
     string counted;
-    if (per_cell) counted = "each cell to its last beat";
+    string rules;
+    if (per_beat) counted = "each beat to its acceptance";
+    else if (per_cell) counted = "each cell to its last beat";
     else if (to_first) counted = "to the first beat";
     else counted = "to the last beat";
-    return $sformatf("%0d cells %s, start %0d cycles after the decision", cells, counted,
-                     start_delay);
+    if (!pending) rules = "present rules";
+    else if (hold) rules = $sformatf("pending rules, hold from %0d %s", hold_count, unit());
+    else rules = "pending rules, no hold";
+    return $sformatf("%0d %s %s, start %0d cycles after the decision%s, %s", cells, unit(),
+                     counted, start_delay,
+                     fetch_delay > 0 ? $sformatf(", enqueue %0d cycles after the arrival",
+                                                 fetch_delay) : "",
+                     rules);
+  endfunction
+
+  function gk_ahead_rule copy();
+    gk_ahead_rule rule;
+    rule = new(cells, to_first, start_delay);
+    rule.per_cell = per_cell;
+    rule.per_beat = per_beat;
+    rule.pending = pending;
+    rule.hold = hold;
+    rule.hold_count = hold_count;
+    rule.fetch_delay = fetch_delay;
+    return rule;
   endfunction
 
   // Cycle from which a decided packet no longer counts
@@ -63,13 +97,10 @@ class gk_ahead_rule;
     return to_first ? first_beat + 1.0 : link_free;
   endfunction
 
-  // Read +AHEAD_RULES, a comma list such as 72L,36F,9C/9 (cells, then L for the last beat, F for
-  // the first or C for each cell, and an optional start delay). Returns 0 without the plusarg.
-  static function bit from_plusarg(ref gk_ahead_rule rules[$]);
-    string text;
+  // Split a comma list into its tokens
+  static function void split(string text, ref string tokens[$]);
     string token;
-    rules.delete();
-    if (!$value$plusargs("AHEAD_RULES=%s", text)) return 1'b0;
+    tokens.delete();
     text = {text, ","};
     token = "";
     for (int i = 0; i < text.len(); i++) begin
@@ -77,38 +108,88 @@ class gk_ahead_rule;
         token = {token, string'(text[i])};
         continue;
       end
-      if (token.len() > 0) rules.push_back(parse(token));
+      if (token.len() > 0) tokens.push_back(token);
       token = "";
+    end
+  endfunction
+
+  // Read +AHEAD_RULES, a comma list such as 72L,36F,9C/9,64B/10P16 (cells, then L for the last
+  // beat, F for the first or C for each cell, or beats counted one by one with B, an optional
+  // start delay after a slash, P for the pending rules with an optional hold count, and R with
+  // the enqueue delay). +PENDING_RULES, a list of hold counts such as 8,16,-, adds a copy of every
+  // rule without P for each count, where - stands for the pending rules without the hold.
+  // Returns 0 without +AHEAD_RULES.
+  static function bit from_plusarg(ref gk_ahead_rule rules[$]);
+    string text;
+    string tokens[$];
+    string holds[$];
+    gk_ahead_rule base[$];
+    rules.delete();
+    if (!$value$plusargs("AHEAD_RULES=%s", text)) return 1'b0;
+    split(text, tokens);
+    foreach (tokens[i]) base.push_back(parse(tokens[i]));
+    if ($value$plusargs("PENDING_RULES=%s", text)) split(text, holds);
+
+    // Follow each rule with its pending copies
+    foreach (base[i]) begin
+      rules.push_back(base[i]);
+      if (base[i].pending) continue;
+      foreach (holds[j]) begin
+        gk_ahead_rule rule;
+        rule = base[i].copy();
+        rule.pending = 1'b1;
+        rule.hold = holds[j] != "-";
+        rule.hold_count = rule.hold ? holds[j].atoi() : 0;
+        if (rule.hold && rule.hold_count == 0)
+          $fatal(1, "PENDING_RULES: cannot read %s", holds[j]);
+        rules.push_back(rule);
+      end
     end
     return 1'b1;
   endfunction
 
   static function gk_ahead_rule parse(string token);
     gk_ahead_rule rule;
-    int unsigned number;
-    int unsigned delay;
+    int unsigned number[4];
+    bit seen[4];
+    int field;
     bit first;
     bit each;
-    bit after_slash;
-    number = 0;
-    delay = 0;
+    bit beats;
+    bit pending;
+    number = '{default: 0};
+    seen = '{default: 0};
+    field = 0;
     first = 1'b0;
     each = 1'b0;
-    after_slash = 1'b0;
+    beats = 1'b0;
+    pending = 1'b0;
+
+    // Fields: 0 the count, 1 the start delay, 2 the hold count, 3 the enqueue delay
     for (int i = 0; i < token.len(); i++) begin
       byte c;
       c = token[i];
       if (c >= "0" && c <= "9") begin
-        if (after_slash) delay = delay * 10 + (c - "0");
-        else number = number * 10 + (c - "0");
+        number[field] = number[field] * 10 + (c - "0");
+        seen[field] = 1'b1;
       end else if (c == "F" || c == "f") first = 1'b1;
       else if (c == "C" || c == "c") each = 1'b1;
-      else if (c == "/") after_slash = 1'b1;
+      else if (c == "B" || c == "b") beats = 1'b1;
+      else if (c == "/") field = 1;
+      else if (c == "P" || c == "p") begin
+        pending = 1'b1;
+        field = 2;
+      end else if (c == "R" || c == "r") field = 3;
       else if (c != "L" && c != "l") $fatal(1, "AHEAD_RULES: cannot read %s", token);
     end
-    if (number == 0) $fatal(1, "AHEAD_RULES: no cell count in %s", token);
-    rule = new(number, first, after_slash ? delay : 1);
+    if (number[0] == 0) $fatal(1, "AHEAD_RULES: no count in %s", token);
+    rule = new(number[0], first, seen[1] ? number[1] : 1);
     rule.per_cell = each;
+    rule.per_beat = beats;
+    rule.pending = pending;
+    rule.hold = seen[2];
+    rule.hold_count = number[2];
+    rule.fetch_delay = number[3];
     return rule;
   endfunction
 endclass

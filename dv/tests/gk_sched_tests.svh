@@ -40,9 +40,9 @@
         if ((s != 1 + committed || !low_slice) && alone.least_bytes[s] < least)
           least = alone.least_bytes[s];
       end
-      progress($sformatf("AHEAD guarantee: %s: least window%s, least of the split slices %0d, %0d of %0d windows short, link idle %0d cycles while a packet waited, %0d decisions",
+      progress($sformatf("AHEAD guarantee: %s: least window%s, least of the split slices %0d, %0d of %0d windows short, link idle %0d cycles while a packet waited, %0d decisions, %0d slots held",
                          rule.name(), text, least, alone.errors, alone.windows, rule.idle_cycles,
-                         rule.decisions));
+                         rule.decisions, rule.holds));
     endfunction
 
     virtual task body();
@@ -362,6 +362,10 @@
       // Serve the same releases by the scheduler rules of the model alone
       alone_figure("1C/1", checked);
       alone_figure("30C/34", checked);
+      begin
+        gk_ahead_rule rules[$];
+        if (gk_ahead_rule::from_plusarg(rules)) foreach (rules[i]) ahead_sweep(rules[i], checked);
+      end
 
       // The scoreboard counts the short windows again at the end
       sb.guarantee.errors = 0;
@@ -674,6 +678,11 @@
       plan.next_cfg = sb.model.history[$];
       plan.watch = 0;
       plan.after_cycle = switch_cycle;
+      begin
+        gk_ahead_rule rules[$];
+        if (gk_ahead_rule::from_plusarg(rules))
+          rules_alone_figures("whole run", 0, sb.model.history[$-1], plan);
+      end
       // Print the model with S held at the switch and with S kept, as before the hold rule
       begin
         int unsigned lead[2] = '{1, 72};
@@ -785,6 +794,10 @@
                        ahead, s_ahead, weights[s_ahead], c_ahead, 2 * MAX_PKT_BYTES));
       figure($sformatf("GPS check: %s", sb.gps.summary()));
       sb.gps.keep_checks = 0;
+      begin
+        gk_ahead_rule rules[$];
+        if (gk_ahead_rule::from_plusarg(rules)) rules_alone_figures("whole run", 0);
+      end
       begin
         int unsigned lead[2] = '{1, 72};
         foreach (lead[i]) begin

@@ -133,13 +133,20 @@
     bit to_first;
     real start_delay;
     longint pending[longint];
+    int fetched;
+    longint fetch_delay;
     sched = new(cfg);
     to_first = 1'b0;
     start_delay = 1.0;
+    fetch_delay = 0;
     if (rule != null) begin
       lead_cells = rule.cells;
       to_first = rule.to_first;
       start_delay = real'(rule.start_delay);
+      fetch_delay = rule.fetch_delay;
+      sched.pending_rules = rule.pending;
+      sched.hold_rule = rule.pending && rule.hold;
+      sched.hold_count = rule.hold_count;
       rule.idle_cycles = 0;
       rule.decisions = 0;
     end
@@ -151,12 +158,13 @@
     foreach (sb.sent[i]) if (sb.sent[i].release_cycle >= from) order.push_back(sb.sent[i]);
     order.sort(p) with (p.release_cycle);
     next = 0;
+    fetched = 0;
     oldest = 0;
     queued = 0;
     decided = -2.0;
     link_free = 0.0;
     idle_slots = 0;
-    while (next < order.size() || queued > 0) begin
+    while (fetched < order.size() || queued > 0) begin
       real t;
       int unsigned held;
       gk_sched_pkt p;
@@ -172,23 +180,29 @@
         held -= cells[oldest];
         oldest++;
       end
-      if (queued == 0 && real'(order[next].release_cycle) > t) t = real'(order[next].release_cycle);
+      if (queued == 0 && real'(order[fetched].release_cycle + fetch_delay) > t)
+        t = real'(order[fetched].release_cycle + fetch_delay);
 
-      // take every release up to the decision
+      // take every arrival at the reference up to the decision
       while (next < order.size() && real'(order[next].release_cycle) <= t) begin
+        gps.arrive(order[next].release_cycle, order[next].slice, order[next].pkt.length);
+        next++;
+      end
+
+      // enqueue each packet in the model fetch_delay cycles after its arrival
+      while (fetched < order.size() && real'(order[fetched].release_cycle + fetch_delay) <= t) begin
         gk_sched_pkt q;
         q = new();
-        q.slice = order[next].slice;
-        q.cls = order[next].pkt.cls;
-        q.flow = order[next].flow;
-        q.bytes = order[next].pkt.length;
-        q.release_cycle = order[next].release_cycle;
+        q.slice = order[fetched].slice;
+        q.cls = order[fetched].pkt.cls;
+        q.flow = order[fetched].flow;
+        q.bytes = order[fetched].pkt.length;
+        q.release_cycle = order[fetched].release_cycle + fetch_delay;
         sched.enqueue(q);
         if (pending.exists(q.release_cycle)) pending[q.release_cycle]++;
         else pending[q.release_cycle] = 1;
-        gps.arrive(order[next].release_cycle, q.slice, q.bytes);
         queued++;
-        next++;
+        fetched++;
       end
       gps.advance(longint'(t));
 
@@ -204,12 +218,13 @@
         plan.decision = gps.decisions;
         plan.lead = real'(sched.switch_offset[plan.watch]) / real'(WEIGHT_COST_MAX);
       end
+      sched.decided_count = held;
       p = sched.decide(longint'(t));
       decided = t;
       // a head at an empty slice competes one slot later, so an empty slot can still leave
       // packets queued
       if (p == null) begin
-        if (queued == 0 && next >= order.size()) break;
+        if (queued == 0 && fetched >= order.size()) break;
         if (++idle_slots > 1_000_000) begin
           gk_log::error($sformatf("scheduler rules alone served none of %0d queued packets in a million slots",
                                   queued));
@@ -233,7 +248,17 @@
       if (--pending[p.release_cycle] == 0) pending.delete(p.release_cycle);
 
       link_free = begin_at + real'(p.bytes + overhead) / bytes_per_cycle;
-      if (rule != null && rule.per_cell) begin
+      sched.note_start(p.slice, longint'(begin_at));
+      if (rule != null && rule.per_beat) begin
+        int unsigned n;
+        n = beats_for_len(LEN_W'(p.bytes));
+        for (int unsigned b = 1; b <= n; b++) begin
+          real beat_end;
+          beat_end = begin_at + real'(b * BEAT_BYTES) / bytes_per_cycle;
+          ends.push_back(beat_end < link_free ? beat_end : link_free);
+          cells.push_back(1);
+        end
+      end else if (rule != null && rule.per_cell) begin
         int unsigned n;
         n = cells_for_len(LEN_W'(p.bytes));
         for (int unsigned c = 1; c <= n; c++) begin
@@ -250,6 +275,7 @@
       if (guarantee != null) guarantee.add(p.slice, p.release_cycle, longint'(begin_at), p.bytes);
     end
     gps.advance(longint'(link_free) + 2);
+    if (rule != null) rule.holds = sched.pending_holds;
     over = 0;
     foreach (gps.kept_cycle[i])
       if (gps.kept_served[i] - gps.kept_fluid[i] > 2.0 * MAX_PKT_BYTES ||
@@ -323,23 +349,25 @@
 
     // Serve the releases from a cycle on by the scheduler rules of the model alone, with one
     // cell and with 72 cells decided ahead, and print the lag from fluid GPS as a diagnostic
-    function void rules_alone_figures(string phase, longint from);
+    function void rules_alone_figures(string phase, longint from, gk_cfg_snapshot cfg = null,
+                                      gk_alone_switch plan = null);
       int unsigned lead[2] = '{1, 72};
       gk_ahead_rule rules[$];
+      if (cfg == null) cfg = sb.model.history[$];
 
       // Sweep the rules of +AHEAD_RULES instead when it is given
       if (gk_ahead_rule::from_plusarg(rules)) begin
         foreach (rules[i]) begin
           gk_gps_checker alone;
           int unsigned over;
-          alone = rules_alone(sb, sb.model.history[$], rules[i].cells,
-                              real'(LINE_QBYTES_PER_CYCLE) / 4.0, WIRE_OVERHEAD_BYTES, over, null,
-                              from, null, rules[i]);
-          progress($sformatf("AHEAD %s: %s: worst lag %0.0f bytes on slice %0d at %0d (%s fluid), %0d of %0d checks over %0d, link idle %0d cycles while a packet waited, %0d decisions",
+          if (plan != null) plan.switch_cycle = -1;
+          alone = rules_alone(sb, cfg, rules[i].cells, real'(LINE_QBYTES_PER_CYCLE) / 4.0,
+                              WIRE_OVERHEAD_BYTES, over, null, from, plan, rules[i]);
+          progress($sformatf("AHEAD %s: %s: worst lag %0.0f bytes on slice %0d at %0d (%s fluid), %0d of %0d checks over %0d, %s, link idle %0d cycles while a packet waited, %0d decisions, %0d slots held",
                              phase, rules[i].name(), alone.worst, alone.worst_slice,
                              alone.worst_cycle, alone.worst_ahead > 0.0 ? "ahead of" : "behind",
-                             over, alone.checks, 2 * MAX_PKT_BYTES, rules[i].idle_cycles,
-                             rules[i].decisions));
+                             over, alone.checks, 2 * MAX_PKT_BYTES, alone.kept_extremes(),
+                             rules[i].idle_cycles, rules[i].decisions, rules[i].holds));
         end
         return;
       end

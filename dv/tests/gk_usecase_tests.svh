@@ -102,6 +102,8 @@
     longint decision = -1;
     // S - V of the watched slice at the switch, before the hold, in units of C
     real lead;
+    // Commit applied after this one
+    gk_alone_switch next;
 
     function bit due(longint cycle);
       return switch_cycle < 0 && cycle > after_cycle;
@@ -217,6 +219,7 @@
         plan.switch_cycle = longint'(t);
         plan.decision = gps.decisions;
         plan.lead = real'(sched.switch_offset[plan.watch]) / real'(WEIGHT_COST_MAX);
+        if (plan.next != null) plan = plan.next;
       end
       sched.decided_count = held;
       p = sched.decide(longint'(t));
@@ -353,13 +356,38 @@
                                       gk_alone_switch plan = null);
       int unsigned lead[2] = '{1, 72};
       gk_ahead_rule rules[$];
+      gk_alone_switch later[$];
       if (cfg == null) cfg = sb.model.history[$];
 
       // Sweep the rules of +AHEAD_RULES instead when it is given
       if (gk_ahead_rule::from_plusarg(rules)) begin
+        // Without a plan, start from the set in force at the first release and apply every
+        // later commit at its switch
+        if (plan == null) begin
+          longint first;
+          first = -1;
+          foreach (sb.sent[i])
+            if (sb.sent[i].release_cycle >= from &&
+                (first < 0 || sb.sent[i].release_cycle < first))
+              first = sb.sent[i].release_cycle;
+          cfg = sb.model.cfg_at(first);
+          foreach (sb.model.history[i]) begin
+            gk_alone_switch step;
+            if (i == 0 || sb.model.history[i].effective <= first) continue;
+            step = new();
+            step.next_cfg = sb.model.history[i];
+            step.after_cycle = sb.model.history[i].effective;
+            if (later.size() > 0) later[$].next = step;
+            later.push_back(step);
+          end
+          if (later.size() > 0) plan = later[0];
+          progress($sformatf("AHEAD %s: replay from the set in force at cycle %0d with %0d later commits",
+                             phase, first, later.size()));
+        end
         foreach (rules[i]) begin
           gk_gps_checker alone;
           int unsigned over;
+          foreach (later[j]) later[j].switch_cycle = -1;
           if (plan != null) plan.switch_cycle = -1;
           alone = rules_alone(sb, cfg, rules[i].cells, real'(LINE_QBYTES_PER_CYCLE) / 4.0,
                               WIRE_OVERHEAD_BYTES, over, null, from, plan, rules[i]);

@@ -141,6 +141,10 @@ class gk_sched_model;
   int unsigned start_slice[$];
   longint pending_holds;
   longint pending_joins;
+  // Decisions to print, with the state of one watched slice
+  int trace_slice = -1;
+  longint trace_from;
+  longint trace_to;
 
   function new(gk_cfg_snapshot cfg);
     foreach (slices[s]) slices[s] = new();
@@ -344,6 +348,23 @@ class gk_sched_model;
     else if (x.deadline < now_odd - COMMIT_LAG) x.deadline = now_odd - COMMIT_LAG;
   endfunction
 
+  // Print one decision with the watched slice in bytes at weight 1 from V
+  function void trace(longint now, int best, bit committed, bit eligible, real weight_sum,
+                      longint min_start);
+    gk_sched_slice x;
+    string pick;
+    x = slices[trace_slice];
+    if (best < 0) pick = "none";
+    else pick = $sformatf("slice %0d %0d bytes by rule %s", best, head_bytes(best),
+                          committed ? "1" : eligible ? "2" : "3");
+    $display("RULES %0d: %s, decided %0d, W_x %0.1f, min S-V %0.0f, watched slice %0d: %0d queued, %0d decided waiting, %s, S-V %0.0f F-V %0.0f",
+             now, pick, decided_count, weight_sum,
+             real'(min_start - vtime) / real'(WEIGHT_ONE), trace_slice, x.size(),
+             waiting[trace_slice], x.in_excess ? "competing" : "no head competing",
+             real'(x.start - vtime) / real'(WEIGHT_ONE),
+             real'(x.finish - vtime) / real'(WEIGHT_ONE));
+  endfunction
+
   // Choose and serve one packet in the decision that starts in cycle now, null when nothing
   // may be sent
   function gk_sched_pkt decide(longint now);
@@ -448,6 +469,9 @@ class gk_sched_model;
         end
       end
     end
+    if (trace_slice >= 0 && now >= trace_from && now <= trace_to)
+      trace(now, best, best_commit, best >= 0 && !best_commit && slices[best].start <= v_eligible,
+            weight_sum, min_start);
     if (best < 0) begin
       // an update due in this cycle is still made
       while (updates.size() > 0 && updates[0].cycle <= now) apply_update(updates.pop_front());

@@ -52,6 +52,10 @@ class gk_ahead_rule;
   longint decisions;
   // Slots held by the pending rules in the last run
   longint holds;
+  // Watched slice and cycles of a decision trace, from +AHEAD_TRACE=<slice>:<from>:<to>
+  int trace_slice = -1;
+  longint trace_from;
+  longint trace_to;
 
   function new(int unsigned cells = 72, bit to_first = 1'b0, int unsigned start_delay = 1);
     this.cells = cells;
@@ -89,6 +93,9 @@ class gk_ahead_rule;
     rule.hold = hold;
     rule.hold_count = hold_count;
     rule.fetch_delay = fetch_delay;
+    rule.trace_slice = trace_slice;
+    rule.trace_from = trace_from;
+    rule.trace_to = trace_to;
     return rule;
   endfunction
 
@@ -129,6 +136,18 @@ class gk_ahead_rule;
     split(text, tokens);
     foreach (tokens[i]) base.push_back(parse(tokens[i]));
     if ($value$plusargs("PENDING_RULES=%s", text)) split(text, holds);
+    if ($value$plusargs("AHEAD_TRACE=%s", text)) begin
+      int watch;
+      longint from;
+      longint upto;
+      if ($sscanf(text, "%d:%d:%d", watch, from, upto) != 3)
+        $fatal(1, "AHEAD_TRACE: cannot read %s", text);
+      foreach (base[i]) begin
+        base[i].trace_slice = watch;
+        base[i].trace_from = from;
+        base[i].trace_to = upto;
+      end
+    end
 
     // Follow each rule with its pending copies
     foreach (base[i]) begin

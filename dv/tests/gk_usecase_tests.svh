@@ -149,6 +149,9 @@
       sched.pending_rules = rule.pending;
       sched.hold_rule = rule.pending && rule.hold;
       sched.hold_count = rule.hold_count;
+      sched.trace_slice = rule.trace_slice;
+      sched.trace_from = rule.trace_from;
+      sched.trace_to = rule.trace_to;
       rule.idle_cycles = 0;
       rule.decisions = 0;
     end
@@ -396,6 +399,9 @@
                              alone.worst_cycle, alone.worst_ahead > 0.0 ? "ahead of" : "behind",
                              over, alone.checks, 2 * MAX_PKT_BYTES, alone.kept_extremes(),
                              rules[i].idle_cycles, rules[i].decisions, rules[i].holds));
+          if (rules[i].trace_slice >= 0)
+            alone.print_kept(rules[i].trace_slice, rules[i].trace_from, rules[i].trace_to,
+                             "RULES");
         end
         return;
       end

@@ -348,21 +348,29 @@ class gk_sched_model;
     else if (x.deadline < now_odd - COMMIT_LAG) x.deadline = now_odd - COMMIT_LAG;
   endfunction
 
-  // Print one decision with the watched slice in bytes at weight 1 from V
+  // Print one decision, with S - V of every backlogged or pending slice in its own bytes and
+  // the watched slice in full
   function void trace(longint now, int best, bit committed, bit eligible, real weight_sum,
                       longint min_start);
     gk_sched_slice x;
     string pick;
+    string others;
     x = slices[trace_slice];
     if (best < 0) pick = "none";
     else pick = $sformatf("slice %0d %0d bytes by rule %s", best, head_bytes(best),
                           committed ? "1" : eligible ? "2" : "3");
-    $display("RULES %0d: %s, decided %0d, W_x %0.1f, min S-V %0.0f, watched slice %0d: %0d queued, %0d decided waiting, %s, S-V %0.0f F-V %0.0f",
+    others = "";
+    foreach (slices[s])
+      if (slices[s].size() > 0 || waiting[s] > 0)
+        others = {others, $sformatf(" %0d:%0d/%0d%s%0.0f", s, slices[s].size(), waiting[s],
+                                    slices[s].in_excess ? "+" : "-",
+                                    real'(slices[s].start - vtime) / real'(cfg.inv_weight[s]))};
+    $display("RULES %0d: %s, decided %0d, W_x %0.1f, min S-V %0.0f, watched slice %0d: %0d queued, %0d decided waiting, %s, S-V %0.0f F-V %0.0f bytes; slices (queued/waiting, + competing, S-V bytes):%s",
              now, pick, decided_count, weight_sum,
              real'(min_start - vtime) / real'(WEIGHT_ONE), trace_slice, x.size(),
              waiting[trace_slice], x.in_excess ? "competing" : "no head competing",
-             real'(x.start - vtime) / real'(WEIGHT_ONE),
-             real'(x.finish - vtime) / real'(WEIGHT_ONE));
+             real'(x.start - vtime) / real'(cfg.inv_weight[trace_slice]),
+             real'(x.finish - vtime) / real'(cfg.inv_weight[trace_slice]), others);
   endfunction
 
   // Choose and serve one packet in the decision that starts in cycle now, null when nothing
@@ -496,7 +504,7 @@ class gk_sched_model;
     if (x.size() == 0) x.had_head = 1'b0;
     p.committed = best_commit;
     last_weight_sum = weight_sum;
-    if (pending_rules) waiting[best]++;
+    waiting[best]++;
 
     // the V update of this decision, in cycle now + 4
     u = new();

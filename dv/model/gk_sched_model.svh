@@ -128,6 +128,13 @@ class gk_sched_model;
   // its last decided packet on m_axis. Pending excess slices without a competing head count in
   // W_x, and a pending slice joins only at its enqueue note.
   bit pending_rules;
+  // Terms of the pending rules that a trial can leave out, and V updated in the decision's own
+  // cycle instead of four cycles later
+  bit skip_pending_weights;
+  bit skip_pending_join;
+  bit immediate_update;
+  // Trial: the V update takes min S over the pending excess slices without a head as well
+  bit pending_min_start;
   // Hold a rule 3 decision while the decided count is at least hold_count and a pending excess
   // slice has no head competing
   bit hold_rule;
@@ -226,7 +233,7 @@ class gk_sched_model;
       while (updates.size() > 0 && updates[0].cycle < p.release_cycle)
         apply_update(updates.pop_front());
       take_starts(p.release_cycle);
-      if (!pending(p.slice)) begin
+      if (!pending(p.slice) && !skip_pending_join) begin
         if (x.start < vtime) x.start = vtime;
         pending_joins++;
       end
@@ -310,7 +317,7 @@ class gk_sched_model;
       gk_sched_slice x;
       bit joins;
       x = slices[s];
-      joins = !pending_rules || !pending(s);
+      joins = !pending_rules || skip_pending_join || !pending(s);
       if (x.start < vtime - max_cost || (u.absent[s] && joins && x.start < vtime)) begin
         x.start = u.absent[s] && joins ? vtime : vtime - max_cost;
         raises++;
@@ -391,6 +398,7 @@ class gk_sched_model;
     longint won_start;
     bit [NUM_SLICES-1:0] absent;
     bit absent_pending;
+    longint update_min;
 
     // updates made and packets started before this decision's first cycle
     take_starts(now);
@@ -408,12 +416,13 @@ class gk_sched_model;
       x = slices[s];
       if (x.size() == 0) begin
         x.had_head = 1'b0;
-        if (x.start < vtime && !(pending_rules && pending(s))) x.start = vtime;
+        if (x.start < vtime && !(pending_rules && !skip_pending_join && pending(s)))
+          x.start = vtime;
       end else if (!x.had_head) begin
         // a head at an empty slice joins at S = max(S, V) and competes from the next slot
         x.had_head = 1'b1;
         x.compete_from = slots + join_slots;
-        if (x.start < vtime && !pending_rules) x.start = vtime;
+        if (x.start < vtime && (!pending_rules || skip_pending_join)) x.start = vtime;
       end
       if (x.size() == 0 || slots < x.compete_from) absent[s] = 1'b1;
       if (x.size() == 0 || slots < x.compete_from || pick_class(s) < 0 || !peak_credit(s)) begin
@@ -432,10 +441,12 @@ class gk_sched_model;
     min_start = 0;
     weight_sum = 0.0;
     absent_pending = 1'b0;
+    update_min = 0;
     foreach (slices[s]) begin
       x = slices[s];
       if (pending_rules && !x.in_excess && !x.in_commit && pending(s) && excess_tier(s)) begin
-        weight_sum += effective_weight(cfg.inv_weight[s]);
+        if (!skip_pending_weights) weight_sum += effective_weight(cfg.inv_weight[s]);
+        if (pending_min_start && (!absent_pending || x.start < update_min)) update_min = x.start;
         absent_pending = 1'b1;
       end
       if (!x.in_excess) continue;
@@ -508,10 +519,11 @@ class gk_sched_model;
 
     // the V update of this decision, in cycle now + 4
     u = new();
-    u.cycle = now + 4;
+    u.cycle = immediate_update ? now : now + 4;
     u.decision = decisions;
     u.excess = !best_commit;
     u.min_start = min_start;
+    if (pending_min_start && absent_pending && update_min < min_start) u.min_start = update_min;
     u.absent = absent;
     if (!best_commit) u.link_cost = link_cost(best, p.bytes, weight_sum);
     updates.push_back(u);

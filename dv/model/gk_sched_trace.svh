@@ -47,6 +47,11 @@ class gk_ahead_rule;
   int unsigned hold_count;
   // Cycles from the arrival at the fluid reference to the enqueue note of the model
   int unsigned fetch_delay;
+  // Trials: pending rules without the W_x term or without the join term, and V updated at once
+  bit skip_weights;
+  bit skip_join;
+  bit immediate_update;
+  bit pending_min_start;
   // Link figures of the last run: cycles the link waited while a released packet waited too
   longint idle_cycles;
   longint decisions;
@@ -77,6 +82,10 @@ class gk_ahead_rule;
     if (!pending) rules = "present rules";
     else if (hold) rules = $sformatf("pending rules, hold from %0d %s", hold_count, unit());
     else rules = "pending rules, no hold";
+    if (skip_weights) rules = {rules, " without the W_x term"};
+    if (skip_join) rules = {rules, " without the join term"};
+    if (immediate_update) rules = {rules, " with V updated at once"};
+    if (pending_min_start) rules = {rules, " with min S over the pending slices"};
     return $sformatf("%0d %s %s, start %0d cycles after the decision%s, %s", cells, unit(),
                      counted, start_delay,
                      fetch_delay > 0 ? $sformatf(", enqueue %0d cycles after the arrival",
@@ -93,6 +102,10 @@ class gk_ahead_rule;
     rule.hold = hold;
     rule.hold_count = hold_count;
     rule.fetch_delay = fetch_delay;
+    rule.skip_weights = skip_weights;
+    rule.skip_join = skip_join;
+    rule.immediate_update = immediate_update;
+    rule.pending_min_start = pending_min_start;
     rule.trace_slice = trace_slice;
     rule.trace_from = trace_from;
     rule.trace_to = trace_to;
@@ -123,7 +136,9 @@ class gk_ahead_rule;
   // Read +AHEAD_RULES, a comma list such as 72L,36F,9C/9,64B/10P16 (cells, then L for the last
   // beat, F for the first or C for each cell, or beats counted one by one with B, an optional
   // start delay after a slash, P for the pending rules with an optional hold count, and R with
-  // the enqueue delay). +PENDING_RULES, a list of hold counts such as 8,16,-, adds a copy of every
+  // the enqueue delay). W and J leave out the W_x and join terms of the pending rules, V
+  // updates V in the decision's own cycle, and M takes min S of the V update over the pending
+  // slices without a head as well. +PENDING_RULES, a list of hold counts such as 8,16,-, adds a copy of every
   // rule without P for each count, where - stands for the pending rules without the hold.
   // Returns 0 without +AHEAD_RULES.
   static function bit from_plusarg(ref gk_ahead_rule rules[$]);
@@ -176,7 +191,15 @@ class gk_ahead_rule;
     bit each;
     bit beats;
     bit pending;
+    bit skip_weights;
+    bit skip_join;
+    bit immediate;
+    bit least_start;
     number = '{default: 0};
+    least_start = 1'b0;
+    skip_weights = 1'b0;
+    skip_join = 1'b0;
+    immediate = 1'b0;
     seen = '{default: 0};
     field = 0;
     first = 1'b0;
@@ -194,6 +217,10 @@ class gk_ahead_rule;
       end else if (c == "F" || c == "f") first = 1'b1;
       else if (c == "C" || c == "c") each = 1'b1;
       else if (c == "B" || c == "b") beats = 1'b1;
+      else if (c == "W" || c == "w") skip_weights = 1'b1;
+      else if (c == "J" || c == "j") skip_join = 1'b1;
+      else if (c == "V" || c == "v") immediate = 1'b1;
+      else if (c == "M" || c == "m") least_start = 1'b1;
       else if (c == "/") field = 1;
       else if (c == "P" || c == "p") begin
         pending = 1'b1;
@@ -209,6 +236,10 @@ class gk_ahead_rule;
     rule.hold = seen[2];
     rule.hold_count = number[2];
     rule.fetch_delay = number[3];
+    rule.skip_weights = skip_weights;
+    rule.skip_join = skip_join;
+    rule.immediate_update = immediate;
+    rule.pending_min_start = least_start;
     return rule;
   endfunction
 endclass

@@ -149,6 +149,10 @@
       sched.pending_rules = rule.pending;
       sched.hold_rule = rule.pending && rule.hold;
       sched.hold_count = rule.hold_count;
+      sched.skip_pending_weights = rule.skip_weights;
+      sched.skip_pending_join = rule.skip_join;
+      sched.immediate_update = rule.immediate_update;
+      sched.pending_min_start = rule.pending_min_start;
       sched.trace_slice = rule.trace_slice;
       sched.trace_from = rule.trace_from;
       sched.trace_to = rule.trace_to;

@@ -138,9 +138,9 @@ class gk_ahead_rule;
   // start delay after a slash, P for the pending rules with an optional hold count, and R with
   // the enqueue delay). W and J leave out the W_x and join terms of the pending rules, V
   // updates V in the decision's own cycle, and M takes min S of the V update over the pending
-  // slices without a head as well. +PENDING_RULES, a list of hold counts such as 8,16,-, adds a copy of every
-  // rule without P for each count, where - stands for the pending rules without the hold.
-  // Returns 0 without +AHEAD_RULES.
+  // slices without a head as well. +PENDING_RULES, a list of hold counts such as 8,16,-, adds a
+  // copy of every rule without P for each count, where - stands for no hold. Returns 0 without
+  // +AHEAD_RULES.
   static function bit from_plusarg(ref gk_ahead_rule rules[$]);
     string text;
     string tokens[$];

@@ -124,6 +124,35 @@ class gk_sched_model;
   // S - V of each slice at the last switch, before the hold
   longint switch_offset[NUM_SLICES];
 
+  // Pending-slice rules. A slice is pending from the enqueue note of a packet until the start of
+  // its last decided packet on m_axis. Pending excess slices without a competing head count in
+  // W_x, and a pending slice joins only at its enqueue note.
+  bit pending_rules;
+  // Terms of the pending rules that a trial can leave out, and V updated in the decision's own
+  // cycle instead of four cycles later
+  bit skip_pending_weights;
+  bit skip_pending_join;
+  bit immediate_update;
+  // Trial: the V update takes min S over the pending excess slices without a head as well
+  bit pending_min_start;
+  // Hold a rule 3 decision while the decided count is at least hold_count and a pending excess
+  // slice has no head competing
+  bit hold_rule;
+  longint hold_count;
+  // Decided work ahead of the link in the first cycle of the next decision, set by the caller
+  longint decided_count;
+  // Decided packets of each slice that have not started, and the starts still to come in
+  // decision order
+  int unsigned waiting[NUM_SLICES];
+  longint start_cycle[$];
+  int unsigned start_slice[$];
+  longint pending_holds;
+  longint pending_joins;
+  // Decisions to print, with the state of one watched slice
+  int trace_slice = -1;
+  longint trace_from;
+  longint trace_to;
+
   function new(gk_cfg_snapshot cfg);
     foreach (slices[s]) slices[s] = new();
     this.cfg = cfg;
@@ -172,9 +201,43 @@ class gk_sched_model;
     end
   endfunction
 
+  function bit pending(int unsigned s);
+    return slices[s].size() > 0 || waiting[s] > 0;
+  endfunction
+
+  // First beat of the packet of the last decision, which stays pending until then
+  function void note_start(int unsigned s, longint cycle);
+    start_cycle.push_back(cycle);
+    start_slice.push_back(s);
+  endfunction
+
+  // Starts before the given cycle end the wait of their packets
+  function void take_starts(longint cycle);
+    while (start_cycle.size() > 0 && start_cycle[0] < cycle) begin
+      void'(start_cycle.pop_front());
+      waiting[start_slice.pop_front()]--;
+    end
+  endfunction
+
+  // Tier of a slice without a competing head, as the shaper gives it
+  function bit excess_tier(int unsigned s);
+    return peak_credit(s) && !commit_credit(s);
+  endfunction
+
   function void enqueue(gk_sched_pkt p);
     gk_sched_slice x;
     x = slices[p.slice];
+
+    // join at S = max(S, V) when the enqueue note makes the slice pending
+    if (pending_rules) begin
+      while (updates.size() > 0 && updates[0].cycle < p.release_cycle)
+        apply_update(updates.pop_front());
+      take_starts(p.release_cycle);
+      if (!pending(p.slice) && !skip_pending_join) begin
+        if (x.start < vtime) x.start = vtime;
+        pending_joins++;
+      end
+    end
     if (p.cls < FIRST_DRR_CLASS) x.classes[p.cls].push(p, cfg.global_cfg.flow_quantum);
     else begin
       if (x.classes[p.cls].size() == 0) begin
@@ -252,13 +315,15 @@ class gk_sched_model;
     end
     foreach (slices[s]) begin
       gk_sched_slice x;
+      bit joins;
       x = slices[s];
-      if (x.start < vtime - max_cost || (u.absent[s] && x.start < vtime)) begin
-        x.start = u.absent[s] ? vtime : vtime - max_cost;
+      joins = !pending_rules || skip_pending_join || !pending(s);
+      if (x.start < vtime - max_cost || (u.absent[s] && joins && x.start < vtime)) begin
+        x.start = u.absent[s] && joins ? vtime : vtime - max_cost;
         raises++;
         if (s != winner && x.size() > 0) x.finish = x.start + cost(s, head_bytes(s));
       end
-      if (x.size() == 0 && x.start < vtime) x.start = vtime;
+      if (x.size() == 0 && joins && x.start < vtime) x.start = vtime;
     end
   endfunction
 
@@ -290,6 +355,31 @@ class gk_sched_model;
     else if (x.deadline < now_odd - COMMIT_LAG) x.deadline = now_odd - COMMIT_LAG;
   endfunction
 
+  // Print one decision, with S - V of every backlogged or pending slice in its own bytes and
+  // the watched slice in full
+  function void trace(longint now, int best, bit committed, bit eligible, real weight_sum,
+                      longint min_start);
+    gk_sched_slice x;
+    string pick;
+    string others;
+    x = slices[trace_slice];
+    if (best < 0) pick = "none";
+    else pick = $sformatf("slice %0d %0d bytes by rule %s", best, head_bytes(best),
+                          committed ? "1" : eligible ? "2" : "3");
+    others = "";
+    foreach (slices[s])
+      if (slices[s].size() > 0 || waiting[s] > 0)
+        others = {others, $sformatf(" %0d:%0d/%0d%s%0.0f", s, slices[s].size(), waiting[s],
+                                    slices[s].in_excess ? "+" : "-",
+                                    real'(slices[s].start - vtime) / real'(cfg.inv_weight[s]))};
+    $display("RULES %0d: %s, decided %0d, W_x %0.1f, min S-V %0.0f, watched slice %0d: %0d queued, %0d decided waiting, %s, S-V %0.0f F-V %0.0f bytes; slices (queued/waiting, + competing, S-V bytes):%s",
+             now, pick, decided_count, weight_sum,
+             real'(min_start - vtime) / real'(WEIGHT_ONE), trace_slice, x.size(),
+             waiting[trace_slice], x.in_excess ? "competing" : "no head competing",
+             real'(x.start - vtime) / real'(cfg.inv_weight[trace_slice]),
+             real'(x.finish - vtime) / real'(cfg.inv_weight[trace_slice]), others);
+  endfunction
+
   // Choose and serve one packet in the decision that starts in cycle now, null when nothing
   // may be sent
   function gk_sched_pkt decide(longint now);
@@ -307,8 +397,11 @@ class gk_sched_model;
     int c;
     longint won_start;
     bit [NUM_SLICES-1:0] absent;
+    bit absent_pending;
+    longint update_min;
 
-    // updates made before this decision's first cycle
+    // updates made and packets started before this decision's first cycle
+    take_starts(now);
     while (updates.size() > 0 && updates[0].cycle < now) apply_update(updates.pop_front());
     refill(now - 2);
     now_fine = now << COMMIT_FRAC_BITS;
@@ -323,12 +416,13 @@ class gk_sched_model;
       x = slices[s];
       if (x.size() == 0) begin
         x.had_head = 1'b0;
-        if (x.start < vtime) x.start = vtime;
+        if (x.start < vtime && !(pending_rules && !skip_pending_join && pending(s)))
+          x.start = vtime;
       end else if (!x.had_head) begin
         // a head at an empty slice joins at S = max(S, V) and competes from the next slot
         x.had_head = 1'b1;
         x.compete_from = slots + join_slots;
-        if (x.start < vtime) x.start = vtime;
+        if (x.start < vtime && (!pending_rules || skip_pending_join)) x.start = vtime;
       end
       if (x.size() == 0 || slots < x.compete_from) absent[s] = 1'b1;
       if (x.size() == 0 || slots < x.compete_from || pick_class(s) < 0 || !peak_credit(s)) begin
@@ -346,8 +440,15 @@ class gk_sched_model;
     min_slice = -1;
     min_start = 0;
     weight_sum = 0.0;
+    absent_pending = 1'b0;
+    update_min = 0;
     foreach (slices[s]) begin
       x = slices[s];
+      if (pending_rules && !x.in_excess && !x.in_commit && pending(s) && excess_tier(s)) begin
+        if (!skip_pending_weights) weight_sum += effective_weight(cfg.inv_weight[s]);
+        if (pending_min_start && (!absent_pending || x.start < update_min)) update_min = x.start;
+        absent_pending = 1'b1;
+      end
       if (!x.in_excess) continue;
       weight_sum += effective_weight(cfg.inv_weight[s]);
       if (min_slice < 0 || x.start < min_start ||
@@ -378,8 +479,18 @@ class gk_sched_model;
           best_finish = x.finish;
         end
       end
-      if (best < 0) best = min_slice;
+      if (best < 0) begin
+        best = min_slice;
+        // hold a rule 3 pick while a pending excess slice waits for its head
+        if (hold_rule && absent_pending && decided_count >= hold_count && best >= 0) begin
+          best = -1;
+          pending_holds++;
+        end
+      end
     end
+    if (trace_slice >= 0 && now >= trace_from && now <= trace_to)
+      trace(now, best, best_commit, best >= 0 && !best_commit && slices[best].start <= v_eligible,
+            weight_sum, min_start);
     if (best < 0) begin
       // an update due in this cycle is still made
       while (updates.size() > 0 && updates[0].cycle <= now) apply_update(updates.pop_front());
@@ -404,13 +515,15 @@ class gk_sched_model;
     if (x.size() == 0) x.had_head = 1'b0;
     p.committed = best_commit;
     last_weight_sum = weight_sum;
+    waiting[best]++;
 
     // the V update of this decision, in cycle now + 4
     u = new();
-    u.cycle = now + 4;
+    u.cycle = immediate_update ? now : now + 4;
     u.decision = decisions;
     u.excess = !best_commit;
     u.min_start = min_start;
+    if (pending_min_start && absent_pending && update_min < min_start) u.min_start = update_min;
     u.absent = absent;
     if (!best_commit) u.link_cost = link_cost(best, p.bytes, weight_sum);
     updates.push_back(u);

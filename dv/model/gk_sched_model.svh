@@ -135,6 +135,12 @@ class gk_sched_model;
   bit immediate_update;
   // Trial: the V update takes min S over the pending excess slices without a head as well
   bit pending_min_start;
+  // Trial: an excess slice without a competing head whose S is above V also counts in W_x,
+  // because the fluid reference keeps it backlogged until V reaches the finish of its last win
+  bit fluid_weights;
+  // Trial: hold only while a pending excess slice without a competing head still has a packet
+  // that is not decided
+  bit fetch_hold;
   // Hold a rule 3 decision while the decided count is at least hold_count and a pending excess
   // slice has no head competing
   bit hold_rule;
@@ -398,6 +404,7 @@ class gk_sched_model;
     longint won_start;
     bit [NUM_SLICES-1:0] absent;
     bit absent_pending;
+    bit hold_pending;
     longint update_min;
 
     // updates made and packets started before this decision's first cycle
@@ -441,6 +448,7 @@ class gk_sched_model;
     min_start = 0;
     weight_sum = 0.0;
     absent_pending = 1'b0;
+    hold_pending = 1'b0;
     update_min = 0;
     foreach (slices[s]) begin
       x = slices[s];
@@ -448,6 +456,10 @@ class gk_sched_model;
         if (!skip_pending_weights) weight_sum += effective_weight(cfg.inv_weight[s]);
         if (pending_min_start && (!absent_pending || x.start < update_min)) update_min = x.start;
         absent_pending = 1'b1;
+        if (!fetch_hold || x.size() > 0) hold_pending = 1'b1;
+      end else if (pending_rules && fluid_weights && !x.in_excess && !x.in_commit &&
+                   x.start > vtime && excess_tier(s)) begin
+        weight_sum += effective_weight(cfg.inv_weight[s]);
       end
       if (!x.in_excess) continue;
       weight_sum += effective_weight(cfg.inv_weight[s]);
@@ -482,7 +494,7 @@ class gk_sched_model;
       if (best < 0) begin
         best = min_slice;
         // hold a rule 3 pick while a pending excess slice waits for its head
-        if (hold_rule && absent_pending && decided_count >= hold_count && best >= 0) begin
+        if (hold_rule && hold_pending && decided_count >= hold_count && best >= 0) begin
           best = -1;
           pending_holds++;
         end

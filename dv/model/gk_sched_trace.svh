@@ -52,6 +52,10 @@ class gk_ahead_rule;
   bit skip_join;
   bit immediate_update;
   bit pending_min_start;
+  // Trials: W_x also counts excess slices without a head whose S is above V, and the hold
+  // waits only for a packet that is not yet decided
+  bit fluid_weights;
+  bit fetch_hold;
   // Link figures of the last run: cycles the link waited while a released packet waited too
   longint idle_cycles;
   longint decisions;
@@ -86,6 +90,8 @@ class gk_ahead_rule;
     if (skip_join) rules = {rules, " without the join term"};
     if (immediate_update) rules = {rules, " with V updated at once"};
     if (pending_min_start) rules = {rules, " with min S over the pending slices"};
+    if (fluid_weights) rules = {rules, " with fluid-backlogged slices in W_x"};
+    if (fetch_hold) rules = {rules, " holding only for undecided packets"};
     return $sformatf("%0d %s %s, start %0d cycles after the decision%s, %s", cells, unit(),
                      counted, start_delay,
                      fetch_delay > 0 ? $sformatf(", enqueue %0d cycles after the arrival",
@@ -106,6 +112,8 @@ class gk_ahead_rule;
     rule.skip_join = skip_join;
     rule.immediate_update = immediate_update;
     rule.pending_min_start = pending_min_start;
+    rule.fluid_weights = fluid_weights;
+    rule.fetch_hold = fetch_hold;
     rule.trace_slice = trace_slice;
     rule.trace_from = trace_from;
     rule.trace_to = trace_to;
@@ -138,7 +146,8 @@ class gk_ahead_rule;
   // start delay after a slash, P for the pending rules with an optional hold count, and R with
   // the enqueue delay). W and J leave out the W_x and join terms of the pending rules, V
   // updates V in the decision's own cycle, and M takes min S of the V update over the pending
-  // slices without a head as well. +PENDING_RULES, a list of hold counts such as 8,16,-, adds a copy of every
+  // slices without a head as well. A adds to W_x every excess slice without a head whose S is
+  // above V, and U holds only while such a pending slice has a packet that is not decided. +PENDING_RULES, a list of hold counts such as 8,16,-, adds a copy of every
   // rule without P for each count, where - stands for the pending rules without the hold.
   // Returns 0 without +AHEAD_RULES.
   static function bit from_plusarg(ref gk_ahead_rule rules[$]);
@@ -195,8 +204,12 @@ class gk_ahead_rule;
     bit skip_join;
     bit immediate;
     bit least_start;
+    bit fluid;
+    bit undecided;
     number = '{default: 0};
     least_start = 1'b0;
+    fluid = 1'b0;
+    undecided = 1'b0;
     skip_weights = 1'b0;
     skip_join = 1'b0;
     immediate = 1'b0;
@@ -221,6 +234,8 @@ class gk_ahead_rule;
       else if (c == "J" || c == "j") skip_join = 1'b1;
       else if (c == "V" || c == "v") immediate = 1'b1;
       else if (c == "M" || c == "m") least_start = 1'b1;
+      else if (c == "A" || c == "a") fluid = 1'b1;
+      else if (c == "U" || c == "u") undecided = 1'b1;
       else if (c == "/") field = 1;
       else if (c == "P" || c == "p") begin
         pending = 1'b1;
@@ -240,6 +255,8 @@ class gk_ahead_rule;
     rule.skip_join = skip_join;
     rule.immediate_update = immediate;
     rule.pending_min_start = least_start;
+    rule.fluid_weights = fluid;
+    rule.fetch_hold = undecided;
     return rule;
   endfunction
 endclass

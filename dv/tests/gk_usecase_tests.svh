@@ -153,6 +153,8 @@
       sched.skip_pending_join = rule.skip_join;
       sched.immediate_update = rule.immediate_update;
       sched.pending_min_start = rule.pending_min_start;
+      sched.fluid_weights = rule.fluid_weights;
+      sched.fetch_hold = rule.fetch_hold;
       sched.trace_slice = rule.trace_slice;
       sched.trace_from = rule.trace_from;
       sched.trace_to = rule.trace_to;

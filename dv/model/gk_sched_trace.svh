@@ -147,8 +147,9 @@ class gk_ahead_rule;
   // the enqueue delay). W and J leave out the W_x and join terms of the pending rules, V
   // updates V in the decision's own cycle, and M takes min S of the V update over the pending
   // slices without a head as well. A adds to W_x every excess slice without a head whose S is
-  // above V, and U holds only while such a pending slice has a packet that is not decided. +PENDING_RULES, a list of hold counts such as 8,16,-, adds a copy of every
-  // rule without P for each count, where - stands for the pending rules without the hold.
+  // above V, and U holds only while a pending slice without a head has a packet that is not
+  // decided. +PENDING_RULES, a list of hold counts such as 8,16,-, adds a copy of every rule
+  // without P for each count, where - stands for the pending rules without the hold.
   // Returns 0 without +AHEAD_RULES.
   static function bit from_plusarg(ref gk_ahead_rule rules[$]);
     string text;

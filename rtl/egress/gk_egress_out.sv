@@ -22,6 +22,7 @@ module gk_egress_out
     output logic                                 tx_valid_o,
     output gk_tx_t                               tx_o,
     output logic                                 sent_cell_o,
+    output logic                                 start_o,
     output logic                                 credit_overflow_o,
     output logic            [        DATA_W-1:0] m_axis_tdata_o,
     output logic            [        KEEP_W-1:0] m_axis_tkeep_o,
@@ -151,6 +152,7 @@ module gk_egress_out
     user.length   = inflight_pkt_q.info.len;
     beat.data     = data_i;
     beat.keep     = inflight_last_q ? ({KEEP_W{1'b1}} >> (KEEP_W - 1 - int'(last_byte))) : '1;
+    beat.first    = inflight_first_q;
     beat.last     = inflight_last_q;
     beat.cell_end = inflight_cell_end_q;
     beat.user     = inflight_first_q ? user : '0;
@@ -183,6 +185,19 @@ module gk_egress_out
   assign m_axis_tkeep_o  = skid_head.keep;
   assign m_axis_tlast_o  = skid_head.last;
   assign m_axis_tuser_o  = skid_head.user;
+
+  // Mark a packet start once, in the first cycle its first beat is valid
+  logic start_shown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_shown_q <= 1'b0;
+    end else begin
+      start_shown_q <= m_axis_tvalid_o && skid_head.first && !m_axis_tready_i;
+    end
+  end
+
+  assign start_o = m_axis_tvalid_o && skid_head.first && !start_shown_q;
 
   // Report the packet after its last beat
   logic    done_q;

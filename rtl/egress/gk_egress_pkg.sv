@@ -32,6 +32,7 @@ package gk_egress_pkg;
   typedef struct packed {
     logic [DATA_W-1:0]      data;
     logic [KEEP_W-1:0]      keep;
+    logic                   first;
     logic                   last;
     logic                   cell_end;
     logic [TUSER_OUT_W-1:0] user;

@@ -24,6 +24,7 @@ module gk_sched
     output gk_pkt_t                                        dec_o,
     input  logic                                           sent_valid_i,
     input  logic           [PKT_CELLS_W-1:0]               sent_cells_i,
+    input  logic                                           start_i,
     input  gk_tier_t       [ NUM_SLICES-1:0]               tier_i,
     input  logic           [ NUM_SLICES-1:0][NUM_CAPS-1:0] cap_ok_i,
     output logic                                           shp_deq_valid_o,
@@ -51,7 +52,7 @@ module gk_sched
   logic [NUM_SLICES-1:0][TIME_W-1:0] now_lead_q;
 
   // Class pickers and requests
-  logic [NUM_SLICES-1:0] want, pick;
+  logic [NUM_SLICES-1:0] want, pick, busy, inflight;
   logic [NUM_SLICES-1:0][CLASS_W-1:0] pick_cls;
   logic [CLASS_W-1:0] picked_cls;
   logic push_valid, debit_valid;
@@ -61,7 +62,7 @@ module gk_sched
   logic [LEN_W-1:0] debit_len;
 
   // Head FIFOs and leaves
-  logic [NUM_SLICES-1:0] head_valid, next_valid, leaf_win, live;
+  logic [NUM_SLICES-1:0] head_valid, next_valid, leaf_win, live, share, absent;
   gk_head_t [NUM_SLICES-1:0] head;
   gk_cost_t [NUM_SLICES-1:0] next_cost;
   gk_pkt_t [NUM_SLICES-1:0] popped;
@@ -130,6 +131,18 @@ module gk_sched
   // Cells decided and not yet sent
   logic [AHEAD_W-1:0] ahead_q, ahead_made, ahead_d;
 
+  // Decided packets not yet started, by winner slice in decision order, and the slices pending
+  logic start_q;
+  logic [SLICE_W-1:0] wait_q[WAIT_DEPTH];
+  logic [WAIT_PTR_W-1:0] wait_rd_q, wait_wr_q;
+  logic [WAIT_CNT_W-1:0] wait_count_q;
+  logic [SLICE_W-1:0] wait_slice;
+  logic [NUM_SLICES-1:0][WAIT_CNT_W-1:0] waiting_q;
+  logic [NUM_SLICES-1:0] pending_q;
+
+  // Decision held for a pending slice that has no head competing
+  logic hold_pick, hold_pick_q, any_key, any_absent;
+
   // Output FIFO
   gk_pkt_t out_q[OUT_DEPTH];
   logic [OUT_PTR_W-1:0] out_rd_q, out_wr_q;
@@ -176,7 +189,8 @@ module gk_sched
         .debit_cls_i  (debit_tag.cls),
         .debit_len_i  (debit_len),
         .want_o       (want[s]),
-        .cls_o        (pick_cls[s])
+        .cls_o        (pick_cls[s]),
+        .busy_o       (busy[s])
     );
   end
 
@@ -204,7 +218,8 @@ module gk_sched
       .debit_tag_o     (debit_tag),
       .debit_len_o     (debit_len),
       .cap_take_valid_o(shp_cap_take_valid_o),
-      .cap_take_o      (shp_cap_take_o)
+      .cap_take_o      (shp_cap_take_o),
+      .inflight_o      (inflight)
   );
 
   assign shp_cap_fix_valid_o = debit_valid && (debit_tag.cls < CLASS_W'(NUM_CAPS));
@@ -367,6 +382,7 @@ module gk_sched
         .phase_b_i   (phase_b_q),
         .head_valid_i(head_valid[s]),
         .next_valid_i(next_valid[s]),
+        .pending_i   (pending_q[s]),
         .head_i      (head[s]),
         .next_cost_i (next_cost[s]),
         .tier_i      (tier_i[s]),
@@ -382,6 +398,8 @@ module gk_sched
         .raise_i     (raise),
         .cand_o      (cand[s]),
         .live_o      (live[s]),
+        .share_o     (share[s]),
+        .absent_o    (absent[s]),
         .s_o         (leaf_s[s]),
         .f_o         (leaf_f[s]),
         .d_o         (leaf_d[s])
@@ -465,6 +483,27 @@ module gk_sched
     end
   end
 
+  // Hold a decision that only rule 3 could make while a pending excess slice has no head
+  // competing and enough cells are decided to keep the link busy. The next slot tries again.
+  always_comb begin
+    any_key = 1'b0;
+    any_absent = 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      any_key |= cand[s].key_valid;
+      any_absent |= absent[s];
+    end
+  end
+
+  assign hold_pick = !any_key && any_absent && (ahead_d >= AHEAD_W'(HOLD_CELLS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_pick_q <= 1'b0;
+    end else if (!phase_b_q) begin
+      hold_pick_q <= hold_pick;
+    end
+  end
+
   // Second cycle: compare group winners and fall back to the minimum start
   gk_sched_argmin #(
       .N       (NUM_GROUPS),
@@ -497,7 +536,7 @@ module gk_sched
   end
 
   assign winner = use_key ? final_key : final_fb;
-  assign decide = phase_b_q && go_q && (use_key || use_fb);
+  assign decide = phase_b_q && go_q && !hold_pick_q && (use_key || use_fb);
 
   always_comb begin
     leaf_win  = '0;
@@ -553,7 +592,7 @@ module gk_sched
   gk_sched_link u_link (
       .clk_i,
       .rst_ni,
-      .live_i  (live),
+      .live_i  (share),
       .weight_i(weight),
       .excess_i(decide && !win_commit),
       .len_i   (winner.len),
@@ -659,6 +698,55 @@ module gk_sched
     end
   end
 
+  // Queue the winner slice of every decision until its packet starts on the link. Decisions leave
+  // in the order they are made, so each start belongs to the oldest entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decide) begin
+      wait_q[wait_wr_q] <= win_slice;
+    end
+  end
+
+  assign wait_slice = wait_q[wait_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_rd_q    <= '0;
+      wait_wr_q    <= '0;
+      wait_count_q <= '0;
+    end else begin
+      if (decide) begin
+        wait_wr_q <= (32'(wait_wr_q) == WAIT_DEPTH - 1) ? '0 : wait_wr_q + 1'b1;
+      end
+      if (start_q) begin
+        wait_rd_q <= (32'(wait_rd_q) == WAIT_DEPTH - 1) ? '0 : wait_rd_q + 1'b1;
+      end
+      wait_count_q <= wait_count_q + WAIT_CNT_W'(decide) - WAIT_CNT_W'(start_q);
+    end
+  end
+
+  // Count waiting packets per slice, and flag every slice that holds a packet it was told of and
+  // that has not started
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+      pending_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        waiting_q[s] <= waiting_q[s] + WAIT_CNT_W'(leaf_win[s])
+                      - WAIT_CNT_W'(start_q && (wait_slice == SLICE_W'(s)));
+        pending_q[s] <= busy[s] || inflight[s] || (head_count[s] != '0) || (waiting_q[s] != '0);
+      end
+    end
+  end
+
   // Queue decided packets for the egress
   always_ff @(posedge clk_i) begin
     if (made_q) begin
@@ -727,7 +815,7 @@ module gk_sched
     end
   end
 
-  `GK_ASSERT(decision_rate_a, phase_b_q && go_q && work_q |-> decide)
+  `GK_ASSERT(decision_rate_a, phase_b_q && go_q && !hold_pick_q && work_q |-> decide)
   `GK_ASSERT(one_winner_a, $onehot0(leaf_win))
   `GK_ASSERT_NEVER(ahead_underflow_a,
                    sent_valid_i && ((32'(ahead_q) + 32'(ahead_made)) < 32'(sent_cells_i)))
@@ -740,5 +828,15 @@ module gk_sched
   `GK_ASSERT_KNOWN(dec_valid_known_a, dec_valid_o)
   `GK_ASSERT_STATIC(group_fit_a, NUM_GROUPS * GROUP_SIZE == NUM_SLICES)
   `GK_ASSERT_STATIC(out_depth_pow2_a, (1 << OUT_PTR_W) == OUT_DEPTH)
+
+  // Every start has a decision waiting, and the waiting decisions fit their queue
+  `GK_ASSERT_NEVER(wait_underflow_a, start_q && (wait_count_q == '0))
+  `GK_ASSERT_NEVER(wait_overflow_a,
+                   decide && !start_q && (32'(wait_count_q) == WAIT_DEPTH))
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_wait
+    `GK_ASSERT_NEVER(waiting_underflow_a,
+                     start_q && (wait_slice == SLICE_W'(s)) && !leaf_win[s] && (waiting_q[s] == '0))
+    `GK_ASSERT(waiting_pending_a, (waiting_q[s] != '0) |=> pending_q[s])
+  end
 
 endmodule

@@ -15,7 +15,8 @@ module gk_sched_class
     input  logic [        CLASS_W-1:0]                debit_cls_i,
     input  logic [          LEN_W-1:0]                debit_len_i,
     output logic                                      want_o,
-    output logic [        CLASS_W-1:0]                cls_o
+    output logic [        CLASS_W-1:0]                cls_o,
+    output logic                                      busy_o
 );
 
   `include "gk_assert.svh"
@@ -42,6 +43,8 @@ module gk_sched_class
       busy[c] = count_q[c] != '0;
     end
   end
+
+  assign busy_o = busy != '0;
 
   // Pick strict classes under their caps, then the DRR class
   assign drr_ready = busy[FIRST_DRR_CLASS+int'(unsigned'(ptr_q))] && (deficit_q[ptr_q] > 0);

@@ -8,6 +8,7 @@ module gk_sched_leaf
     input  logic                   phase_b_i,
     input  logic                   head_valid_i,
     input  logic                   next_valid_i,
+    input  logic                   pending_i,
     input  gk_head_t               head_i,
     input  gk_cost_t               next_cost_i,
     input  gk_tier_t               tier_i,
@@ -23,6 +24,8 @@ module gk_sched_leaf
     input  gk_raise_t              raise_i,
     output gk_cand_t               cand_o,
     output logic                   live_o,
+    output logic                   share_o,
+    output logic                   absent_o,
     output logic      [  VT_W-1:0] s_o,
     output logic      [  VT_W-1:0] f_o,
     output logic      [TIME_W-1:0] d_o
@@ -127,10 +130,12 @@ module gk_sched_leaf
   end
 
   // Retire S to V only while the slice has no head or its head is still loading, so that a slice
-  // joins at S = max(S, V) and keeps its S through a committed visit. Retiring takes V as it is in
-  // the second cycle, after the update of the previous decision. D retires once now passes it
-  // outside the committed tier.
-  assign retire_s = (!head_valid_i || (!ready_f_q && !raised_q)) && vt_le(s_q, vtime_i);
+  // joins at S = max(S, V) and keeps its S through a committed visit. A pending slice keeps its S,
+  // because the link is still busy with its packets or they are on their way to the head FIFO.
+  // Retiring takes V as it is in the second cycle, after the update of the previous decision. D
+  // retires once now passes it outside the committed tier.
+  assign retire_s = !pending_i && (!head_valid_i || (!ready_f_q && !raised_q))
+      && vt_le(s_q, vtime_i);
   assign retire_d = !commit_live && d_behind;
 
   // Note in the first cycle of every decision whether the slice takes part in it. A slice without
@@ -161,7 +166,7 @@ module gk_sched_leaf
   end
 
   assign raise = |(below & raise_i.sel);
-  assign rejoin = apart_q[1] && |(rejoin_below & raise_i.sel);
+  assign rejoin = apart_q[1] && !pending_i && |(rejoin_below & raise_i.sel);
 
   // A raised winner keeps the raised S when the win would give less. Its F is formed in the
   // second cycle from the S it keeps, beside the F precomputed from the S before the raise, so
@@ -293,7 +298,10 @@ module gk_sched_leaf
     end
   end
 
+  // Share the excess with a pending slice of the excess tier that has no head competing
   assign live_o = live;
+  assign share_o = live || (in_excess && pending_i);
+  assign absent_o = in_excess && pending_i && !live;
   assign s_o = s_q;
   assign f_o = f_q;
   assign d_o = d_q;

@@ -74,6 +74,17 @@ package gk_sched_pkg;
   localparam int unsigned AHEAD_LIMIT_CELLS = 32;
   localparam int unsigned AHEAD_W = $clog2(AHEAD_LIMIT_CELLS + MAX_PKT_CELLS + 1);
 
+  // Decided packets that have not started on the link. Every one of them holds a cell of the count
+  // above until it starts, and a started packet leaves the queue a cycle after its start, so one
+  // decision past the limit fits.
+  localparam int unsigned WAIT_DEPTH = AHEAD_LIMIT_CELLS + 1;
+  localparam int unsigned WAIT_PTR_W = $clog2(WAIT_DEPTH);
+  localparam int unsigned WAIT_CNT_W = $clog2(WAIT_DEPTH + 1);
+
+  // Cells decided at or above which a decision that only rule 3 could make waits for a pending
+  // slice. The link stays busy on those cells meanwhile.
+  localparam int unsigned HOLD_CELLS = 16;
+
   // Depth floor of a committed bucket in maximum packets. A committed slice that holds tokens can
   // wait behind up to 143 cells of link time (71 below the limit above, the decision that passes
   // it and the decision already started), 36,608 bytes, and its tokens grow by at most that.

@@ -26,7 +26,8 @@ module gk_sched_req
     output gk_tag_t                                    debit_tag_o,
     output logic      [     LEN_W-1:0]                 debit_len_o,
     output logic                                       cap_take_valid_o,
-    output gk_tag_t                                    cap_take_o
+    output gk_tag_t                                    cap_take_o,
+    output logic      [NUM_SLICES-1:0]                 inflight_o
 );
 
   `include "gk_assert.svh"
@@ -192,6 +193,13 @@ module gk_sched_req
         inflight_q[s] <= inflight_q[s] + HEAD_CNT_W'(grant[s])
                        - HEAD_CNT_W'(push_valid_o && (push_slice_o == SLICE_W'(s)));
       end
+    end
+  end
+
+  // Flag slices with a request in flight
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      inflight_o[s] = inflight_q[s] != '0;
     end
   end
 

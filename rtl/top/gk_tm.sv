@@ -66,6 +66,7 @@ module gk_tm
   logic eg_rel_valid;
   gk_occ_t eg_rel;
   logic eg_sent_cell;
+  logic eg_start;
 
   // Buffer manager
   logic bufmgr_init_done;
@@ -356,6 +357,7 @@ module gk_tm
       .dec_o               (dec),
       .sent_valid_i        (eg_sent_cell),
       .sent_cells_i        (PKT_CELLS_W'(1)),
+      .start_i             (eg_start),
       .tier_i              (tier),
       .cap_ok_i            (cap_ok),
       .shp_deq_valid_o     (shp_deq_valid),
@@ -409,6 +411,7 @@ module gk_tm
       .rel_valid_o      (eg_rel_valid),
       .rel_o            (eg_rel),
       .sent_cell_o      (eg_sent_cell),
+      .start_o          (eg_start),
       .tx_valid_o       (tx_valid),
       .tx_o             (tx),
       .credit_overflow_o(credit_overflow),

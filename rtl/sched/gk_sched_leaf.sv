@@ -301,7 +301,7 @@ module gk_sched_leaf
   // Share the excess with a pending slice of the excess tier that has no head competing
   assign live_o = live;
   assign share_o = live || (in_excess && pending_i);
-  assign absent_o = in_excess && pending_i && !live;
+  assign absent_o = in_excess && pending_i && !head_valid_i;
   assign s_o = s_q;
   assign f_o = f_q;
   assign d_o = d_q;

@@ -100,6 +100,7 @@ module tb_sched;
       .dec_o               (dec),
       .sent_valid_i        (sent_valid),
       .sent_cells_i        (sent_cells),
+      .start_i             (start),
       .tier_i              (tier),
       .cap_ok_i            (cap_ok),
       .shp_deq_valid_o     (shp_deq_valid),
@@ -122,6 +123,13 @@ module tb_sched;
   logic [PKT_CELLS_W-1:0] sent_cells;
   longint sent_due[$];
   int unsigned sent_pending[$];
+
+  // Packet starts on the link model, one per cycle in decision order, with the slice that won each
+  logic start;
+  int unsigned start_slice;
+  longint start_due[$];
+  int unsigned start_owner[$];
+  longint last_start;
 
   gk_shaper u_shaper (
       .clk_i           (clk),
@@ -175,6 +183,8 @@ module tb_sched;
   bit new_len[N];
   int unsigned last_len[N];
   int unsigned most_pending[N];
+  int unsigned refill_gap[N], unstarted[N];
+  longint refill_at[N];
   int unsigned foreign_percent[N];
   int unsigned pending[N];
   int unsigned decided[N];
@@ -234,6 +244,15 @@ module tb_sched;
   longint f_checks[N], key_checks[N], win_checks;
   bit outside_before[N];
   longint unsigned most_lead[N];
+
+  // Pending slices: enqueue notes and starts seen at each clock edge, and the totals that the
+  // scheduler's flag reflects, two edges behind for notes and three for starts
+  longint note_total[N], start_total[N];
+  longint note_seen[3][N], start_seen[4][N];
+  logic [N-1:0] view_pending;
+  longint cells_decided, cells_sent, view_ahead;
+  bit expect_hold;
+  longint hold_slots, pending_checks;
 
   // V update of one decision slot, made in the first cycle two slots later, with the slices
   // that took no part in the decision
@@ -359,6 +378,7 @@ module tb_sched;
       len_max[s] = 1518;
       new_len[s] = 1'b0;
       most_pending[s] = 0;
+      refill_gap[s] = 0;
       foreign_percent[s] = 0;
     end
     global_cfg = '0;
@@ -388,6 +408,8 @@ module tb_sched;
       pending[s] = 0;
       decided[s] = 0;
       last_len[s] = 0;
+      unstarted[s] = 0;
+      refill_at[s] = 0;
     end
     rsp_pipe.delete();
     rsp_due.delete();
@@ -396,6 +418,9 @@ module tb_sched;
     record_order = 1'b0;
     sent_due.delete();
     sent_pending.delete();
+    start_due.delete();
+    start_owner.delete();
+    last_start = 0;
     note_fifo.delete();
     note_len.delete();
     fluid_worst = 0.0;
@@ -540,9 +565,11 @@ module tb_sched;
     if (commit_cycle != pulse) fail($sformatf("commit pulse in cycle %0d, wanted %0d", commit_cycle, pulse));
   endtask
 
-  // Top up the queues to their backlog targets
+  // Top up the queues to their backlog targets. A slice with a refill gap waits for every packet
+  // of its own to start, and then for up to that many cycles.
   task automatic refill_queues();
     for (int s = 0; s < N; s++) begin
+      if (refill_gap[s] != 0 && (unstarted[s] != 0 || cycle < refill_at[s])) continue;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         while (queue[s][c].size() < backlog_target[s][c] &&
                (most_pending[s] == 0 || pending[s] < most_pending[s])) begin
@@ -560,6 +587,7 @@ module tb_sched;
     if (!rst_n) begin
       enq_note_valid <= 1'b0;
       sent_valid <= 1'b0;
+      start <= 1'b0;
       deq_rsp_valid <= 1'b0;
       deq_req_ready <= 1'b0;
       dec_ready <= 1'b0;
@@ -578,6 +606,19 @@ module tb_sched;
         end
         sent_valid <= (cells != 0);
         sent_cells <= PKT_CELLS_W'(cells);
+      end
+
+      // Start one packet per cycle on the link
+      if ((start_due.size() != 0) && (start_due[0] <= cycle)) begin
+        int unsigned owner;
+        void'(start_due.pop_front());
+        owner = start_owner.pop_front();
+        start <= 1'b1;
+        start_slice <= owner;
+        unstarted[owner]--;
+        if (refill_gap[owner] != 0) refill_at[owner] = cycle + $urandom_range(refill_gap[owner], 1);
+      end else begin
+        start <= 1'b0;
       end
 
       // Send one enqueue note per cycle
@@ -676,21 +717,33 @@ module tb_sched;
         served_bytes[s] += p.len;
         class_bytes[s][p.cls] += p.len;
         pending[s]--;
-        if (link_limited) begin
-          first_beat[s].push_back(cycle + longint'($floor(link_backlog / link_bytes_per_cycle)));
-          first_beat_len[s].push_back(p.len);
-          // Each cell leaves with its own last byte
-          for (int c = 0; c < (p.len + 255) / 256; c++) begin
-            int unsigned cell_end;
-            cell_end = ((c + 1) * 256 < p.len) ? (c + 1) * 256 : p.len;
-            sent_due.push_back(cycle + longint'((link_backlog + real'(cell_end)) /
-                                                link_bytes_per_cycle));
-            sent_pending.push_back(1);
+        // A packet starts after the one before it and before any of its cells is reported
+        begin
+          longint start_at;
+          start_at = link_limited ?
+              cycle + longint'($floor(link_backlog / link_bytes_per_cycle)) : cycle + 1;
+          if (start_at <= last_start) start_at = last_start + 1;
+          last_start = start_at;
+          start_due.push_back(start_at);
+          start_owner.push_back(s);
+          unstarted[s]++;
+          if (link_limited) begin
+            first_beat[s].push_back(cycle + longint'($floor(link_backlog / link_bytes_per_cycle)));
+            first_beat_len[s].push_back(p.len);
+            // Each cell leaves with its own last byte
+            for (int c = 0; c < (p.len + 255) / 256; c++) begin
+              int unsigned cell_end;
+              longint due;
+              cell_end = ((c + 1) * 256 < p.len) ? (c + 1) * 256 : p.len;
+              due = cycle + longint'((link_backlog + real'(cell_end)) / link_bytes_per_cycle);
+              sent_due.push_back((due > start_at) ? due : start_at + 1);
+              sent_pending.push_back(1);
+            end
+            link_backlog += real'(p.len);
+          end else begin
+            sent_due.push_back((cycle + 4 > start_at) ? cycle + 4 : start_at + 1);
+            sent_pending.push_back((p.len + 255) / 256);
           end
-          link_backlog += real'(p.len);
-        end else begin
-          sent_due.push_back(cycle + 4);
-          sent_pending.push_back((p.len + 255) / 256);
         end
       end
     end
@@ -882,8 +935,33 @@ module tb_sched;
     return v;
   endfunction
 
+  // Count the notes, starts and cells that the scheduler has seen by this clock edge
+  function automatic void track_edge();
+    if (!rst_n) begin
+      for (int s = 0; s < N; s++) begin
+        note_total[s] = 0;
+        start_total[s] = 0;
+        for (int k = 0; k < 3; k++) note_seen[k][s] = 0;
+        for (int k = 0; k < 4; k++) start_seen[k][s] = 0;
+      end
+      cells_decided = 0;
+      cells_sent = 0;
+      return;
+    end
+    if (enq_note_valid) note_total[enq_note.slice]++;
+    if (start) start_total[start_slice]++;
+    if (sent_valid) cells_sent += longint'(sent_cells);
+    for (int s = 0; s < N; s++) begin
+      for (int k = 2; k > 0; k--) note_seen[k][s] = note_seen[k-1][s];
+      for (int k = 3; k > 0; k--) start_seen[k][s] = start_seen[k-1][s];
+      note_seen[0][s] = note_total[s];
+      start_seen[0][s] = start_total[s];
+    end
+  endfunction
+
   // Decision-by-decision model of the selection rules
   always @(posedge clk) begin
+    track_edge();
     if (!rst_n) begin
       view_valid <= 1'b0;
       vsteps.delete();
@@ -1045,11 +1123,28 @@ module tb_sched;
       // Weights of the decision for the fluid reference
       for (int s = 0; s < N; s++) view_weight[s] = weight_of(s);
 
-      // Sum the effective weights of the slices that rules 2 and 3 compare
+      // Find the pending slices, told of a packet that has not started, and the cells decided
+      view_ahead = cells_decided - cells_sent;
+      if (view_ahead != longint'(u_sched.ahead_d)) begin
+        fail($sformatf("%0d cells decided and not sent, model counts %0d", u_sched.ahead_d,
+                       view_ahead));
+      end
+      for (int s = 0; s < N; s++) begin
+        view_pending[s] = note_seen[2][s] > start_seen[3][s];
+        pending_checks++;
+        if (view_pending[s] != u_sched.pending_q[s]) begin
+          fail($sformatf("slice %0d pending %0d, model expects %0d (%0d notes, %0d starts)", s,
+                         u_sched.pending_q[s], view_pending[s], note_seen[2][s],
+                         start_seen[3][s]));
+        end
+      end
+
+      // Sum the effective weights of the slices that rules 2 and 3 compare and of the pending
+      // excess slices without a head competing
       view_wx  = 0.0;
       view_set = '0;
       for (int s = 0; s < N; s++) begin
-        if (view[s].head && view[s].in_excess && view[s].ready_f) begin
+        if (view[s].in_excess && (view_pending[s] || (view[s].head && view[s].ready_f))) begin
           view_set[s] = 1'b1;
           view_wx += view_weight[s];
         end
@@ -1108,6 +1203,16 @@ module tb_sched;
           end
         end
       end
+      // Hold a rule 3 decision while a pending excess slice has no head competing
+      expect_hold = 1'b0;
+      if (best_commit < 0 && best_excess < 0 && view_ahead >= longint'(HOLD_CELLS)) begin
+        for (int s = 0; s < N; s++) begin
+          if (view_pending[s] && view[s].in_excess && !view[s].head) begin
+            expect_hold = 1'b1;
+          end
+        end
+      end
+
       expect_win = 1'b1;
       if (best_commit >= 0) begin
         expect_slice  = best_commit;
@@ -1192,6 +1297,7 @@ module tb_sched;
       if (made && responded[made_slice].size() > decided[made_slice]) begin
         debits.push_back('{slice: made_slice, committed: made_commit,
                            len: head_of(made_slice).len});
+        cells_decided += longint'((head_of(made_slice).len + 255) / 256);
       end
 
       // Count decisions, and keep the count at the switch as the register's next value
@@ -1230,8 +1336,8 @@ module tb_sched;
       // excess decision of the update
       for (int s = 0; s < N; s++) begin
         longint unsigned floor_s;
-        floor_s = (update.excess && update.apart[s]) ? vt(u_sched.vtime_q) :
-            vt(u_sched.vtime_q - COST_C);
+        floor_s = (update.excess && update.apart[s] && !view_pending[s]) ?
+            vt(u_sched.vtime_q) : vt(u_sched.vtime_q - COST_C);
         raise_floor[s] = vt_before(view[s].s, floor_s) ? floor_s : view[s].s;
         held_before[s] = had_head[s] && view[s].head && !(made && made_slice == s) &&
             !(last_winner_valid && last_winner == s);
@@ -1241,8 +1347,10 @@ module tb_sched;
       end
 
       // Compare the decision with the model
-      if (made != (go && expect_win)) begin
-        fail($sformatf("decision %0d with go %0d, model expects %0d", made, go, expect_win));
+      if (go && expect_win && expect_hold) hold_slots++;
+      if (made != (go && expect_win && !expect_hold)) begin
+        fail($sformatf("decision %0d with go %0d, model expects %0d (hold %0d)", made, go,
+                       expect_win, expect_hold));
       end else if (made) begin
         ordering_checks++;
         if (made_slice != expect_slice || made_commit != expect_commit) begin
@@ -1568,14 +1676,18 @@ module tb_sched;
     repeat (count) @(posedge clk);
   endtask
 
-  // Measure decisions per cycle over a window
+  // Measure decision slots served per cycle over a window. A slot that the model holds for a
+  // pending slice counts as served, because the rule makes no decision in it.
   task automatic measure(string what, longint count, output real rate);
-    longint start;
+    longint start, held;
     start = decisions;
+    held = hold_slots;
     run_cycles(count);
-    rate = real'(decisions - start) / real'(count);
-    $display("[%0d] %s: %0d decisions in %0d cycles, %0.3f per cycle", cycle, what,
-             decisions - start, count, rate);
+    held = hold_slots - held;
+    rate = real'(decisions - start + held) / real'(count);
+    $display("[%0d] %s: %0d decisions and %0d held slots in %0d cycles, %0.3f decisions per cycle, %0.3f slots served per cycle",
+             cycle, what, decisions - start, held, count, real'(decisions - start) / real'(count),
+             rate);
   endtask
 
   // Stop sources and wait until everything is decided, with the egress open so that a
@@ -1638,6 +1750,8 @@ module tb_sched;
       $display("[%0d] %0d slices checked after a weight change at a switch, %0d moved by the hold",
                cycle, hold_checks, holds_applied);
     end
+    $display("[%0d] %0d pending flags checked, %0d decision slots held for a pending slice",
+             cycle, pending_checks, hold_slots);
     if (v_checks != 0) begin
       $display("[%0d] %0d V updates checked, %0d by a slice alone, %0d at min S, %0d limited by the weight cost, %0d bounds in wide integers, largest quotient error %0.3f of the allowed",
                cycle, v_checks, v_alone_checks, v_min_s, v_limited, exact_uses, worst_quotient);
@@ -1678,6 +1792,8 @@ module tb_sched;
     holds_applied = 0;
     fetch_checks = 0;
     win_checks = 0;
+    pending_checks = 0;
+    hold_slots = 0;
     for (int s = 0; s < N; s++) begin
       f_checks[s] = 0;
       key_checks[s] = 0;
@@ -1757,7 +1873,7 @@ module tb_sched;
   // Slices entering and leaving the backlogged set
   task automatic test_enter_leave();
     real rate;
-    longint start, work_cycles;
+    longint start, held, work_cycles;
     bit ok;
     start_test("enter_leave");
     set_defaults();
@@ -1769,6 +1885,7 @@ module tb_sched;
     backlog_target[0][2] = 6;
     run_cycles(100);
     start = decisions;
+    held = hold_slots;
     work_cycles = 0;
     for (int round = 0; round < 40; round++) begin
       for (int s = 0; s < N; s++) begin
@@ -1778,9 +1895,11 @@ module tb_sched;
       run_cycles(100);
       work_cycles += 100;
     end
+    held = hold_slots - held;
     rate = real'(decisions - start) / real'(work_cycles);
-    $display("[%0d] slices entering and leaving: %0.3f decisions per cycle", cycle, rate);
-    ok = (decisions - start) >= work_cycles / 2 - 1;
+    $display("[%0d] slices entering and leaving: %0.3f decisions per cycle, %0d slots held",
+             cycle, rate, held);
+    ok = (decisions - start + held) >= work_cycles / 2 - 1;
     if (!ok) fail("decision rate below one every two cycles");
     drain();
     finish_test(ok);
@@ -2903,8 +3022,10 @@ module tb_sched;
     for (int s = 0; s < 4; s++) backlog_target[s][2] = 6;
     run_decisions(3000, 100000);
 
-    // Count the drain too, where the last slice left is alone. At the default build no slice is
-    // alone within the 3,000 decisions at seed 1, and every update of the drain is checked alike.
+    // Leave slice 0 alone for a while, where its updates take the whole weight cost, and count the
+    // drain too
+    for (int s = 1; s < 4; s++) backlog_target[s][2] = 0;
+    run_cycles(2000);
     drain();
     $display("[%0d] %0d V updates took min S, %0d took the whole weight cost", cycle, v_min_s,
              v_limited);
@@ -2974,6 +3095,7 @@ module tb_sched;
   // cycle than the decision's first moves V outside the allowed quotient error.
   task automatic test_excess_churn();
     localparam real LEAST_CHANGED = 0.9;
+    localparam int unsigned PEAKED[7] = '{0, 1, 2, 3, 5, 6, 7};
     bit ok;
     real changed;
     longint pairs_start, changes_start, wx_start, pairs;
@@ -3007,6 +3129,15 @@ module tb_sched;
     slice_cfg[4].peak_unlimited = 1'b0;
     slice_cfg[4].peak.rate = RATE_W'(rate_field(3.0));
     slice_cfg[4].peak.depth = '0;
+
+    // A pending slice stays in W_x while its packets wait, so the set must change by tier. Every
+    // other slice is held by a peak of 3 bytes per cycle too, and a winner leaves the excess tier
+    // until its bucket refills.
+    foreach (PEAKED[i]) begin
+      slice_cfg[PEAKED[i]].peak_unlimited = 1'b0;
+      slice_cfg[PEAKED[i]].peak.rate = RATE_W'(rate_field(3.0));
+      slice_cfg[PEAKED[i]].peak.depth = '0;
+    end
     reset_all();
     for (int s = 0; s < 8; s++) backlog_target[s][2] = 1;
     run_cycles(warmup_cycles + 20000);

@@ -62,7 +62,7 @@ module gk_sched
   logic [LEN_W-1:0] debit_len;
 
   // Head FIFOs and leaves
-  logic [NUM_SLICES-1:0] head_valid, next_valid, leaf_win, live, share, absent, aside;
+  logic [NUM_SLICES-1:0] head_valid, next_valid, leaf_win, live, share, absent;
   gk_head_t [NUM_SLICES-1:0] head;
   gk_cost_t [NUM_SLICES-1:0] next_cost;
   gk_pkt_t [NUM_SLICES-1:0] popped;
@@ -100,22 +100,22 @@ module gk_sched
   // Decisions made since reset, and the first one of the set in force
   logic [31:0] decisions_q, decisions_next, commit_decisions_q;
 
-  // Tree, and the least S of the pending excess slices that take no part in the compare
-  gk_best_t [NUM_GROUPS-1:0] group_key_q, group_fb_q, group_aside_q;
+  // Tree
+  gk_best_t [NUM_GROUPS-1:0] group_key_q, group_fb_q;
   logic [NUM_GROUPS-1:0][GROUP_SIZE-1:0] local_key_q, local_fb_q;
   logic [NUM_GROUPS-1:0] final_key_onehot, final_fb_onehot;
   // Only some fields of the tree results are read
   /* verilator lint_off UNUSEDSIGNAL */
-  gk_best_t final_key, final_fb, final_aside, winner;
+  gk_best_t final_key, final_fb, winner;
   /* verilator lint_on UNUSEDSIGNAL */
   logic use_key, use_fb, decide, win_commit, go, go_q, work, work_q;
   logic [SLICE_W-1:0] win_slice;
 
   // Results of a decision, applied in the following cycle
-  logic made_q, made_commit_q, made_aside_q;
+  logic made_q, made_commit_q;
   logic [SLICE_W-1:0] made_slice_q;
   logic [LEN_W-1:0] made_len_q;
-  logic [VT_W-1:0] made_min_s_q, made_aside_s_q, min_s_all;
+  logic [VT_W-1:0] made_min_s_q;
 
   // V update of an excess decision, two cycles on and then with every bound formed from the V
   // of the decision before
@@ -406,13 +406,10 @@ module gk_sched
     );
   end
 
-  // Pending excess slices without a head competing share the excess but not the compare
-  assign aside = share & ~live;
-
   // First cycle: minimum key and minimum start within each group
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-    gk_best_t [GROUP_SIZE-1:0] key_entry, fb_entry, aside_entry;
-    gk_best_t key_best, fb_best, aside_best;
+    gk_best_t [GROUP_SIZE-1:0] key_entry, fb_entry;
+    gk_best_t key_best, fb_best;
     logic [GROUP_SIZE-1:0] key_onehot, fb_onehot;
 
     for (genvar i = 0; i < GROUP_SIZE; i++) begin : g_entry
@@ -438,29 +435,7 @@ module gk_sched
               wcost: c.wcost,
               len: c.len
           };
-      assign aside_entry[i] = '{
-              valid: aside[g*GROUP_SIZE+i],
-              ready: 1'b1,
-              tier: 1'b1,
-              key: '0,
-              s: leaf_s[g*GROUP_SIZE+i],
-              f: '0,
-              wcost: '0,
-              len: '0
-          };
     end
-
-    // The one-hot of the least S is not needed
-    /* verilator lint_off PINCONNECTEMPTY */
-    gk_sched_argmin #(
-        .N       (GROUP_SIZE),
-        .BY_START(1'b1)
-    ) u_aside (
-        .entries_i(aside_entry),
-        .onehot_o (),
-        .best_o   (aside_best)
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
 
     gk_sched_argmin #(
         .N       (GROUP_SIZE),
@@ -484,13 +459,11 @@ module gk_sched
       if (!rst_ni) begin
         group_key_q[g] <= '0;
         group_fb_q[g]  <= '0;
-        group_aside_q[g] <= '0;
         local_key_q[g] <= '0;
         local_fb_q[g]  <= '0;
       end else if (!phase_b_q) begin
         group_key_q[g] <= key_best;
         group_fb_q[g]  <= fb_best;
-        group_aside_q[g] <= aside_best;
         local_key_q[g] <= key_onehot;
         local_fb_q[g]  <= fb_onehot;
       end
@@ -550,17 +523,6 @@ module gk_sched
       .best_o   (final_fb)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  gk_sched_argmin #(
-      .N       (NUM_GROUPS),
-      .BY_START(1'b1)
-  ) u_final_aside (
-      .entries_i(group_aside_q),
-      .onehot_o (),
-      .best_o   (final_aside)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
   // Take the tier of the decision from the group flags, not from the compare
   always_comb begin
     use_key = 1'b0;
@@ -615,8 +577,6 @@ module gk_sched
       made_slice_q  <= '0;
       made_len_q    <= '0;
       made_min_s_q  <= '0;
-      made_aside_q  <= 1'b0;
-      made_aside_s_q <= '0;
     end else begin
       made_q <= decide;
       if (decide) begin
@@ -624,16 +584,9 @@ module gk_sched
         made_slice_q  <= win_slice;
         made_len_q    <= winner.len;
         made_min_s_q  <= final_fb.s;
-        made_aside_q  <= final_aside.valid;
-        made_aside_s_q <= final_aside.s;
       end
     end
   end
-
-  // Bound V by the least S of the excess slices and of the pending ones set aside, so that V never
-  // passes a slice that shares the excess without competing
-  assign min_s_all = (made_aside_q && vt_lt(made_aside_s_q, made_min_s_q)) ? made_aside_s_q :
-      made_min_s_q;
 
   // Form the link cost from the weights compared in the first cycle
   gk_sched_link u_link (
@@ -661,7 +614,7 @@ module gk_sched
       upd_to_top_q  <= '0;
     end else begin
       hold_q        <= made_q && !made_commit_q;
-      hold_min_s_q  <= min_s_all;
+      hold_min_s_q  <= made_min_s_q;
       upd_q         <= hold_q;
       upd_min_s_q   <= hold_min_s_q;
       upd_min_low_q <= hold_min_s_q - MAX_COST;

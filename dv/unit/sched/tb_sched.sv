@@ -1257,11 +1257,7 @@ module tb_sched;
           expect_f = expect_f_valid ? w.f + next_w : 0;
           lag_limit = rt(u_sched.now_q + (64'd1 << TIME_FRAC) - LAG_UNITS);
           expect_d = rt_before(w.d, lag_limit) ? lag_limit : w.d;
-          // V is bounded by the least S of every slice that shares the excess
           expect_min_s = view[best_live].s;
-          for (int s = 0; s < N; s++) begin
-            if (view_set[s] && vt_before(view[s].s, expect_min_s)) expect_min_s = view[s].s;
-          end
           expect_wcost = h.wcost;
           expect_len = h.len;
           expect_wx = view_wx;

@@ -383,6 +383,7 @@ module gk_sched
         .head_valid_i(head_valid[s]),
         .next_valid_i(next_valid[s]),
         .pending_i   (pending_q[s]),
+        .inv_weight_i(force_inv_q[s].inv_weight),
         .head_i      (head[s]),
         .next_cost_i (next_cost[s]),
         .tier_i      (tier_i[s]),

@@ -9,6 +9,7 @@ module gk_sched_leaf
     input  logic                   head_valid_i,
     input  logic                   next_valid_i,
     input  logic                   pending_i,
+    input  logic      [ INV_W-1:0] inv_weight_i,
     input  gk_head_t               head_i,
     input  gk_cost_t               next_cost_i,
     input  gk_tier_t               tier_i,
@@ -50,6 +51,10 @@ module gk_sched_leaf
   logic [VT_W-1:0] head_w, next_w, raised_f;
   logic [TIME_W-1:0] head_c, next_c;
   logic in_commit, in_excess, live, commit_live, d_behind, d_over, d_under;
+
+  // Lag that a pending slice without a head keeps, one maximum cost under its own weight
+  logic [VT_W-1:0] claim_span, claim_low;
+  logic claim_cap;
 
   // Hold of S around V at a change of weight
   logic [VT_W-1:0] span, hold_high, hold_low;
@@ -136,6 +141,13 @@ module gk_sched_leaf
   // retires once now passes it outside the committed tier.
   assign retire_s = !pending_i && (!head_valid_i || (!ready_f_q && !raised_q))
       && vt_le(s_q, vtime_i);
+
+  // Raise a pending slice without a head to one maximum cost of its own below V. V can jump past
+  // it to the least S of the slices compared, and the lag it keeps would otherwise grow with
+  // every such update.
+  assign claim_span = cost_ext(hold_span(inv_weight_i));
+  assign claim_low = vtime_i - claim_span;
+  assign claim_cap = pending_i && !head_valid_i && vt_sum_lt(s_q, claim_span, vtime_i);
   assign retire_d = !commit_live && d_behind;
 
   // Note in the first cycle of every decision whether the slice takes part in it. A slice without
@@ -237,6 +249,8 @@ module gk_sched_leaf
         if (retire_s) begin
           s_d = vtime_i;
           f_d = vtime_i + head_w;
+        end else if (claim_cap) begin
+          s_d = claim_low;
         end else if (!ready_f_q || reload_i) begin
           f_d = s_q + head_w;
         end

@@ -85,7 +85,7 @@ module gk_sched
   gk_tier_cfg_t [NUM_SLICES-1:0] active_tier, force_tier_q, pend_tier_q, pend_tier_d;
 
   // Slices whose weight changes at the switch, and one maximum cost under the new weight
-  logic [NUM_SLICES-1:0] reweigh_q, rise_q;
+  logic [NUM_SLICES-1:0] reweigh_q;
   logic [NUM_SLICES-1:0][COST_W-1:0] hold_span_q;
 
   // Effective weights in force and the link cost of the decision in its V update cycle
@@ -250,7 +250,6 @@ module gk_sched
       .pend_load_o  (pend_load),
       .idle_o       (set_idle),
       .reweigh_o    (reweigh_q),
-      .rise_o       (rise_q),
       .hold_span_o  (hold_span_q)
   );
 
@@ -396,7 +395,6 @@ module gk_sched
         .win_commit_i(win_commit),
         .reload_i    (switch_set),
         .hold_i      (switch_set && reweigh_q[s]),
-        .hold_rise_i (rise_q[s]),
         .hold_span_i (hold_span_q[s]),
         .raise_i     (raise),
         .cand_o      (cand[s]),

@@ -21,7 +21,6 @@ module gk_sched_leaf
     input  logic                   win_commit_i,
     input  logic                   reload_i,
     input  logic                   hold_i,
-    input  logic                   hold_rise_i,
     input  logic      [COST_W-1:0] hold_span_i,
     input  gk_raise_t              raise_i,
     output gk_cand_t               cand_o,
@@ -58,7 +57,7 @@ module gk_sched_leaf
   logic claim_cap;
 
   // Hold of S around V at a change of weight
-  logic [VT_W-1:0] span, span_low, hold_high, hold_low;
+  logic [VT_W-1:0] span, hold_high, hold_low;
   logic [VT_W-1:0] hold_high_next, hold_low_next, hold_high_head, hold_low_head;
   logic f_above, f_below, s_above, s_below, from_f, hold_above, hold_below;
 
@@ -190,21 +189,18 @@ module gk_sched_leaf
   // Hold S within one new maximum cost of V when the weight changes at the switch. The bounds
   // and the F that goes with each are formed beside the compares, and the compares are made on
   // both the old F and the old S, because the win that picks one arrives late.
-  // A lag kept in the old units would grow when the weight rises, by the ratio of the inverse
-  // weights, so a slice whose weight rises is held at or above V and gives up its lag.
   assign span = cost_ext(hold_span_i);
-  assign span_low = hold_rise_i ? '0 : span;
   assign hold_high = vtime_i + span;
-  assign hold_low = vtime_i - span_low;
+  assign hold_low = vtime_i - span;
   assign hold_high_next = vtime_i + span + next_w;
-  assign hold_low_next = vtime_i - span_low + next_w;
+  assign hold_low_next = vtime_i - span + next_w;
   assign hold_high_head = vtime_i + span + head_w;
-  assign hold_low_head = vtime_i - span_low + head_w;
+  assign hold_low_head = vtime_i - span + head_w;
 
   assign f_above = vt_sum_lt(vtime_i, span, f_q);
-  assign f_below = vt_sum_lt(f_q, span_low, vtime_i);
+  assign f_below = vt_sum_lt(f_q, span, vtime_i);
   assign s_above = vt_sum_lt(vtime_i, span, s_q);
-  assign s_below = vt_sum_lt(s_q, span_low, vtime_i);
+  assign s_below = vt_sum_lt(s_q, span, vtime_i);
 
   // A slice retired to V is within the bounds already
   assign from_f = win_i && !win_commit_i && !keep_raised;

@@ -25,7 +25,6 @@ module gk_sched_sweep
     output logic                                                   pend_load_o,
     output logic                                                   idle_o,
     output logic     [ NUM_SLICES-1:0]                             reweigh_o,
-    output logic     [ NUM_SLICES-1:0]                             rise_o,
     output logic     [ NUM_SLICES-1:0][     COST_W-1:0]            hold_span_o
 );
 
@@ -147,25 +146,21 @@ module gk_sched_sweep
   // Note on the walk whether the weight of the slice changes at the switch, and one maximum cost
   // under its new weight. Both are read in the switch cycle only, and the set in force holds
   // still during a walk.
-  logic [NUM_SLICES-1:0] reweigh_q, rise_q;
+  logic [NUM_SLICES-1:0] reweigh_q;
   logic [NUM_SLICES-1:0][COST_W-1:0] hold_span_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reweigh_q   <= '0;
-      rise_q      <= '0;
       hold_span_q <= '0;
     end else if (read_valid_q) begin
       reweigh_q[read_slice_q] <=
           pend_inv_i[read_slice_q].inv_weight != force_inv_i[read_slice_q].inv_weight;
-      rise_q[read_slice_q] <=
-          pend_inv_i[read_slice_q].inv_weight < force_inv_i[read_slice_q].inv_weight;
       hold_span_q[read_slice_q] <= hold_span(pend_inv_i[read_slice_q].inv_weight);
     end
   end
 
   assign reweigh_o   = reweigh_q;
-  assign rise_o      = rise_q;
   assign hold_span_o = hold_span_q;
 
   // Write the new costs into the second field of every slot of the slice

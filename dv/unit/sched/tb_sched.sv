@@ -160,7 +160,7 @@ module tb_sched;
   longint switch_next_wins;
 
   // Hold of S around V for the slices whose INV_WEIGHT changes at a switch
-  bit weight_changed[N], weight_rose[N];
+  bit weight_changed[N];
   bit hold_pending;
   longint unsigned hold_v;
   longint hold_checks, holds_applied;
@@ -332,7 +332,7 @@ module tb_sched;
   function automatic longint unsigned held_s(longint unsigned x, int unsigned s);
     longint unsigned cost, low, high;
     cost = longint'(MAX_PKT_BYTES) * longint'(force_cfg[s].inv_weight);
-    low = weight_rose[s] ? vt(hold_v) : vt(hold_v - cost);
+    low = vt(hold_v - cost);
     high = vt(hold_v + cost);
     if (vt_before(x, low)) return low;
     if (vt_before(high, x)) return high;
@@ -515,7 +515,6 @@ module tb_sched;
   function automatic void apply_switch();
     for (int s = 0; s < N; s++) begin
       weight_changed[s] = force_cfg[s].inv_weight != pending_cfg[s].inv_weight;
-      weight_rose[s] = pending_cfg[s].inv_weight < force_cfg[s].inv_weight;
     end
     force_cfg = pending_cfg;
     for (int s = 0; s < N; s++) begin

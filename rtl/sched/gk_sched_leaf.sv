@@ -151,8 +151,8 @@ module gk_sched_leaf
   assign retire_d = !commit_live && d_behind;
 
   // Note in the first cycle of every decision whether the slice takes part in it. A slice without
-  // a head, or with a head still loading, does not, and joins at the new V of that decision's
-  // update, two decisions later.
+  // a head, or with a head still loading, does not, and unless it is pending it joins at the new V
+  // of that decision's update, two decisions later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       apart_q <= '0;
@@ -162,7 +162,7 @@ module gk_sched_leaf
   end
 
   // Raise S to the new V - C in the V update cycle, and to the new V for a slice that took no part
-  // in the decision. S is compared with every bound that the new V can take, so the compares run
+  // in the decision and is not pending. S is compared with every bound that the new V can take, so the compares run
   // beside the choice of V. The bounds with the link cost come as V - C or V and the link cost,
   // because the link cost lands in that cycle.
   always_comb begin

@@ -36,7 +36,7 @@ module gk_sched_leaf
 
   logic [VT_W-1:0] s_q, f_q, s_d, f_d;
   logic [TIME_W-1:0] d_q, key_q, d_d, key_d;
-  logic ready_f_q, ready_k_q, elig_q, commit_ok_q, peak_ok_q, raised_q;
+  logic ready_f_q, ready_k_q, elig_q, commit_ok_q, peak_ok_q, raised_q, above_q;
   logic ready_f_d, ready_k_d, elig_d, commit_ok_d, peak_ok_d, raised_d;
   logic [NUM_RAISE-1:0] below, rejoin_below;
   logic [1:0] apart_q;
@@ -312,9 +312,20 @@ module gk_sched_leaf
     end
   end
 
-  // Share the excess with a pending slice of the excess tier that has no head competing
+  // Note S above V, one cycle late, for the share of a slice without a head competing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q <= 1'b0;
+    end else begin
+      above_q <= !vt_le(s_q, vtime_i);
+    end
+  end
+
+  // Share the excess with a slice of the excess tier that has no head competing while it is
+  // pending, or while its S is above V. The fluid reference still serves a slice whose last
+  // packet went out ahead of its share until V reaches that packet's finish.
   assign live_o = live;
-  assign share_o = live || (in_excess && pending_i);
+  assign share_o = live || (in_excess && (pending_i || above_q));
   assign absent_o = in_excess && pending_i && !head_valid_i;
   assign s_o = s_q;
   assign f_o = f_q;

@@ -249,7 +249,7 @@ module tb_sched;
   // scheduler's flag reflects, two edges behind for notes and three for starts
   longint note_total[N], start_total[N];
   longint note_seen[3][N], start_seen[4][N];
-  logic [N-1:0] view_pending;
+  logic [N-1:0] view_pending, above_seen;
   longint cells_decided, cells_sent, view_ahead;
   bit expect_hold;
   longint hold_slots, pending_checks;
@@ -959,6 +959,13 @@ module tb_sched;
     end
   endfunction
 
+  // Note S above V in every cycle, one cycle late as the leaves register it
+  always @(posedge clk) begin
+    for (int s = 0; s < N; s++) begin
+      above_seen[s] <= !vt_not_after(u_sched.leaf_s[s], u_sched.vtime_q);
+    end
+  end
+
   // Decision-by-decision model of the selection rules
   always @(posedge clk) begin
     track_edge();
@@ -1139,12 +1146,13 @@ module tb_sched;
         end
       end
 
-      // Sum the effective weights of the slices that rules 2 and 3 compare and of the pending
-      // excess slices without a head competing
+      // Sum the effective weights of the slices that rules 2 and 3 compare, of the pending
+      // excess slices without a head competing, and of the excess slices whose S was above V
       view_wx  = 0.0;
       view_set = '0;
       for (int s = 0; s < N; s++) begin
-        if (view[s].in_excess && (view_pending[s] || (view[s].head && view[s].ready_f))) begin
+        if (view[s].in_excess &&
+            (view_pending[s] || above_seen[s] || (view[s].head && view[s].ready_f))) begin
           view_set[s] = 1'b1;
           view_wx += view_weight[s];
         end

@@ -8,6 +8,8 @@ module gk_sched_leaf
     input  logic                   phase_b_i,
     input  logic                   head_valid_i,
     input  logic                   next_valid_i,
+    input  logic                   pending_i,
+    input  logic      [ INV_W-1:0] inv_weight_i,
     input  gk_head_t               head_i,
     input  gk_cost_t               next_cost_i,
     input  gk_tier_t               tier_i,
@@ -23,6 +25,8 @@ module gk_sched_leaf
     input  gk_raise_t              raise_i,
     output gk_cand_t               cand_o,
     output logic                   live_o,
+    output logic                   share_o,
+    output logic                   absent_o,
     output logic      [  VT_W-1:0] s_o,
     output logic      [  VT_W-1:0] f_o,
     output logic      [TIME_W-1:0] d_o
@@ -32,7 +36,7 @@ module gk_sched_leaf
 
   logic [VT_W-1:0] s_q, f_q, s_d, f_d;
   logic [TIME_W-1:0] d_q, key_q, d_d, key_d;
-  logic ready_f_q, ready_k_q, elig_q, commit_ok_q, peak_ok_q, raised_q;
+  logic ready_f_q, ready_k_q, elig_q, commit_ok_q, peak_ok_q, raised_q, above_q;
   logic ready_f_d, ready_k_d, elig_d, commit_ok_d, peak_ok_d, raised_d;
   logic [NUM_RAISE-1:0] below, rejoin_below;
   logic [1:0] apart_q;
@@ -47,6 +51,10 @@ module gk_sched_leaf
   logic [VT_W-1:0] head_w, next_w, raised_f;
   logic [TIME_W-1:0] head_c, next_c;
   logic in_commit, in_excess, live, commit_live, d_behind, d_over, d_under;
+
+  // Lag that a pending slice without a head keeps, one maximum cost under its own weight
+  logic [VT_W-1:0] claim_span, claim_low;
+  logic claim_cap;
 
   // Hold of S around V at a change of weight
   logic [VT_W-1:0] span, hold_high, hold_low;
@@ -127,15 +135,24 @@ module gk_sched_leaf
   end
 
   // Retire S to V only while the slice has no head or its head is still loading, so that a slice
-  // joins at S = max(S, V) and keeps its S through a committed visit. Retiring takes V as it is in
-  // the second cycle, after the update of the previous decision. D retires once now passes it
-  // outside the committed tier.
-  assign retire_s = (!head_valid_i || (!ready_f_q && !raised_q)) && vt_le(s_q, vtime_i);
+  // joins at S = max(S, V) and keeps its S through a committed visit. A pending slice keeps its S,
+  // because the link is still busy with its packets or they are on their way to the head FIFO.
+  // Retiring takes V as it is in the second cycle, after the update of the previous decision. D
+  // retires once now passes it outside the committed tier.
+  assign retire_s = !pending_i && (!head_valid_i || (!ready_f_q && !raised_q))
+      && vt_le(s_q, vtime_i);
+
+  // Raise a pending slice without a head to one maximum cost of its own below V. V can jump past
+  // it to the least S of the slices compared, and the lag it keeps would otherwise grow with
+  // every such update.
+  assign claim_span = cost_ext(hold_span(inv_weight_i));
+  assign claim_low = vtime_i - claim_span;
+  assign claim_cap = pending_i && !head_valid_i && vt_sum_lt(s_q, claim_span, vtime_i);
   assign retire_d = !commit_live && d_behind;
 
   // Note in the first cycle of every decision whether the slice takes part in it. A slice without
-  // a head, or with a head still loading, does not, and joins at the new V of that decision's
-  // update, two decisions later.
+  // a head, or with a head still loading, does not, and unless it is pending it joins at the new V
+  // of that decision's update, two decisions later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       apart_q <= '0;
@@ -145,7 +162,7 @@ module gk_sched_leaf
   end
 
   // Raise S to the new V - C in the V update cycle, and to the new V for a slice that took no part
-  // in the decision. S is compared with every bound that the new V can take, so the compares run
+  // in the decision and is not pending. S is compared with every bound that the new V can take, so the compares run
   // beside the choice of V. The bounds with the link cost come as V - C or V and the link cost,
   // because the link cost lands in that cycle.
   always_comb begin
@@ -161,7 +178,7 @@ module gk_sched_leaf
   end
 
   assign raise = |(below & raise_i.sel);
-  assign rejoin = apart_q[1] && |(rejoin_below & raise_i.sel);
+  assign rejoin = apart_q[1] && !pending_i && |(rejoin_below & raise_i.sel);
 
   // A raised winner keeps the raised S when the win would give less. Its F is formed in the
   // second cycle from the S it keeps, beside the F precomputed from the S before the raise, so
@@ -232,6 +249,8 @@ module gk_sched_leaf
         if (retire_s) begin
           s_d = vtime_i;
           f_d = vtime_i + head_w;
+        end else if (claim_cap) begin
+          s_d = claim_low;
         end else if (!ready_f_q || reload_i) begin
           f_d = s_q + head_w;
         end
@@ -293,7 +312,21 @@ module gk_sched_leaf
     end
   end
 
+  // Note S above V, one cycle late, for the share of a slice without a head competing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q <= 1'b0;
+    end else begin
+      above_q <= !vt_le(s_q, vtime_i);
+    end
+  end
+
+  // Share the excess with a slice of the excess tier that has no head competing while it is
+  // pending, or while its S is above V. The fluid reference still serves a slice whose last
+  // packet went out ahead of its share until V reaches that packet's finish.
   assign live_o = live;
+  assign share_o = live || (in_excess && (pending_i || above_q));
+  assign absent_o = in_excess && pending_i && !head_valid_i;
   assign s_o = s_q;
   assign f_o = f_q;
   assign d_o = d_q;

@@ -702,7 +702,7 @@ Scheduler
 
 The scheduler makes at most one decision every two cycles. Each decision first picks a slice and
 then sends the head packet of that slice, which was fetched ahead of time by the class picker.
-No decision starts while the decided work that has not yet left on ``m_axis`` holds 32 cells
+No decision starts while the decided work that has not yet left on ``m_axis`` holds 96 beats
 or more (see Decided work). This keeps the link time queued ahead of a new decision short.
 
 Formats
@@ -823,6 +823,9 @@ bucket refills at COMMIT_RATE while the deadlines are spaced by COMMIT_INV_RATE,
 guarantee is given only for that pair.
 Otherwise it is not served.
 
+A slice without a head packet that competes is placed in a tier by its buckets under the same
+rule. That tier is read only for pending slices, by W_x and by the hold (see Selection).
+
 A decision sees every bucket with the debits of all earlier decisions taken. For a decision whose
 second cycle is b, the bucket contents are those at the start of cycle b − 2, so they include
 every refill made in cycle b − 3 or earlier, and the packet of the decision whose second cycle
@@ -842,6 +845,13 @@ Ties left after these rules go to the lower slice number. Eligibility (S ≤ V) 
 the decision's first cycle, before an update made in that cycle. With decisions back to back that
 is V after decision k − 3 for decision k, because V of the two decisions before is still being
 computed when decision k starts. Rule 3 keeps the scheduler busy when that lag leaves no slice eligible.
+
+A slice is pending while it holds a packet that the scheduler has been told of and that has not
+started on ``m_axis`` (see Fluid reference for the cycle in which a packet starts). Such a packet
+is counted in one of the slice's classes, waits in its head FIFO, or has been decided and has not
+started. A pending slice can be without a head packet that competes, when its released packets
+are all decided or its next head is still being fetched. The fluid reference counts it as
+backlogged all that time, so W_x counts it and a decision can be held for it, as given below.
 
 The key D is the deadline of the last packet that the slice sent on a committed decision, which
 is the time at which its head packet starts when the slice is served at exactly its committed
@@ -865,16 +875,20 @@ D = now − LAG in that cycle when its D is behind now − LAG, and keeps D othe
 
 On an excess win, S becomes the old F and F becomes S + weight cost of the new head. V follows
 the slices that share the excess. For a decision whose first cycle is c, W_x is the sum of the
-effective weights E of the slices that rules 2 and 3 compare in cycle c, under the set that the
-decision uses, and min S is the S of the slice found by rule 3 in cycle c. The winner of an
-excess decision is one of those slices, so W_x is at least its own E. V is updated in cycle c + 4,
-which is the first cycle of decision k + 2 when decisions are back to back, as follows::
+effective weights E, under the set that the decision uses, of these slices:
+
+* every slice that rules 2 and 3 compare in cycle c,
+* every pending slice in the excess tier whose head packet does not compete in cycle c.
+
+min S is the S of the slice found by rule 3 in cycle c. The winner of an excess decision is one
+of the compared slices, so W_x is at least its own E. V is updated in cycle c + 4, which is the
+first cycle of decision k + 2 when decisions are back to back, as follows::
 
    link cost = min(length × 2^22 / W_x, weight cost of the packet served)
    t = V + link cost
    V = min(max(t, min S), min S + C), and never below the old V
 
-A slice alone in the excess set therefore moves V by its own weight cost, less the rounding
+A slice alone in W_x therefore moves V by its own weight cost, less the rounding
 below. The design forms length × 2^22 / W_x from the effective weights and a reciprocal of W_x,
 and the value it uses is never above the exact quotient and may be below it by at most 2^-11 of the quotient and one unit. The quotient is at
 least 1,024 units for a 64-byte packet, so that is within 0.15% at every weight and within 0.06%
@@ -884,10 +898,8 @@ lags a change of the set by one decision moves V by a whole C when a heavy slice
 one, and V never comes back (review case S1).
 
 In the cycle in which V is updated, every slice whose S is below the new V − C takes S = V − C,
-whether or not it holds a head packet. A slice that had no head packet in cycle c, or whose
-head was fetched too late to compete in the decision (see below), joins in the same way, and
-takes S = V when its S is below the new V. V of that decision moved by work that the slice had no
-part in, so the slice joins at the V that includes it. These are the raises of the update. A
+whether or not it holds a head packet or is pending, and a slice that is not pending takes S = V
+when its S is below the new V. These are the raises of the update. A
 decision whose first cycle is the update cycle compares the S and F from before the raises. A
 raised slice reloads F = S + weight cost of its head in the cycle after the update and does not
 count as in the excess set in that cycle. If
@@ -896,13 +908,28 @@ gives it (its old F on an excess decision). F then becomes the S it keeps plus t
 its new head, in the second cycle of the decision, as for every winner, so a raised winner takes
 part in the next decision like any other slice.
 
-A slice leaves the excess set when it has no head packet or its tier changes. While it has no
-head packet, and in the second cycle of the decision in which a newly fetched head first
-appears, its S is set to V whenever V has reached it, so a slice that becomes backlogged joins
-at S = max(S, V). A slice that holds a head packet outside the excess set (in the committed tier
-or without peak tokens) keeps its S apart from the raise to V − C and the hold at a switch (see
-Changes at a commit), so a committed visit neither earns nor loses excess share beyond C. A newly fetched head at an empty slice competes from the
+A slice leaves the excess set when it has no head packet that competes or its tier changes.
+While a slice is not pending, its S is set to V whenever V has reached it, so a slice joins at
+S = max(S, V) in the cycle in which it becomes pending. A pending slice keeps its S apart from the
+raise to V − C and the hold at a switch (see Changes at a commit). It keeps it also while it has
+no head packet, while it holds a head packet outside the excess set (in the committed tier or
+without peak tokens) and when a newly fetched head first appears, so a committed visit neither
+earns nor loses excess share beyond C. A newly fetched head at an empty slice competes from the
 decision after the next one.
+
+A decision is held when all of these are true in its first cycle:
+
+* the decided work (see Decided work) is at least H = 64 beats,
+* no committed slice competes and no excess slice is eligible, so the winner would come from
+  rule 3,
+* some pending slice in the excess tier has no head packet that competes.
+
+A held decision has no winner and sends nothing. It changes no S, F or D, V is not updated for
+it, and the next decision slot tries again. Without the hold, rule 3 would give the link to a
+slice that leads V while a slice that the fluid reference counts as backlogged waits for its
+next head. A hold ends at the latest when the decided work falls below H. When it starts, at
+least H beats wait ahead of the link, which takes longer to send them than the loop latency L of
+Decided work, so the link stays busy until a decision made after the hold can reach it.
 
 Committed slices that all hold tokens share the link by key. Because D is not cut back to now
 while it lags, the deadlines of a slice are spaced by its own committed cost and follow the bytes
@@ -918,13 +945,14 @@ These ranges keep every modular compare valid, and the design asserts them in ev
 
 In every cycle every slice has S ≥ V − C, and every slice in the excess set has S ≤ V + 3C and
 F ≤ V + 4C. Outside the update of V no S falls below V − C, because a win moves it to the old F or
-keeps it, a raised winner keeps the raised S, a slice without a head is set to V, and the switch
-lowers an S only to V + Cw or raises it to V − Cw, both within C of V. The raise in the update
+keeps it, a raised winner keeps the raised S, a pending slice keeps its S, a slice that is not
+pending is set to V, and the switch lowers an S only to V + Cw or raises it to V − Cw, both within C of V. The raise in the update
 cycle restores S ≥ V − C for every slice. For the upper bound, a rule 2 winner had S at or below a
 V that is never newer than the present one and takes S = F ≤ V + C. A rule 3 winner takes at
 most min S + C, and the update of its decision brings V to at least min S. Between a win and that
 update, the same slice can win the two decisions that start before it, so its S leads V by at
-most 3C, and F adds one more cost.
+most 3C, and F adds one more cost. A slice that leaves the excess set and stays pending keeps its
+S while V never falls, so it returns within the same bound.
 
 An update moves V by at most max(C, min S − V) ≤ 3C. Eligibility compares S with a V that is at
 most two updates old, so S − V lies within [−C, 9C] there. Rule 3 compares S values within
@@ -968,10 +996,11 @@ sends.
 
       J_i = Q + 16 + sum over committed j of (ℓ_j + 20) / 31.25   (cycles)
 
-      Q = (9,236 + (N − 1) × 276) / 31.25   (cycles)
+      Q = (9,236 + (N − 1) × 84) / 31.25   (cycles)
 
-   The sum runs over every committed slice, slice i included. N is the limit of 32 decided
-   cells (see Decided work), so Q is 569.3 cycles. The term 50 × R_i covers the window that
+   The sum runs over every committed slice, slice i included. N is the limit of 96 decided
+   beats (see Decided work), each of which can be a 64-byte packet with its 20 bytes, so Q is
+   550.9 cycles. The term 50 × R_i covers the window that
    opens with the backlogged period, in which the first packet starts up to 50 cycles after its
    release. The last term is the rounding of COMMIT_INV_RATE, at most 977 bytes at the line
    rate.
@@ -983,10 +1012,10 @@ whatever its tokens, and the bucket only decides whether the slice competes.
 
 Condition 2 limits the rate of a slice that sends long packets. A slice that sends 9,216-byte
 packets meets it only at rates up to 9,216 / 65,536 bytes per cycle (450 Mb/s), and a slice of
-1,518-byte packets beside one other committed slice of 1,518-byte packets up to 11.079 bytes per
-cycle (35.5 Gb/s). The settings below show where each condition binds. The rates of the first
-and fourth rows lie just above the edge of condition 2, which for those slices is at 11.079 and
-7.798 bytes per cycle.
+1,518-byte packets beside one other committed slice of 1,518-byte packets up to 11.375 bytes per
+cycle (36.4 Gb/s). The settings below show where each condition binds. The rates of the first
+and fourth rows lie just below the edge of condition 2, which for those slices is at 11.375 and
+7.946 bytes per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -999,34 +1028,34 @@ and fourth rows lie just above the edge of condition 2, which for those slices i
      - Test
    * - 2 at 11.363 bytes per cycle, 78 to 1,518 bytes
      - 28.553
-     - 9,417
-     - Outside condition 2 by 201 bytes
+     - 9,207
+     - Inside, condition 2 binds
      - ``make tb-guarantee_edge_2``
    * - 8 at 3.831 bytes per cycle, 1,024 to 1,518 bytes
      - 31.250
-     - 5,284
+     - 5,213
      - Inside, condition 1 binds
      - ``make tb-guarantee_edge_8``
    * - 64 at 0.479 bytes per cycle, 1,024 to 1,518 bytes
      - 31.249
-     - 3,307
+     - 3,298
      - Inside, condition 1 binds
      - ``make tb-guarantee_edge_64``
    * - 2 at 7.939 bytes per cycle, 1,024 to 1,518 bytes, beside one at the lowest rate with a
        1,048,575-byte bucket and 9,216-byte packets
      - 16.193
-     - 9,356
-     - Outside condition 2 by 140 bytes
+     - 9,210
+     - Inside, condition 2 binds
      - ``make tb-guarantee_edge_deep``
    * - 2 at 15.42 bytes per cycle, 1,518 to 9,216 bytes
      - 31.250
-     - 27,597
-     - Outside condition 2 by 18,381 bytes
+     - 27,313
+     - Outside condition 2 by 18,097 bytes
      - ``make tb-guarantee_fit_2``
    * - 0.285 bytes per cycle of 9,216 bytes beside 30.56 of 1,518 bytes (review case Y4)
      - 31.246
-     - 30,884
-     - Outside condition 2 for both slices, by up to 21,668 bytes
+     - 30,321
+     - Outside condition 2 for both slices, by up to 21,105 bytes
      - ``make tb-guarantee_y4``
 
 Shaper
@@ -1044,11 +1073,11 @@ A peak or cap depth below rate + 9,216 bytes is treated as that minimum. A commi
 rate + 36,864 bytes (four maximum packets) is treated as that minimum, so that a refill never clips
 tokens that a backlogged committed slice is owed. The floor follows from the longest wait of a
 slice that holds committed tokens. Decisions never stop for a commit, so the slice waits only on
-the link time queued ahead of it. A decision starts only while fewer than 32 cells are decided
-ahead of the link (see Decided work), and a decision adds at most 36 cells. When the slice enters
-the committed tier, the cells queued ahead of it are those below the limit, the decision that
-passed it and the decision already started when the slice's tokens rose above zero, at most 31 + 2
-× 36 = 103 cells. That is 26,368 bytes, within four maximum packets, and also within three (27,648
+the link time queued ahead of it. A decision starts only while fewer than 96 beats are decided
+ahead of the link (see Decided work), and a decision adds at most 144 beats. When the slice enters
+the committed tier, the beats queued ahead of it are those below the limit, the decision that
+passed it and the decision already started when the slice's tokens rose above zero, at most 95 + 2
+× 144 = 383 beats. That is 24,512 bytes, within four maximum packets, and also within three (27,648
 bytes), so the floor of four keeps one maximum packet more than this wait needs. From then on the
 slice wins every decision slot, or shares the slots by key with other committed slices. Because the
 committed rates add up to no more than the link rate, its tokens grow by at most the link time
@@ -1186,7 +1215,8 @@ The design releases a packet later than that. Its classification follows the iss
 descriptor, 1 to 70 cycles after the descriptor arrives, and a timer event is issued up to
 8 + 8n cycles after the start of its tick (see Hole timeout). A slice can therefore join the reference up to about 70 cycles
 before the scheduler can serve it, and gain there its share of the work done in those cycles,
-about 2,200 bytes at the line rate. The bound below is not widened for this error.
+about 2,200 bytes at the line rate. The bound below is not widened for this error, and the lag
+derived under Decided work counts it.
 
 A slice is backlogged in the reference while the bytes that arrived exceed its fluid service. A
 slice that becomes backlogged joins with its fluid service as it was, so it gets no credit for
@@ -1241,15 +1271,14 @@ guarantee.
 Decided work
 ~~~~~~~~~~~~
 
-The scheduler counts decided work in cells. A decided packet adds ceil(length / 256) cells in the
-cycle after its decision ends. Each cell leaves the count in the cycle after its last beat is
-accepted on ``m_axis``, where the last beat of cell k of a packet is beat 4k + 3, or the packet's
-last beat for its last cell. A decision starts only while the count in its first cycle, less the
-cells that leave in that cycle, is below the limit of 32 cells. A decision adds at most 36
-cells, so the count never exceeds 31 + 36 = 67 cells.
+The scheduler counts decided work in beats. A decided packet adds ceil(length / 64) beats in the
+cycle after its decision ends, and each beat leaves the count in the cycle after it is accepted on
+``m_axis``. A decision starts only while the count in its first cycle, less the beats that leave
+in that cycle, is below the limit of 96 beats. A decision adds at most 144 beats, so the count
+never exceeds 95 + 144 = 239 beats.
 
-The limit is one cell above the smallest count that keeps every beat busy while credits allow,
-for the credit returns given below and with one more cycle of buffer read latency than the design
+The limit is 6 beats above the smallest count that keeps every beat busy while credits allow, for
+the credit returns given below and with one more cycle of buffer read latency than the design
 has today.
 
 .. list-table::
@@ -1258,15 +1287,15 @@ has today.
 
    * - Step
      - Cycles
-   * - Last beat of a cell accepted on ``m_axis`` (cycle a) to the first cycle of a decision
-       that the cell lets start
+   * - Beat accepted on ``m_axis`` (cycle a) to the first cycle of a decision that the beat lets
+       start
      - 1 or 2
    * - First cycle of the decision to its second cycle
      - 1
    * - Second cycle of the decision to the first beat of its packet on ``m_axis``, with the
        egress FIFOs empty and credit available
      - 9
-   * - Loop latency L, from a cell's last beat to the first beat that replaces it
+   * - Loop latency L, from a beat to the first beat that replaces it
      - 11 or 12
 
 The 9 cycles are one cycle to the decided packet, 2 cycles to ``dec_valid_o`` and 6 cycles in
@@ -1278,39 +1307,61 @@ L = 13.
 A credit return lets the egress send one beat per cycle while the reads of the packets behind
 supply less. A 3-beat packet takes two rows, so its reads supply 0.75 beats per cycle. Before the
 return the egress waited for credit, so the count had reached the limit T and the data FIFO held
-every decided packet, 3T beats when the packets have 3 beats and one cell each. During a burst of
-B beats the FIFO loses 0.25 beats per cycle, and the first packet decided in the burst adds beats
-only L cycles after the first cell leaves. The FIFO stays non-empty while::
+every decided beat. During a burst of B beats the FIFO loses 0.25 beats per cycle, and the first
+packet decided in the burst adds beats only L cycles after the first beat leaves. The FIFO stays
+non-empty while::
 
-   3T ≥ 0.25 × B + 0.75 × L, that is T ≥ (B + 3L) / 12
+   T ≥ 0.25 × B + 0.75 × L
 
 The largest return covered is one maximum packet of 144 units, as from a MAC that returns each
 packet's units when the packet leaves the wire, with a pool of at least 144 units. While the burst
 runs, the MAC keeps sending the 3-beat packets it holds and returns 3 units for every (length + 20)
 / 31.25 cycles of the wire at the line rate. For 150-byte packets that is 0.55 units per cycle, so
-the burst lasts B = 144 / (1 − 0.55) = 321 beats. T ≥ (321 + 3 × 12) / 12 = 29.8 at L = 12 and T ≥
-30.0 at L = 13, so at least 31 cells are needed. The limit of 32 cells gives 96 beats against the
-90 needed at L = 13, which leaves 6 beats, or 8 more cycles of L, in hand. The data FIFO holds 128
-beats and the packet info FIFO 64 packets, so both take the 32 cells of 3-beat packets.
+the burst lasts B = 144 / (1 − 0.55) = 321 beats. T ≥ 89.25 beats at L = 12 and T ≥ 90 beats at
+L = 13. The limit of 96 beats leaves 6 beats, or 8 more cycles of L, in hand. The data FIFO holds
+128 beats and the packet info FIFO 64 packets, so both take the 96 beats of 3-beat packets.
 
 The following returns are not covered, and can leave idle beats while credits allow:
 
 * A returned maximum packet followed by 3-beat packets shorter than 141 bytes, because the MAC
-  returns their units faster and the burst grows longer. At 129 bytes B = 388 and T ≥ 36, so the
-  FIFO runs about 10 beats short.
+  returns their units faster and the burst grows longer. At 129 bytes B = 388 and T ≥ 107 beats,
+  so the FIFO runs about 11 beats short.
 * A MAC that holds back its returns and gives more than 144 units at once, for the same reason.
 * One-beat packets (64 bytes or less), which the decision rate of one packet every two cycles
   limits to half a beat per cycle with any count.
+* A return that comes while a hold (see Selection) keeps the count below the limit, because the
+  data FIFO then holds fewer beats than T.
 
-The fluid reference counts the work of a packet at its first beat, so a slice that joins shares in
-the work of every packet decided before it can compete. Let P be the last packet decided before the
-joining slice competes. The WF2Q+ term is one maximum packet (9,216 bytes), for P, which the
-joining slice cannot take back. Every decision, P included, started while the count was below the
-limit, so the packets decided before P and not yet started hold at most 31 cells. The lead of the
-decided work therefore adds at most 31 × 256 = 7,936 bytes, and the sum of 17,152 bytes is 1,280
-bytes inside the bound of 18,432 bytes. The join error of the reference (up to about 70 cycles
-early, see Fluid reference) is not part of this sum. The same argument bounds a slice that leads
-its fluid service.
+The fluid reference counts the work of a packet at its first beat, and a packet arrives at the
+reference before the scheduler can serve it (see Fluid reference). A slice that joins therefore
+shares in the work of packets that were decided before it could compete. Let P be the last packet
+decided before the joining slice competes. Its lag behind its fluid service is at most the sum of
+these terms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Term
+     - Bound
+     - Bytes
+   * - WF2Q+
+     - One maximum packet, for P, which the joining slice cannot take back
+     - 9,216
+   * - Decided lead
+     - Every decision, P included, started while the count was below the limit, so the packets
+       decided before P and not yet started hold at most 95 beats of 64 bytes
+     - 6,080
+   * - Join error of the reference
+     - The work of up to 70 cycles at the line rate, in which the slice is backlogged in the
+       reference before the scheduler can serve it
+     - 2,188
+   * - Sum
+     -
+     - 17,484
+
+The sum is 948 bytes inside the bound of 18,432 bytes. The same argument bounds a slice that
+leads its fluid service.
 
 Egress
 ------

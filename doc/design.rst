@@ -635,15 +635,16 @@ like the weight cost, and kept to 37 bits because the registers refuse a COMMIT_
 2^23.
 
 A decision is started only when the 2-entry output FIFO will have room for it and fewer than
-``AHEAD_LIMIT_CELLS`` (32) cells are decided ahead of the link. ``ahead_q`` adds the cells of each
-decision in the cycle after it and takes off the cells that the egress reports on
-``sent_valid_i`` and ``sent_cells_i``. gk_egress reports one cell in the cycle after the last beat
-of each 256-byte cell is accepted on ``m_axis``, so gk_tm ties ``sent_cells_i`` to one. The unit
-testbench reports several cells at once where its link model sends them in one cycle. The start
-condition reads ``ahead_d``, the count after this cycle's report, so a released cell lets the next
-decision start one cycle earlier than ``ahead_q`` would. The limit and the lag it adds to WF2Q+
-are derived in the interface specification (Decided work), and ``ahead_bound_a`` checks that the
-count never passes 31 + 36 = 67 cells.
+``AHEAD_LIMIT_BEATS`` (96) beats are decided ahead of the link. ``ahead_q`` adds the beats of each
+decision, ceil(length / 64) of the decided length, in the cycle after it and takes off the beats
+that the egress reports on ``sent_valid_i`` and ``sent_beats_i``. gk_egress reports every beat on
+``sent_beat_o`` in the cycle after it is accepted on ``m_axis``, so gk_tm ties ``sent_beats_i`` to
+one. The unit testbench reports several beats at once where its link model sends them in one
+cycle. The start condition reads ``ahead_d``, the count after this cycle's report, so a sent beat
+lets the next decision start one cycle earlier than ``ahead_q`` would. The limit and the lag it
+adds to WF2Q+ are derived in the interface specification (Decided work). ``ahead_bound_a`` checks
+that the count never passes 95 + 144 = 239 beats, and ``ahead_length_a`` that the length counted
+is that of the packet decided.
 
 Assertions check that every S stays at or above V − C in every cycle, that every slice in the
 excess set (``live``) has S at most V + 3C and F at most V + 4C in every cycle, that the F values
@@ -799,8 +800,8 @@ limit or the egress latency.
      - Shortest and longest packet that slice i sends
      - bytes
    * - N
-     - Limit on decided cells
-     - 32 cells
+     - Limit on decided beats
+     - 96 beats
    * - L
      - Decision to first beat on ``m_axis``
      - 34 cycles
@@ -874,11 +875,11 @@ default build.
        (M + o) / c.
      - 295.6 cycles
    * - Decided work
-     - A new decision starts only while fewer than N cells are decided ahead of the link, so at
-       most N − 1 other cells wait in front of the packet in service, each taking at most the
-       276 bytes of link of a 256-byte packet, (N − 1) × (256 + o) / c. With the packet in service this is
-       Q = (9,236 + (N − 1) × 276) / c.
-     - 273.8 cycles, Q = 569.3 cycles (295.6 at N = 1)
+     - A new decision starts only while fewer than N beats are decided ahead of the link, so at
+       most N − 1 other beats wait in front of the packet in service, each taking at most the
+       84 bytes of link of a 64-byte packet, (N − 1) × (64 + o) / c. With the packet in service
+       this is Q = (9,236 + (N − 1) × 84) / c.
+     - 255.4 cycles, Q = 550.9 cycles (295.6 at N = 1)
    * - Lead over now (review case V2)
      - None. A win holds D at now, so a slice is never decided before its virtual start, and the
        start lag never falls below L. The earlier rule let D lead now by one maximum committed
@@ -971,9 +972,10 @@ decided ahead. They meet the figure at seeds 1 to 8, with least margins of 4,601
 slices, 7,867 for eight, 7,268 for 64 and 5,475 beside the deep bucket. With one cell decided
 ahead the link waits for every decision, which the derivation excludes, and the eight-slice
 edge, where condition 1 binds, misses by 3,039 bytes, while the other three still meet the
-figure. The model tests have not been run at the design's limit of 32 cells. At N = 32 the
-two-slice edge and the edge beside the deep bucket move down to 11.079 and 7.798 bytes per cycle,
-and the eight-slice and 64-slice edges stay where they are.
+figure. The model tests have not been run at the design's limit of 96 beats. At that limit the
+two-slice edge and the edge beside the deep bucket move up to 11.375 and 7.946 bytes per cycle,
+so the rates of the edges for 30 cells lie just inside condition 2, and the eight-slice and
+64-slice edges stay where they are.
 
 gk_sched still forms the committed key as D + committed cost of the head and holds D at
 now + LEAD before a win adds the cost (Selection loop). Until it follows the rules above, the
@@ -994,7 +996,7 @@ zero, so the next decision sees the buckets exactly as they are after the debit.
 
 The committed bucket has a depth floor of rate + 4 × 9,216 bytes (``COMMIT_FLOOR_PACKETS``),
 the peak and cap buckets rate + 9,216 bytes. The interface specification derives the committed
-floor from the 72-cell limit on decisions ahead of the link.
+floor from the limit of 96 beats on decisions ahead of the link.
 
 A bucket keeps only its tokens. The raised depth, the clip test and the refilled tokens are
 formed from the active settings in the refill cycle itself. The clip test (tokens + rate above
@@ -1144,10 +1146,8 @@ only 0.75 useful beats per cycle. After a long packet credits build up and are s
 and the data FIFO covers such a burst for a MAC credit pool of up to 256 units.
 
 A packet starts when the credit counter covers its beats and its first beat is in the data FIFO.
-Each beat carries a flag, set as it is issued, that marks the last beat of a 256-byte cell (beat
-4k + 3, or the packet's last beat). ``sent_cell_o`` is raised in the cycle after such a beat is
-accepted on ``m_axis``, and the assertion ``CellsPerPacket`` checks that every packet reports
-exactly ceil(length / 256) cells.
+``sent_beat_o`` is raised in the cycle after every beat accepted on ``m_axis``, for the decided
+work count of gk_sched.
 Its chain enters an 8-entry splice queue after its last beat, and a packet starts only while the
 splice queue plus the started packets hold fewer than 8 chains, so a slow free list pauses the
 egress between packets and never loses a chain.

@@ -60,7 +60,7 @@ units are connected without registers in gk_tm.
      - 6 or 7 cycles
    * - Last ``m_axis`` beat to release and transmit event (gk_egress)
      - 1 cycle
-   * - Last ``m_axis`` beat of a cell to its cell report (gk_egress)
+   * - ``m_axis`` beat accepted to its beat report (gk_egress)
      - 1 cycle
    * - Release presented to the cycle in which a request sees it (gk_admit)
      - 1 cycle

@@ -1277,9 +1277,8 @@ cycle after its decision ends, and each beat leaves the count in the cycle after
 in that cycle, is below the limit of 96 beats. A decision adds at most 144 beats, so the count
 never exceeds 95 + 144 = 239 beats.
 
-The limit is 6 beats above the smallest count that keeps every beat busy while credits allow, for
-the credit returns given below and with one more cycle of buffer read latency than the design
-has today.
+The limit is the smallest count that keeps every beat busy while credits allow, for the credit
+returns given below and with one more cycle of buffer read latency than the design has today.
 
 .. list-table::
    :header-rows: 1
@@ -1305,21 +1304,76 @@ probe bound in by hand that is not a make target. One more cycle of buffer read 
 L = 13.
 
 A credit return lets the egress send one beat per cycle while the reads of the packets behind
-supply less. A 3-beat packet takes two rows, so its reads supply 0.75 beats per cycle. Before the
-return the egress waited for credit, so the count had reached the limit T and the data FIFO held
-every decided beat. During a burst of B beats the FIFO loses 0.25 beats per cycle, and the first
-packet decided in the burst adds beats only L cycles after the first beat leaves. The FIFO stays
-non-empty while::
+can supply less. A packet of n beats takes ceil(n / 2) rows, read one per read slot, so its reads
+supply r = n / (2 × ceil(n / 2)) beats per cycle. That is 1 for an even n and n / (n + 1) for an
+odd n, so 0.75 for a 3-beat packet. Before the return the egress waited for credit, so the count
+had reached the limit T and the data FIFO held every decided beat. During a burst of B beats the
+FIFO loses 1 − r beats per cycle, and the first packet decided in the burst adds beats only L
+cycles after the first beat leaves. The FIFO stays non-empty while::
 
-   T ≥ 0.25 × B + 0.75 × L
+   T ≥ (1 − r) × B + r × L
 
 The largest return covered is one maximum packet of 144 units, as from a MAC that returns each
 packet's units when the packet leaves the wire, with a pool of at least 144 units. While the burst
-runs, the MAC keeps sending the 3-beat packets it holds and returns 3 units for every (length + 20)
-/ 31.25 cycles of the wire at the line rate. For 150-byte packets that is 0.55 units per cycle, so
-the burst lasts B = 144 / (1 − 0.55) = 321 beats. T ≥ 89.25 beats at L = 12 and T ≥ 90 beats at
-L = 13. The limit of 96 beats leaves 6 beats, or 8 more cycles of L, in hand. The data FIFO holds
-128 beats and the packet info FIFO 64 packets, so both take the 96 beats of 3-beat packets.
+runs, the MAC keeps sending the n-beat packets it holds and returns u = 31.25 × n / (length + 20)
+units per cycle, so the burst lasts B = 144 / (1 − u) beats. The need is largest at the shortest
+length of each beat count:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 24 28
+
+   * - Length (bytes)
+     - n
+     - r
+     - B (beats)
+     - T needed at L = 13 (beats)
+   * - 65 to 128
+     - 2
+     - 1
+     - 249 to 544
+     - 13
+   * - 141
+     - 3
+     - 0.75
+     - 344.7
+     - 95.9
+   * - 150
+     - 3
+     - 0.75
+     - 321.0
+     - 90.0
+   * - 257
+     - 5
+     - 0.833
+     - 330.3
+     - 65.9
+   * - 385
+     - 7
+     - 0.875
+     - 313.1
+     - 50.5
+   * - 513
+     - 9
+     - 0.9
+     - 304.9
+     - 42.2
+   * - 193 to 9,216, even n
+     - 4 to 144
+     - 1
+     - 281 to 349
+     - 13
+
+Every odd n from 11 on needs less than n = 9. The 3-beat packets of 141 bytes set the limit of
+96 beats. At 150 bytes it leaves 6 beats, or 8 more cycles of L, in hand. Packets with an even
+beat count need only L beats, because their reads keep up with the link.
+
+At the limit, 3-beat packets hold 96 beats in 32 packets and 2-beat packets 96 beats in 48
+packets, within the data FIFO of 128 beats and the packet info FIFO of 64 packets. Longer packets
+can bring the count to 239 beats, more than the data FIFO holds, but none of them needs more than
+66 beats in it. One-beat packets can bring the count to 96 packets, more than the info FIFO holds.
+The egress then holds ``dec_ready_o`` low, and no decision starts while the scheduler's output
+FIFO has no room for it, so nothing is lost.
 
 The following returns are not covered, and can leave idle beats while credits allow:
 

@@ -623,8 +623,9 @@ of two F values, so one comparator serves both tiers.
 A leaf decides its eligibility for the next decision in the second cycle of a decision, from V as
 it is then. V of the two decisions before is still being formed, so eligibility in decision k
 uses V after decision k − 3, and the minimum-S fallback keeps the loop busy when no slice is
-eligible. A leaf retires S to V only while it has no head or its head is loading. A slice that
-holds a head in the committed tier keeps its S apart from the raise.
+eligible. A leaf retires S to V only while its slice is not pending and it has no head or its
+head is loading. A pending slice, and so a slice that holds a head in the committed tier, keeps
+its S apart from the raise.
 
 A committed win adds the cost to D, or to now + LEAD when D leads by more, where LEAD is
 9,216 × COMMIT_INV_RATE of the slice. ``gk_sched`` registers now + LEAD per slice in every cycle
@@ -646,6 +647,24 @@ adds to WF2Q+ are derived in the interface specification (Decided work). ``ahead
 that the count never passes 95 + 144 = 239 beats, and ``ahead_length_a`` that the length counted
 is that of the packet decided.
 
+gk_sched flags a slice as pending (``pending_q``) while its class picker counts packets, a request
+of it is in flight, its head FIFO holds an entry or a packet it won has not started on
+``m_axis``. gk_egress pulses ``start_o`` in the cycle in which the first beat of a packet is first
+valid on ``m_axis``. The winner of every decision enters a queue of slice numbers (``wait_q``) in
+decision order, and because the egress sends decisions in that order, each start, registered as
+``start_q``, pops the oldest entry and takes one from that slice's count of waiting packets
+(``waiting_q``). ``pending_q`` is registered from the class, request, head and waiting counts.
+
+Each leaf gives two flags beside ``live``. ``share_o`` is high while the slice is live or pending
+in the excess tier, and ``gk_sched_link`` sums W_x over it. ``absent_o`` is high while the slice is
+pending in the excess tier and not live. A pending leaf neither retires S to V nor takes the
+rejoin raise of the update. In the first cycle of a decision gk_sched registers the hold
+(``hold_pick_q``) when no leaf offers a key, so no slice is committed or eligible, some leaf is
+absent, and ``ahead_d`` is at least ``HOLD_CELLS`` (16). The second cycle then makes no decision,
+and the next decision slot starts as usual. ``decision_rate_a`` allows the held slots.
+``wait_underflow_a`` and ``wait_overflow_a`` check the queue, ``waiting_underflow_a`` the counts,
+and ``waiting_pending_a`` that a slice with a waiting packet is pending.
+
 Assertions check that every S stays at or above V − C in every cycle, that every slice in the
 excess set (``live``) has S at most V + 3C and F at most V + 4C in every cycle, that the F values
 that rule 2 compares lie within [V − C, V + C], that D leads now by at most 2 × Cc and falls behind
@@ -658,8 +677,9 @@ V update
 
 V advances by the link cost min(length × 2^22 / W_x, weight cost), where W_x is the sum of the
 effective weights E = 2^22 / INV_WEIGHT of the slices that rules 2 and 3 compare in the first
-cycle c of the decision. ``gk_sched_link`` forms the link cost in four stages from the ``live``
-flags of the leaves in cycle c, and ``gk_sched`` carries min S beside it:
+cycle c of the decision and of the pending slices in the excess tier without a head that
+competes. ``gk_sched_link`` forms the link cost in four stages from the ``share`` flags of the
+leaves in cycle c, and ``gk_sched`` carries min S beside it:
 
 .. list-table::
    :header-rows: 1
@@ -669,8 +689,8 @@ flags of the leaves in cycle c, and ``gk_sched`` carries min S beside it:
      - ``gk_sched_link``
      - ``gk_sched``
    * - c
-     - E of every live slice enters a carry-save tree of full adders (``gk_sched_csa``), which
-       leaves W as two vectors (``sum_q``, ``carry_q``). ``alone_q`` notes a single live slice.
+     - E of every sharing slice enters a carry-save tree of full adders (``gk_sched_csa``), which
+       leaves W as two vectors (``sum_q``, ``carry_q``). ``alone_q`` notes a single sharing slice.
      - The group minima are registered.
    * - c + 1
      - The two vectors are added, and W is normalized to a mantissa u in [1, 2) with 18 fraction
@@ -698,7 +718,7 @@ exceeds the E of each. The weight cost therefore limits the link cost only for a
 quotient against the weight cost in every other excess decision.
 
 The update cycle holds two raises. Every S below the new V − C takes V − C, and a slice that took
-no part in the decision takes the new V when its S is below it. A leaf notes in the first cycle
+no part in the decision and is not pending takes the new V when its S is below it. A leaf notes in the first cycle
 of every decision whether it has no head or a head still loading, and keeps the note for two
 decisions (``apart_q``), so that the note of decision k is at hand in its update cycle. The
 raises need the new V in the cycle that V is chosen, and a compare of S with the chosen value

@@ -1167,7 +1167,9 @@ and the data FIFO covers such a burst for a MAC credit pool of up to 256 units.
 
 A packet starts when the credit counter covers its beats and its first beat is in the data FIFO.
 ``sent_beat_o`` is raised in the cycle after every beat accepted on ``m_axis``, for the decided
-work count of gk_sched.
+work count of gk_sched. ``start_o`` is high once per packet, in the first cycle in which its first
+beat is valid on ``m_axis``, whether or not ``m_axis_tready_i`` is high, and ends the wait of that
+packet in gk_sched.
 Its chain enters an 8-entry splice queue after its last beat, and a packet starts only while the
 splice queue plus the started packets hold fewer than 8 chains, so a slow free list pauses the
 egress between packets and never loses a chain.

@@ -848,8 +848,8 @@ computed when decision k starts. Rule 3 keeps the scheduler busy when that lag l
 
 A slice is pending while it holds a packet that the scheduler has been told of and that has not
 started on ``m_axis`` (see Fluid reference for the cycle in which a packet starts). Such a packet
-is counted in one of the slice's classes, waits in its head FIFO, or has been decided and has not
-started. A pending slice can be without a head packet that competes, when its released packets
+is counted in one of the slice's classes, is being fetched, waits in its head FIFO, or has been
+decided and has not started. A pending slice can be without a head packet that competes, when its released packets
 are all decided or its next head is still being fetched. The fluid reference counts it as
 backlogged all that time, so W_x counts it and a decision can be held for it, as given below.
 

@@ -1388,9 +1388,9 @@ The following returns are not covered, and can leave idle beats while credits al
 
 The fluid reference counts the work of a packet at its first beat, and a packet arrives at the
 reference before the scheduler can serve it (see Fluid reference). A slice that joins therefore
-shares in the work of packets that were decided before it could compete. Let P be the last packet
-decided before the joining slice competes. Its lag behind its fluid service is at most the sum of
-these terms:
+shares in the reference in the work of packets that were decided before it could compete. Let P
+be the last packet decided before the joining slice competes. The lag of the joining slice
+behind its fluid service is the sum of these terms:
 
 .. list-table::
    :header-rows: 1
@@ -1399,23 +1399,33 @@ these terms:
    * - Term
      - Bound
      - Bytes
-   * - WF2Q+
-     - One maximum packet, for P, which the joining slice cannot take back
-     - 9,216
    * - Decided lead
      - Every decision, P included, started while the count was below the limit, so the packets
        decided before P and not yet started hold at most 95 beats of 64 bytes
      - 6,080
+   * - P
+     - One maximum packet, decided before the joining slice competes and counted by the
+       reference after it joined
+     - 9,216
+   * - WF2Q+
+     - One maximum packet that a slice already present wins by rule 2 after the first win of the
+       joining slice, whose S then leads V
+     - 9,216
    * - Join error of the reference
-     - The work of up to 70 cycles at the line rate, in which the slice is backlogged in the
-       reference before the scheduler can serve it
+     - The work that starts in the up to 70 cycles in which the slice is backlogged in the
+       reference before the scheduler can serve it, at the line rate
      - 2,188
    * - Sum
      -
-     - 17,484
+     - 26,700
 
-The sum is 948 bytes inside the bound of 18,432 bytes. The same argument bounds a slice that
-leads its fluid service.
+The sum does not fit the bound of 18,432 bytes, and exceeds it by 8,268 bytes. The join error is
+larger after a credit return, when ``m_axis`` sends a beat in every cycle (4,480 bytes in 70
+cycles). A weight-4,095 slice that joins a weight-1 slice of 256 to 9,216-byte packets comes
+close to the first three terms (review case AA6). Behind a slice of 9,216-byte packets alone no
+packet decided before P can still wait, because each holds 144 beats, and P and the WF2Q+ term
+then come to 18,428 bytes of fluid share at weights 1 and 4,095, before the join error. The same
+argument bounds a slice that leads its fluid service.
 
 Egress
 ------

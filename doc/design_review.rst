@@ -975,3 +975,144 @@ period.
        their ticks, and any timer event of theirs before the deadline tick fails the case. Built
        against the RTL before the fix, it gave 38, 25 and 12 timer events in the arming ticks at
        the small and mid builds. It passes at the small, mid and default builds
+
+Review of the pending slices and the decided-beat count
+-------------------------------------------------------
+
+Two scheduler changes were reviewed against the requirements, the interface specification and
+the design notes: pending slices in W_x, the join without a raise while a slice is pending and the
+hold of rule 3 decisions (Selection), and decided work counted in beats with a limit of 96 beats
+(Decided work). The reviewer had no part in either change and read no RTL body. The cases were
+worked by hand and then replayed in the reviewer's own cycle model of the excess tier, kept
+outside the tree. The model has the selection rules, the V update with its clamp and raises, the
+decided-work count, a row read engine with the 128-beat data FIFO, a MAC that returns each
+packet's units as the packet leaves a line-rate wire, and the fluid reference. It leaves out the
+head FIFO depth, the request arbiter, tier sampling, commits and the committed tier, and takes a
+newly noted packet to compete 12 cycles after its enqueue note, so its figures show the rules and
+not the design. No make target was run for the review.
+
+No fault was found in the ranges with the slower V, a slice that empties and rejoins in the same
+cycle, a credit stall while every packet of a slice is decided, the committed tier, commits,
+reset in mid-traffic, a flow bound to another slice, the liveness of the hold, or the line-rate
+condition of the beat count. The decision rate of the unit bench with the hold, the cycle in which
+a newly noted packet first competes, and the three weighted-share inputs of the tests
+``gps_onoff8``, ``gps_switch4_half`` and ``gps_light63_open`` were not checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AA1
+     - A pending slice misses the update raise also for a decision whose W_x did not count it. A
+       weight-4,095 slice noted just after the first cycle of a decision of a lone weight-1 slice
+       of 64-byte packets joins at S = V and keeps S one or two of that slice's costs below the
+       updated V, a claim of 262,144 to 524,288 bytes. A second weight-4,095 slice that joins
+       later falls about half of it behind, 266,376 bytes in the model against 6,830 on the
+       earlier rules. This is case W1 again.
+     - Serious
+     - Open. The proposal raises to V at the update every slice that the W_x of the decision did
+       not count, pending or not, which the leaves already note (``apart_q``).
+     - None yet. A ``make unit-sched`` case with the first joiner noted one to three cycles after
+       a decision's first cycle and a second joiner later
+   * - AA2
+     - The clamp of V to min S moves V by the whole cost of a lone rule 3 winner, although W_x
+       counts a pending slice beside it. With the input of AA1 the count stays near 6 cells, so
+       no hold applies, and the weight-1 slice wins five or six rule 3 decisions while the
+       joiner keeps its S. The joiner is credited 1.3 to 1.6 MB for 320 to 384 bytes of fluid
+       share, and the second joiner falls 659,490 bytes behind in the model with AA1 fixed.
+     - Serious
+     - Open. The proposal raises the S of every pending slice that W_x counted without a
+       competing head by the amount that the clamp lifts V above V + link cost. With AA1 and AA2
+       fixed the model stays within 4,553 bytes.
+     - None yet. A ``make unit-sched`` case with a lone weight-1 slice of 64-byte packets on a
+       link of one beat per cycle and two weight-4,095 joiners
+   * - AA3
+     - A slice stays pending while each of its packets waits behind decided work longer than the
+       gap to its next note, although the reference serves each at the next first beat. A
+       weight-4,095 slice that sends a 64-byte packet every 100 cycles beside a backlogged
+       weight-4,095 slice of 1,518-byte packets builds a claim of about 3,000 bytes per 100
+       cycles, and a later burst of it puts the backlogged slice 41,713 bytes behind in the
+       model, against 5,377 on the earlier rules.
+     - Serious
+     - Open. The proposal counts a slice whose only packets are decided and not started as
+       pending only while its S is above V. With AA1 to AA3 fixed the model gives 3,100 bytes.
+     - None yet. A top-level test of this input at the default build and a ``make unit-sched``
+       case of a slice that trickles and then bursts
+   * - AA4
+     - The hold keeps the decided work at H, below the count that carries a returned maximum
+       packet. The traffic of ``tb-mac_jumbo_short`` with a second slice that sends a 150-byte
+       packet every 150 cycles leaves that slice pending without a head through the credit stall,
+       so every decision is held at H = 16 cells, and the data FIFO holds 48 beats at the return
+       against the 90 needed. The model gives 318 idle beats while credits allow in 17,000 cycles,
+       and 264 with H = 48 beats. A slice held by an empty class 0 cap is pending without a head
+       for as long as the cap holds it.
+     - Serious
+     - Open. The proposal holds only at or above the count that Decided work needs for the
+       returns it covers, 90 beats, with the limit above H. The model then gives 0 idle beats.
+     - None yet. ``make tb-mac_jumbo_short`` with the second slice added, and a run with a class 0
+       cap on a third slice
+   * - AA5
+     - The hold threshold is given in cells of the earlier count, and the rule does not say
+       whether it reads the count before or after the beats that leave in the decision's first
+       cycle.
+     - Minor
+     - Open. H is to be stated in beats on the count that the start condition reads.
+     - None yet. A ``make unit-sched`` case that holds at H beats and decides at H − 1
+   * - AA6
+     - The lag sum took P as the WF2Q+ term. A weight-1 slice with 95 beats of 256-byte packets
+       waiting has just won P, a 9,216-byte packet, when a weight-4,095 slice joins. The joiner
+       wins its first packet, its S then leads V by 379 units, and the weight-1 slice wins another
+       9,216-byte packet by rule 2. The reference gives the joiner nearly all of that work, about
+       24,506 bytes. Over 200 join cycles the model leaves 32 over the bound on the beat count
+       (worst 25,721 bytes) and 37 and 38 on 32 cells. ``tb-weight_join`` sends only 9,216-byte
+       packets, where the lag peaks at 18,428 bytes.
+     - Serious
+     - Open. Decided work in the interface specification now counts P and the WF2Q+ term apart,
+       26,700 bytes in all. The proposal credits a joining slice with its fluid share of the
+       work decided and not started, S = max(S, V − B × 2^22 / W_x) with B the bytes decided and
+       not started, with the floor at V − 2C and compares spanning 10C. In the model this keeps
+       4,000 join cycles within 18,427 bytes.
+     - None yet. A ``tb-weight_join`` variant whose weight-1 slice mixes 256-byte and 9,216-byte
+       packets, over many join cycles
+   * - AA7
+     - The join error is larger than the line rate gives. The reference counts each packet in
+       full at its first beat, and ``m_axis`` sends a beat in every cycle after a credit return,
+       so the 70 cycles of the window hold up to 4,480 bytes and a packet that starts inside
+       them. With the enqueue note 83 cycles after the arrival, 49 to 70 of 200 join cycles are
+       over the bound in the model, and 3 to 11 with the join of AA6.
+     - Serious
+     - Open. No scheduler rule can remove it, because the scheduler does not know the packet in
+       the window. The proposal states the error as the work that starts in the window, and
+       either places the reference arrival no earlier than the enqueue note can follow or reports
+       the lag of reordering slices with that work taken out.
+     - None yet. A top-level test in which a slice with reordering on joins during a credit return
+   * - AA8
+     - ``alone_q`` selects the weight cost when one live slice competes, so a lone competing slice
+       beside pending slices still moves V by its whole weight cost on a rule 2 win, stays
+       eligible, and takes the third 9,216-byte packet of the traced ``tb-weight_raise`` case.
+     - Minor
+     - Open. ``alone_q`` is to be set only when W_x counts one slice, pending slices included,
+       and ``quotient_below_weight_a`` is to cover every decision that counts more than one.
+     - None yet. ``make unit-sched`` and the assertion in every bench
+   * - AA9
+     - The queue of winner slices that maps each start to its slice is not sized for the beat
+       count. 96 one-beat packets fit under the limit, and ``dec_ready_o`` stops decisions only
+       at about 70 to 74 packets.
+     - Minor
+     - Open. The queue and the per-slice counts are to hold 74 packets, or 96 to follow the
+       count alone, with an overflow assertion.
+     - None yet. The overflow assertion and a run of one-beat packets behind a credit stall
+   * - AA10
+     - The committed guarantee and the committed depth floor were derived from the count in
+       cells. On the beat count Q falls from 569.3 to 550.9 cycles, and ``guarantee_edge_2`` and
+       ``guarantee_edge_deep`` move from outside condition 2 to inside it, so a short window in
+       them becomes a miss of the guarantee.
+     - Minor
+     - Fixed in the interface specification (Committed guarantee, Shaper) and the design notes
+       (Committed bound). The bench's condition check still counts 32 cells.
+     - ``make tb-guarantee_edge_2``, ``make tb-guarantee_edge_deep``

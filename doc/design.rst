@@ -636,7 +636,8 @@ like the weight cost, and kept to 37 bits because the registers refuse a COMMIT_
 2^23.
 
 A decision is started only when the 2-entry output FIFO will have room for it and fewer than
-``AHEAD_LIMIT_BEATS`` (96) beats are decided ahead of the link. ``ahead_q`` adds the beats of each
+``AHEAD_LIMIT_BEATS`` (96) beats and fewer than ``AHEAD_LIMIT_PACKETS`` (32) packets are decided
+ahead of the link. ``ahead_q`` adds the beats of each
 decision, ceil(length / 64) of the decided length, in the cycle after it and takes off the beats
 that the egress reports on ``sent_valid_i`` and ``sent_beats_i``. gk_egress reports every beat on
 ``sent_beat_o`` in the cycle after it is accepted on ``m_axis``, so gk_tm ties ``sent_beats_i`` to
@@ -645,7 +646,10 @@ cycle. The start condition reads ``ahead_d``, the count after this cycle's repor
 lets the next decision start one cycle earlier than ``ahead_q`` would. The limit and the lag it
 adds to WF2Q+ are derived in the interface specification (Decided work). ``ahead_bound_a`` checks
 that the count never passes 95 + 144 = 239 beats, and ``ahead_length_a`` that the length counted
-is that of the packet decided.
+is that of the packet decided. ``ahead_packets_q`` adds one for each decision and takes one off
+on ``sent_last_i``, which gk_tm drives from the transmit event of gk_egress in the cycle after a
+packet's last beat. ``ahead_packets_bound_a`` checks that it never passes 32, and
+``ahead_packets_underflow_a`` that a report always has a packet to take.
 
 gk_sched flags a slice as pending (``pending_q``) while its class picker counts packets, a request
 of it is in flight, its head FIFO holds an entry or a packet it won has not started on
@@ -654,13 +658,19 @@ valid on ``m_axis``. The winner of every decision enters a queue of slice number
 decision order, and because the egress sends decisions in that order, each start, registered as
 ``start_q``, pops the oldest entry and takes one from that slice's count of waiting packets
 (``waiting_q``). ``pending_q`` is registered from the class, request, head and waiting counts.
+The queue holds ``WAIT_DEPTH`` (33) entries. Every decided packet holds a place in the packet
+count until after its start, so at most 31 wait in the first cycle of a decision, one more can
+wait for its start to be taken, and the decision adds one.
 
 Each leaf gives two flags beside ``live``. ``share_o`` is high while the slice is live or pending
 in the excess tier, and ``gk_sched_link`` sums W_x over it. ``absent_o`` is high while the slice is
-pending in the excess tier and not live. A pending leaf neither retires S to V nor takes the
-rejoin raise of the update. In the first cycle of a decision gk_sched registers the hold
+pending in the excess tier and has no head. A pending leaf neither retires S to V nor takes the
+rejoin raise of the update. A pending leaf without a head raises S to V less one maximum cost
+under its own INV_WEIGHT (``claim_cap``) when it lies below that, because a rule 3 update can take
+V past it to the least S of the compared slices. In the first cycle of a decision gk_sched registers the hold
 (``hold_pick_q``) when no leaf offers a key, so no slice is committed or eligible, some leaf is
-absent, and ``ahead_d`` is at least ``HOLD_CELLS`` (16). The second cycle then makes no decision,
+absent, and ``ahead_d`` is at least the hold threshold H of the interface specification
+(Selection). The second cycle then makes no decision,
 and the next decision slot starts as usual. ``decision_rate_a`` allows the held slots.
 ``wait_underflow_a`` and ``wait_overflow_a`` check the queue, ``waiting_underflow_a`` the counts,
 and ``waiting_pending_a`` that a slice with a waiting packet is pending.
@@ -820,8 +830,8 @@ limit or the egress latency.
      - Shortest and longest packet that slice i sends
      - bytes
    * - N
-     - Limit on decided beats
-     - 96 beats
+     - Limits on decided work
+     - 96 beats and 32 packets
    * - L
      - Decision to first beat on ``m_axis``
      - 34 cycles
@@ -895,11 +905,11 @@ default build.
        (M + o) / c.
      - 295.6 cycles
    * - Decided work
-     - A new decision starts only while fewer than N beats are decided ahead of the link, so at
-       most N − 1 other beats wait in front of the packet in service, each taking at most the
-       84 bytes of link of a 64-byte packet, (N − 1) × (64 + o) / c. With the packet in service
-       this is Q = (9,236 + (N − 1) × 84) / c.
-     - 255.4 cycles, Q = 550.9 cycles (295.6 at N = 1)
+     - A new decision starts only while fewer than 96 beats and fewer than 32 packets are
+       decided ahead of the link, so at most 95 beats (6,080 bytes) in at most 31 packets wait in
+       front of the packet in service, (6,080 + 31 × o) / c. With the packet in service this is
+       Q = (9,236 + 6,080 + 31 × o) / c.
+     - 214.4 cycles, Q = 510.0 cycles (295.6 with one packet decided ahead)
    * - Lead over now (review case V2)
      - None. A win holds D at now, so a slice is never decided before its virtual start, and the
        start lag never falls below L. The earlier rule let D lead now by one maximum committed
@@ -992,10 +1002,10 @@ decided ahead. They meet the figure at seeds 1 to 8, with least margins of 4,601
 slices, 7,867 for eight, 7,268 for 64 and 5,475 beside the deep bucket. With one cell decided
 ahead the link waits for every decision, which the derivation excludes, and the eight-slice
 edge, where condition 1 binds, misses by 3,039 bytes, while the other three still meet the
-figure. The model tests have not been run at the design's limit of 96 beats. At that limit the
-two-slice edge and the edge beside the deep bucket move up to 11.375 and 7.946 bytes per cycle,
-so the rates of the edges for 30 cells lie just inside condition 2, and the eight-slice and
-64-slice edges stay where they are.
+figure. The model tests have not been run at the design's limits of 96 beats and 32 packets.
+At those limits the two-slice edge and the edge beside the deep bucket move up to 12.095 and
+8.293 bytes per cycle, so the rates of the edges for 30 cells lie inside condition 2, and the
+eight-slice and 64-slice edges stay where they are.
 
 gk_sched still forms the committed key as D + committed cost of the head and holds D at
 now + LEAD before a win adds the cost (Selection loop). Until it follows the rules above, the

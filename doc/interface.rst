@@ -702,8 +702,8 @@ Scheduler
 
 The scheduler makes at most one decision every two cycles. Each decision first picks a slice and
 then sends the head packet of that slice, which was fetched ahead of time by the class picker.
-No decision starts while the decided work that has not yet left on ``m_axis`` holds 96 beats
-or more (see Decided work). This keeps the link time queued ahead of a new decision short.
+No decision starts while the decided work that has not yet left on ``m_axis`` holds 96 beats or
+32 packets (see Decided work). This keeps the link time queued ahead of a new decision short.
 
 Formats
 ~~~~~~~
@@ -852,6 +852,9 @@ is counted in one of the slice's classes, is being fetched, waits in its head FI
 decided and has not started. A pending slice can be without a head packet that competes, when its released packets
 are all decided or its next head is still being fetched. The fluid reference counts it as
 backlogged all that time, so W_x counts it and a decision can be held for it, as given below.
+A slice becomes pending in the second cycle after the cycle in which the enqueue note of its
+packet reaches the scheduler. It stops being pending in the third cycle after the first beat of
+its last such packet, unless another packet keeps it pending.
 
 The key D is the deadline of the last packet that the slice sent on a committed decision, which
 is the time at which its head packet starts when the slice is served at exactly its committed
@@ -878,7 +881,8 @@ the slices that share the excess. For a decision whose first cycle is c, W_x is 
 effective weights E, under the set that the decision uses, of these slices:
 
 * every slice that rules 2 and 3 compare in cycle c,
-* every pending slice in the excess tier whose head packet does not compete in cycle c.
+* every pending slice in the excess tier whose head packet does not compete in cycle c (it has no
+  head, its head is still loading, or it was raised).
 
 min S is the S of the slice found by rule 3 in cycle c. The winner of an excess decision is one
 of the compared slices, so W_x is at least its own E. V is updated in cycle c + 4, which is the
@@ -917,17 +921,25 @@ without peak tokens) and when a newly fetched head first appears, so a committed
 earns nor loses excess share beyond C. A newly fetched head at an empty slice competes from the
 decision after the next one.
 
+A pending slice without a head packet keeps its S no further below V than one maximum cost under
+its own weight. In the second cycle of every decision slot its S is set to
+V − 9,216 × INV_WEIGHT when it lies below that. A rule 3 update takes V to the least S of the
+slices compared, which can pass the S of a slice whose head is still on its way, and without
+this bound the slice would keep the whole distance as a claim on the excess.
+
 A decision is held when all of these are true in its first cycle:
 
-* the decided work (see Decided work) is at least H = 64 beats,
+* the beat count of decided work, as the start condition of Decided work reads it, is at least
+  H = 64 beats,
 * no committed slice competes and no excess slice is eligible, so the winner would come from
   rule 3,
-* some pending slice in the excess tier has no head packet that competes.
+* some pending slice in the excess tier has no head packet.
 
 A held decision has no winner and sends nothing. It changes no S, F or D, V is not updated for
 it, and the next decision slot tries again. Without the hold, rule 3 would give the link to a
 slice that leads V while a slice that the fluid reference counts as backlogged waits for its
-next head. A hold ends at the latest when the decided work falls below H. When it starts, at
+next head. A hold ends when the count falls below H, when a head of the pending slice arrives or
+when that slice stops being pending. When it starts, at
 least H beats wait ahead of the link, which takes longer to send them than the loop latency L of
 Decided work, so the link stays busy until a decision made after the hold can reach it.
 
@@ -952,7 +964,8 @@ V that is never newer than the present one and takes S = F ≤ V + C. A rule 3 w
 most min S + C, and the update of its decision brings V to at least min S. Between a win and that
 update, the same slice can win the two decisions that start before it, so its S leads V by at
 most 3C, and F adds one more cost. A slice that leaves the excess set and stays pending keeps its
-S while V never falls, so it returns within the same bound.
+S while V never falls, so it returns within the same bound. A pending slice without a head lies
+at most one maximum cost under its own weight below V, which is within C of V.
 
 An update moves V by at most max(C, min S − V) ≤ 3C. Eligibility compares S with a V that is at
 most two updates old, so S − V lies within [−C, 9C] there. Rule 3 compares S values within
@@ -996,11 +1009,11 @@ sends.
 
       J_i = Q + 16 + sum over committed j of (ℓ_j + 20) / 31.25   (cycles)
 
-      Q = (9,236 + (N − 1) × 84) / 31.25   (cycles)
+      Q = (9,236 + 6,080 + 31 × 20) / 31.25 = 510.0   (cycles)
 
-   The sum runs over every committed slice, slice i included. N is the limit of 96 decided
-   beats (see Decided work), each of which can be a 64-byte packet with its 20 bytes, so Q is
-   550.9 cycles. The term 50 × R_i covers the window that
+   The sum runs over every committed slice, slice i included. Q is the link time of one maximum
+   packet and of the work that the limits of Decided work let wait in front of it, at most 95
+   beats (6,080 bytes) in at most 31 packets, each with its 20 bytes. The term 50 × R_i covers the window that
    opens with the backlogged period, in which the first packet starts up to 50 cycles after its
    release. The last term is the rounding of COMMIT_INV_RATE, at most 977 bytes at the line
    rate.
@@ -1012,10 +1025,10 @@ whatever its tokens, and the bucket only decides whether the slice competes.
 
 Condition 2 limits the rate of a slice that sends long packets. A slice that sends 9,216-byte
 packets meets it only at rates up to 9,216 / 65,536 bytes per cycle (450 Mb/s), and a slice of
-1,518-byte packets beside one other committed slice of 1,518-byte packets up to 11.375 bytes per
-cycle (36.4 Gb/s). The settings below show where each condition binds. The rates of the first
-and fourth rows lie just below the edge of condition 2, which for those slices is at 11.375 and
-7.946 bytes per cycle.
+1,518-byte packets beside one other committed slice of 1,518-byte packets up to 12.095 bytes per
+cycle (38.7 Gb/s). The settings below show where each condition binds. The rates of the first
+and fourth rows lie below the edge of condition 2, which for those slices is at 12.095 and
+8.293 bytes per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1028,34 +1041,34 @@ and fourth rows lie just below the edge of condition 2, which for those slices i
      - Test
    * - 2 at 11.363 bytes per cycle, 78 to 1,518 bytes
      - 28.553
-     - 9,207
-     - Inside, condition 2 binds
+     - 8,742
+     - Inside both
      - ``make tb-guarantee_edge_2``
    * - 8 at 3.831 bytes per cycle, 1,024 to 1,518 bytes
      - 31.250
-     - 5,213
+     - 5,056
      - Inside, condition 1 binds
      - ``make tb-guarantee_edge_8``
    * - 64 at 0.479 bytes per cycle, 1,024 to 1,518 bytes
      - 31.249
-     - 3,298
+     - 3,279
      - Inside, condition 1 binds
      - ``make tb-guarantee_edge_64``
    * - 2 at 7.939 bytes per cycle, 1,024 to 1,518 bytes, beside one at the lowest rate with a
        1,048,575-byte bucket and 9,216-byte packets
      - 16.193
-     - 9,210
-     - Inside, condition 2 binds
+     - 8,885
+     - Inside both
      - ``make tb-guarantee_edge_deep``
    * - 2 at 15.42 bytes per cycle, 1,518 to 9,216 bytes
      - 31.250
-     - 27,313
-     - Outside condition 2 by 18,097 bytes
+     - 26,681
+     - Outside condition 2 by 17,465 bytes
      - ``make tb-guarantee_fit_2``
    * - 0.285 bytes per cycle of 9,216 bytes beside 30.56 of 1,518 bytes (review case Y4)
      - 31.246
-     - 30,321
-     - Outside condition 2 for both slices, by up to 21,105 bytes
+     - 29,069
+     - Outside condition 2 for both slices, by up to 19,853 bytes
      - ``make tb-guarantee_y4``
 
 Shaper
@@ -1074,7 +1087,8 @@ rate + 36,864 bytes (four maximum packets) is treated as that minimum, so that a
 tokens that a backlogged committed slice is owed. The floor follows from the longest wait of a
 slice that holds committed tokens. Decisions never stop for a commit, so the slice waits only on
 the link time queued ahead of it. A decision starts only while fewer than 96 beats are decided
-ahead of the link (see Decided work), and a decision adds at most 144 beats. When the slice enters
+ahead of the link (see Decided work, which also limits the packets), and a decision adds at most
+144 beats. When the slice enters
 the committed tier, the beats queued ahead of it are those below the limit, the decision that
 passed it and the decision already started when the slice's tokens rose above zero, at most 95 + 2
 × 144 = 383 beats. That is 24,512 bytes, within four maximum packets, and also within three (27,648
@@ -1271,13 +1285,20 @@ guarantee.
 Decided work
 ~~~~~~~~~~~~
 
-The scheduler counts decided work in beats. A decided packet adds ceil(length / 64) beats in the
-cycle after its decision ends, and each beat leaves the count in the cycle after it is accepted on
-``m_axis``. A decision starts only while the count in its first cycle, less the beats that leave
-in that cycle, is below the limit of 96 beats. A decision adds at most 144 beats, so the count
-never exceeds 95 + 144 = 239 beats.
+The scheduler counts decided work in beats and in packets. A decided packet adds
+ceil(length / 64) beats and one packet in the cycle after its decision ends. Each beat leaves the
+count in the cycle after it is accepted on ``m_axis``, and the packet leaves in the cycle after
+its last beat is accepted. A decision starts only while, in its first cycle and less what leaves
+in that cycle, the beat count is below 96 and the packet count is below 32. A decision adds at
+most 144 beats, so the beat count never exceeds 95 + 144 = 239 beats, and the packet count never
+exceeds 32.
 
-The limit is the smallest count that keeps every beat busy while credits allow, for the credit
+The packet limit keeps short packets from running further ahead of the link than 32 packets,
+whose preamble and gap would otherwise lengthen the wait of a committed slice (see Committed
+guarantee). 3-beat packets reach the beat limit at 32 packets, so the packet limit never binds
+where the read-ahead below is needed.
+
+The beat limit is the smallest count that keeps every beat busy while credits allow, for the credit
 returns given below and with one more cycle of buffer read latency than the design has today.
 
 .. list-table::
@@ -1368,12 +1389,10 @@ Every odd n from 11 on needs less than n = 9. The 3-beat packets of 141 bytes se
 96 beats. At 150 bytes it leaves 6 beats, or 8 more cycles of L, in hand. Packets with an even
 beat count need only L beats, because their reads keep up with the link.
 
-At the limit, 3-beat packets hold 96 beats in 32 packets and 2-beat packets 96 beats in 48
-packets, within the data FIFO of 128 beats and the packet info FIFO of 64 packets. Longer packets
-can bring the count to 239 beats, more than the data FIFO holds, but none of them needs more than
-66 beats in it. One-beat packets can bring the count to 96 packets, more than the info FIFO holds.
-The egress then holds ``dec_ready_o`` low, and no decision starts while the scheduler's output
-FIFO has no room for it, so nothing is lost.
+At the limits, 3-beat packets hold 96 beats in 32 packets, within the data FIFO of 128 beats and
+the packet info FIFO of 64 packets, and shorter packets stop at 32 packets. Longer packets can
+bring the count to 239 beats, more than the data FIFO holds, but none of them needs more than 66
+beats in it.
 
 The following returns are not covered, and can leave idle beats while credits allow:
 
@@ -1400,8 +1419,8 @@ behind its fluid service is the sum of these terms:
      - Bound
      - Bytes
    * - Decided lead
-     - Every decision, P included, started while the count was below the limit, so the packets
-       decided before P and not yet started hold at most 95 beats of 64 bytes
+     - Every decision, P included, started while the beat count was below its limit, so the
+       packets decided before P and not yet started hold at most 95 beats of 64 bytes
      - 6,080
    * - P
      - One maximum packet, decided before the joining slice competes and counted by the

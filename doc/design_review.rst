@@ -1026,9 +1026,10 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        joiner keeps its S. The joiner is credited 1.3 to 1.6 MB for 320 to 384 bytes of fluid
        share, and the second joiner falls 659,490 bytes behind in the model with AA1 fixed.
      - Serious
-     - Open. The proposal raises the S of every pending slice that W_x counted without a
-       competing head by the amount that the clamp lifts V above V + link cost. With AA1 and AA2
-       fixed the model stays within 4,553 bytes.
+     - Partly fixed. A pending slice without a head keeps its S no further below V than one
+       maximum cost under its own weight, so the clamp leaves it at most that claim. The
+       reviewer's proposal, to raise such a slice by the amount that the clamp lifts V above
+       V + link cost, was not adopted. With it and AA1 fixed the model stays within 4,553 bytes.
      - None yet. A ``make unit-sched`` case with a lone weight-1 slice of 64-byte packets on a
        link of one beat per cycle and two weight-4,095 joiners
    * - AA3
@@ -1104,9 +1105,10 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        count. 96 one-beat packets fit under the limit, and ``dec_ready_o`` stops decisions only
        at about 70 to 74 packets.
      - Minor
-     - Open. The queue and the per-slice counts are to hold 74 packets, or 96 to follow the
-       count alone, with an overflow assertion.
-     - None yet. The overflow assertion and a run of one-beat packets behind a credit stall
+     - Fixed. Decided work is also limited to 32 packets, each counted until after its last
+       beat, so at most 32 decided packets wait for their start and the queue of 33 entries holds
+       them.
+     - ``wait_overflow_a`` and ``ahead_packets_bound_a`` in every bench
    * - AA10
      - The committed guarantee and the committed depth floor were derived from the count in
        cells. On the beat count Q falls from 569.3 to 550.9 cycles, and ``guarantee_edge_2`` and
@@ -1114,5 +1116,7 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        them becomes a miss of the guarantee.
      - Minor
      - Fixed in the interface specification (Committed guarantee, Shaper) and the design notes
-       (Committed bound). The bench's condition check still counts 32 cells.
+       (Committed bound). With the packet limit Q is 510.0 cycles, and both edge tests lie
+       inside condition 2 by 474 and 331 bytes. The bench's condition check still counts 32
+       cells.
      - ``make tb-guarantee_edge_2``, ``make tb-guarantee_edge_deep``

@@ -849,12 +849,12 @@ computed when decision k starts. Rule 3 keeps the scheduler busy when that lag l
 A slice is pending while it holds a packet that the scheduler has been told of and that has not
 started on ``m_axis`` (see Fluid reference for the cycle in which a packet starts). Such a packet
 is counted in one of the slice's classes, is being fetched, waits in its head FIFO, or has been
-decided and has not started. A pending slice can be without a head packet that competes, when its released packets
-are all decided or its next head is still being fetched. The fluid reference counts it as
-backlogged all that time, so W_x counts it and a decision can be held for it, as given below.
-A slice becomes pending in the second cycle after the cycle in which the enqueue note of its
-packet reaches the scheduler. It stops being pending in the third cycle after the first beat of
-its last such packet, unless another packet keeps it pending.
+decided and has not started. A pending slice can be without a head packet that competes, when its
+released packets are all decided or its next head is still being fetched. The fluid reference
+counts it as backlogged all that time, so W_x counts it and a decision can be held for it, as
+given below. A slice becomes pending in the second cycle after the cycle in which the enqueue
+note of a packet reaches the scheduler. It stops being pending in the third cycle after the
+first beat of the last packet that kept it pending.
 
 The key D is the deadline of the last packet that the slice sent on a committed decision, which
 is the time at which its head packet starts when the slice is served at exactly its committed
@@ -939,9 +939,9 @@ A held decision has no winner and sends nothing. It changes no S, F or D, V is n
 it, and the next decision slot tries again. Without the hold, rule 3 would give the link to a
 slice that leads V while a slice that the fluid reference counts as backlogged waits for its
 next head. A hold ends when the count falls below H, when a head of the pending slice arrives or
-when that slice stops being pending. When it starts, at
-least H beats wait ahead of the link, which takes longer to send them than the loop latency L of
-Decided work, so the link stays busy until a decision made after the hold can reach it.
+when that slice stops being pending. When a hold starts, at least H beats wait ahead of the link,
+which takes longer to send them than the loop latency L of Decided work, so the link stays busy
+until a decision made after the hold can reach it.
 
 Committed slices that all hold tokens share the link by key. Because D is not cut back to now
 while it lags, the deadlines of a slice are spaced by its own committed cost and follow the bytes

@@ -1113,11 +1113,10 @@ second. The walk that the second starts then gives its own set at the next switc
 happen at the top level, because gk_csr takes the next commit two cycles after the last access at
 the earliest.
 
-Whether a slice's weight changes at the switch (``reweigh_q``), whether it rises (``rise_q``),
-and one maximum cost under its new weight (``hold_span_q``) depend on the settings alone. The
-walk forms them for the slice in its multiply stage, with two compares and one product for all
-slices, and they are read in the switch cycle only. A leaf whose weight rises holds S within
-[V, V + Cw], and any other leaf whose weight changes within [V − Cw, V + Cw].
+Whether a slice's weight changes at the switch (``reweigh_q``) and one maximum cost under its new
+weight (``hold_span_q``) depend on the settings alone. The walk forms both for the slice in its
+multiply stage, with one compare and one product for all slices, and they are read in the switch
+cycle only.
 
 After the last write the sweep waits for a first cycle (``soon``). In that cycle the set in force
 loads the recomputed set, and the fronts show the new costs of the next packet, so that the

@@ -586,7 +586,7 @@ the review.
      - Serious
      - Fixed. A slice whose INV_WEIGHT changes at a switch has its S held within one maximum
        cost under the new weight around V, S = min(max(S, V − Cw), V + Cw) with
-       Cw = 9,216 × new INV_WEIGHT, and a slice whose weight rises within [V, V + Cw]. The hold is made in the switch cycle, after the decision
+       Cw = 9,216 × new INV_WEIGHT. The hold is made in the switch cycle, after the decision
        that ends there, and F is formed from the held S in the same cycle, so the slice takes
        part in the next decision. The hold needs no divide and stops no decision. The
        reviewer's other proposal, to scale S − V by the ratio of the inverse weights, was not

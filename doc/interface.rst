@@ -958,8 +958,7 @@ These ranges keep every modular compare valid, and the design asserts them in ev
 In every cycle every slice has S ≥ V − C, and every slice in the excess set has S ≤ V + 3C and
 F ≤ V + 4C. Outside the update of V no S falls below V − C, because a win moves it to the old F or
 keeps it, a raised winner keeps the raised S, a pending slice keeps its S, a slice that is not
-pending is set to V, and the switch lowers an S only to V + Cw or raises it to V − Cw or V, all
-within C of V. The raise in the update
+pending is set to V, and the switch lowers an S only to V + Cw or raises it to V − Cw, both within C of V. The raise in the update
 cycle restores S ≥ V − C for every slice. For the upper bound, a rule 2 winner had S at or below a
 V that is never newer than the present one and takes S = F ≤ V + C. A rule 3 winner takes at
 most min S + C, and the update of its decision brings V to at least min S. Between a win and that
@@ -1121,14 +1120,12 @@ The switch changes the slice state as follows:
 
 * The decision that ends in cycle w is completed with the old set. Its winner is charged the old
   costs of the packet served, so S, V and D move as the Selection rules give with those costs.
-* A slice whose INV_WEIGHT in the new set differs from the one in force has its S held near V,
-  within one maximum weight cost under the new INV_WEIGHT above V, and below V within the same
-  cost when its INV_WEIGHT rises and not at all when it falls. In cycle w, after S has moved as
-  the decision that ends in w gives it, such a slice takes::
+* A slice whose INV_WEIGHT in the new set differs from the one in force has its S held within one
+  maximum weight cost under the new INV_WEIGHT around V. In cycle w, after S has moved as the decision that ends in w gives it,
+  such a slice takes::
 
      Cw = 9,216 × new INV_WEIGHT
-     S = min(max(S, V − Cw), V + Cw)   when INV_WEIGHT rises (the weight falls)
-     S = min(max(S, V), V + Cw)        when INV_WEIGHT falls (the weight rises)
+     S = min(max(S, V − Cw), V + Cw)
 
   V is V in cycle w, which is the V that eligibility reads for the decision that starts in cycle
   w + 1. The rule applies with or without a head packet and in every tier. A slice set to V in
@@ -1152,10 +1149,8 @@ leads V by up to C. If its INV_WEIGHT changes to 1,024 (weight 4,095), that lead
 new maximum packets. It would get nothing until V had advanced by C, which takes 9,216 × W_x bytes
 of work (about 75 MB beside one other slice of weight 4,095). The hold brings S to
 V + 9,216 × 1,024, so it waits for V to advance by one of its new maximum packets.
-A slice whose weight rises gives up any lag behind V, because a lag taken in the old units would
-be worth more bytes under the higher weight by the ratio of the inverse weights. A slice whose
-weight falls keeps at most one new maximum packet of catch-up, which can only shrink its lag in
-bytes. Holding S near V replaces a scaling of S − V by the ratio of the inverse weights, which would need a
+In the same way a slice that lags V is limited to one new maximum packet of catch-up. Holding S
+within Cw of V replaces a scaling of S − V by the ratio of the inverse weights, which would need a
 divide at the switch.
 
 A recompute runs from its start cycle s to its switch cycle w. A COMMIT write whose cycle a + 1

@@ -1015,8 +1015,9 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        later falls about half of it behind, 266,376 bytes in the model against 6,830 on the
        earlier rules. This is case W1 again.
      - Serious
-     - Open. The proposal raises to V at the update every slice that the W_x of the decision did
-       not count, pending or not, which the leaves already note (``apart_q``).
+     - Open. The design keeps the rejoin raise for slices that are not pending only. The
+       proposal raises to V at the update every slice that the W_x of the decision did not
+       count, pending or not, which the leaves already note (``apart_q``).
      - None yet. A ``make unit-sched`` case with the first joiner noted one to three cycles after
        a decision's first cycle and a second joiner later
    * - AA2
@@ -1040,8 +1041,8 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        cycles, and a later burst of it puts the backlogged slice 41,713 bytes behind in the
        model, against 5,377 on the earlier rules.
      - Serious
-     - Open. The proposal counts a slice whose only packets are decided and not started as
-       pending only while its S is above V. With AA1 to AA3 fixed the model gives 3,100 bytes.
+     - Open, not adopted in the design. The proposal counts a slice whose only packets are
+       decided and not started as pending only while its S is above V. With AA1 to AA3 fixed the model gives 3,100 bytes.
      - None yet. A top-level test of this input at the default build and a ``make unit-sched``
        case of a slice that trickles and then bursts
    * - AA4
@@ -1053,8 +1054,10 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        and 264 with H = 48 beats. A slice held by an empty class 0 cap is pending without a head
        for as long as the cap holds it.
      - Serious
-     - Open. The proposal holds only at or above the count that Decided work needs for the
-       returns it covers, 90 beats, with the limit above H. The model then gives 0 idle beats.
+     - Open. The design holds from 16 cells of the cell count. The proposal holds only at or
+       above the count that Decided work needs for the returns it covers, 90 beats, with the
+       limit above H. The model then gives 0 idle beats. The interface specification lists a
+       return during a hold among the returns that Decided work does not cover.
      - None yet. ``make tb-mac_jumbo_short`` with the second slice added, and a run with a class 0
        cap on a third slice
    * - AA5
@@ -1062,7 +1065,9 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        whether it reads the count before or after the beats that leave in the decision's first
        cycle.
      - Minor
-     - Open. H is to be stated in beats on the count that the start condition reads.
+     - Open. The interface specification states H as 64 beats on the count that the start
+       condition reads. The design still compares the cell count, before the beat count is
+       merged, with 16 cells.
      - None yet. A ``make unit-sched`` case that holds at H beats and decides at H − 1
    * - AA6
      - The lag sum took P as the WF2Q+ term. A weight-1 slice with 95 beats of 256-byte packets
@@ -1074,7 +1079,7 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        packets, where the lag peaks at 18,428 bytes.
      - Serious
      - Open. Decided work in the interface specification now counts P and the WF2Q+ term apart,
-       26,700 bytes in all. The proposal credits a joining slice with its fluid share of the
+       26,700 bytes in all, which does not fit the bound. The proposal credits a joining slice with its fluid share of the
        work decided and not started, S = max(S, V − B × 2^22 / W_x) with B the bytes decided and
        not started, with the floor at V − 2C and compares spanning 10C. In the model this keeps
        4,000 join cycles within 18,427 bytes.
@@ -1097,9 +1102,10 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        beside pending slices still moves V by its whole weight cost on a rule 2 win, stays
        eligible, and takes the third 9,216-byte packet of the traced ``tb-weight_raise`` case.
      - Minor
-     - Open. ``alone_q`` is to be set only when W_x counts one slice, pending slices included,
-       and ``quotient_below_weight_a`` is to cover every decision that counts more than one.
-     - None yet. ``make unit-sched`` and the assertion in every bench
+     - Fixed. ``gk_sched_link`` sums W_x over the ``share`` flags, so ``alone_q`` is set only
+       when W_x counts one slice, pending slices included, and ``quotient_below_weight_a``
+       covers every excess decision that counts more than one.
+     - ``quotient_below_weight_a`` in every bench
    * - AA9
      - The queue of winner slices that maps each start to its slice is not sized for the beat
        count. 96 one-beat packets fit under the limit, and ``dec_ready_o`` stops decisions only

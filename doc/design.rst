@@ -637,8 +637,8 @@ like the weight cost, and kept to 37 bits because the registers refuse a COMMIT_
 
 A decision is started only when the 2-entry output FIFO will have room for it and fewer than
 ``AHEAD_LIMIT_BEATS`` (96) beats and fewer than ``AHEAD_LIMIT_PACKETS`` (32) packets are decided
-ahead of the link. ``ahead_q`` adds the beats of each
-decision, ceil(length / 64) of the decided length, in the cycle after it and takes off the beats
+ahead of the link. ``ahead_q`` adds the beats of each decision, ceil(length / 64) of the decided
+length, in the cycle after it and takes off the beats
 that the egress reports on ``sent_valid_i`` and ``sent_beats_i``. gk_egress reports every beat on
 ``sent_beat_o`` in the cycle after it is accepted on ``m_axis``, so gk_tm ties ``sent_beats_i`` to
 one. The unit testbench reports several beats at once where its link model sends them in one
@@ -667,11 +667,11 @@ in the excess tier, and ``gk_sched_link`` sums W_x over it. ``absent_o`` is high
 pending in the excess tier and has no head. A pending leaf neither retires S to V nor takes the
 rejoin raise of the update. A pending leaf without a head raises S to V less one maximum cost
 under its own INV_WEIGHT (``claim_cap``) when it lies below that, because a rule 3 update can take
-V past it to the least S of the compared slices. In the first cycle of a decision gk_sched registers the hold
-(``hold_pick_q``) when no leaf offers a key, so no slice is committed or eligible, some leaf is
-absent, and ``ahead_d`` is at least the hold threshold H of the interface specification
-(Selection). The second cycle then makes no decision,
-and the next decision slot starts as usual. ``decision_rate_a`` allows the held slots.
+V past it to the least S of the compared slices. In the first cycle of a decision gk_sched
+registers the hold (``hold_pick_q``) when no leaf offers a key, so no slice is committed or
+eligible, some leaf is absent, and ``ahead_d`` is at least the hold threshold H of the interface
+specification (Selection). The second cycle then makes no decision, and the next decision slot
+starts as usual. ``decision_rate_a`` allows the held slots.
 ``wait_underflow_a`` and ``wait_overflow_a`` check the queue, ``waiting_underflow_a`` the counts,
 and ``waiting_pending_a`` that a slice with a waiting packet is pending.
 
@@ -728,9 +728,9 @@ exceeds the E of each. The weight cost therefore limits the link cost only for a
 quotient against the weight cost in every other excess decision.
 
 The update cycle holds two raises. Every S below the new V − C takes V − C, and a slice that took
-no part in the decision and is not pending takes the new V when its S is below it. A leaf notes in the first cycle
-of every decision whether it has no head or a head still loading, and keeps the note for two
-decisions (``apart_q``), so that the note of decision k is at hand in its update cycle. The
+no part in the decision and is not pending takes the new V when its S is below it. A leaf notes
+in the first cycle of every decision whether it has no head or a head still loading, and keeps
+the note for two decisions (``apart_q``), so that the note of decision k is at hand in its update cycle. The
 raises need the new V in the cycle that V is chosen, and a compare of S with the chosen value
 would put two 40-bit compares in series. The cycle before therefore registers every value that
 the new V can take, V, min S and min S + C, and every value that the new V − C can take, V − C,

@@ -60,7 +60,7 @@ units are connected without registers in gk_tm.
      - 6 or 7 cycles
    * - Last ``m_axis`` beat to release and transmit event (gk_egress)
      - 1 cycle
-   * - ``m_axis`` beat accepted to its beat report (gk_egress)
+   * - Last ``m_axis`` beat of a cell to its cell report (gk_egress)
      - 1 cycle
    * - Release presented to the cycle in which a request sees it (gk_admit)
      - 1 cycle
@@ -636,20 +636,15 @@ like the weight cost, and kept to 37 bits because the registers refuse a COMMIT_
 2^23.
 
 A decision is started only when the 2-entry output FIFO will have room for it and fewer than
-``AHEAD_LIMIT_BEATS`` (96) beats and fewer than ``AHEAD_LIMIT_PACKETS`` (32) packets are decided
-ahead of the link. ``ahead_q`` adds the beats of each decision, ceil(length / 64) of the decided
-length, in the cycle after it and takes off the beats
-that the egress reports on ``sent_valid_i`` and ``sent_beats_i``. gk_egress reports every beat on
-``sent_beat_o`` in the cycle after it is accepted on ``m_axis``, so gk_tm ties ``sent_beats_i`` to
-one. The unit testbench reports several beats at once where its link model sends them in one
-cycle. The start condition reads ``ahead_d``, the count after this cycle's report, so a sent beat
-lets the next decision start one cycle earlier than ``ahead_q`` would. The limit and the lag it
-adds to WF2Q+ are derived in the interface specification (Decided work). ``ahead_bound_a`` checks
-that the count never passes 95 + 144 = 239 beats, and ``ahead_length_a`` that the length counted
-is that of the packet decided. ``ahead_packets_q`` adds one for each decision and takes one off
-on ``sent_last_i``, which gk_tm drives from the transmit event of gk_egress in the cycle after a
-packet's last beat. ``ahead_packets_bound_a`` checks that it never passes 32, and
-``ahead_packets_underflow_a`` that a report always has a packet to take.
+``AHEAD_LIMIT_CELLS`` (32) cells are decided ahead of the link. ``ahead_q`` adds the cells of each
+decision in the cycle after it and takes off the cells that the egress reports on
+``sent_valid_i`` and ``sent_cells_i``. gk_egress reports one cell in the cycle after the last beat
+of each 256-byte cell is accepted on ``m_axis``, so gk_tm ties ``sent_cells_i`` to one. The unit
+testbench reports several cells at once where its link model sends them in one cycle. The start
+condition reads ``ahead_d``, the count after this cycle's report, so a released cell lets the next
+decision start one cycle earlier than ``ahead_q`` would. The limit and the lag it adds to WF2Q+
+are derived in the interface specification (Decided work), and ``ahead_bound_a`` checks that the
+count never passes 31 + 36 = 67 cells.
 
 gk_sched flags a slice as pending (``pending_q``) while its class picker counts packets, a request
 of it is in flight, its head FIFO holds an entry or a packet it won has not started on
@@ -658,22 +653,26 @@ valid on ``m_axis``. The winner of every decision enters a queue of slice number
 decision order, and because the egress sends decisions in that order, each start, registered as
 ``start_q``, pops the oldest entry and takes one from that slice's count of waiting packets
 (``waiting_q``). ``pending_q`` is registered from the class, request, head and waiting counts.
-The queue holds ``WAIT_DEPTH`` (33) entries. Every decided packet holds a place in the packet
-count until after its start, so at most 31 wait in the first cycle of a decision, one more can
-wait for its start to be taken, and the decision adds one.
+The queue holds ``WAIT_DEPTH`` (33) entries. Every decided packet holds at least one cell of
+``ahead_q`` until its first cell leaves, which is after its start. At most 31 decided packets
+therefore wait in the first cycle of a decision, one more whose cells have left can wait for its
+start to be taken, and the decision adds one.
 
-Each leaf gives two flags beside ``live``. ``share_o`` is high while the slice is live or pending
-in the excess tier, and ``gk_sched_link`` sums W_x over it. ``absent_o`` is high while the slice is
-pending in the excess tier and has no head. A pending leaf neither retires S to V nor takes the
-rejoin raise of the update. A pending leaf without a head raises S to V less one maximum cost
-under its own INV_WEIGHT (``claim_cap``) when it lies below that, because a rule 3 update can take
-V past it to the least S of the compared slices. In the first cycle of a decision gk_sched
-registers the hold (``hold_pick_q``) when no leaf offers a key, so no slice is committed or
+Each leaf gives two flags beside ``live``. ``share_o`` is high while the slice is live, and also
+while it is in the excess tier and either pending or holding S above V. ``gk_sched_link`` sums W_x
+over it. The leaf registers S > V in every cycle (``above_q``), so that part of the flag is one
+cycle late. It keeps V from running ahead of the fluid reference, which goes on serving a slice
+whose last packet left ahead of its share until V reaches that packet's finish. ``absent_o`` is high
+while the slice is pending in the excess tier and has no head. A pending leaf neither retires S to V
+nor takes the rejoin raise of the update. A pending leaf without a head raises S to V less one
+maximum cost under its own INV_WEIGHT (``claim_cap``) when it lies below that, because a rule 3
+update can take V past it to the least S of the compared slices. In the first cycle of a decision
+gk_sched registers the hold (``hold_pick_q``) when no leaf offers a key, so no slice is committed or
 eligible, some leaf is absent, and ``ahead_d`` is at least the hold threshold H of the interface
-specification (Selection). The second cycle then makes no decision, and the next decision slot
-starts as usual. ``decision_rate_a`` allows the held slots.
-``wait_underflow_a`` and ``wait_overflow_a`` check the queue, ``waiting_underflow_a`` the counts,
-and ``waiting_pending_a`` that a slice with a waiting packet is pending.
+specification (Selection), ``HOLD_CELLS`` (16). The second cycle then makes no decision, and the
+next decision slot starts as usual. ``decision_rate_a`` allows the held slots. ``wait_underflow_a``
+and ``wait_overflow_a`` check the queue, ``waiting_underflow_a`` the counts, and
+``waiting_pending_a`` that a slice with a waiting packet is pending.
 
 Assertions check that every S stays at or above V − C in every cycle, that every slice in the
 excess set (``live``) has S at most V + 3C and F at most V + 4C in every cycle, that the F values
@@ -686,10 +685,10 @@ V update
 ~~~~~~~~
 
 V advances by the link cost min(length × 2^22 / W_x, weight cost), where W_x is the sum of the
-effective weights E = 2^22 / INV_WEIGHT of the slices that rules 2 and 3 compare in the first
-cycle c of the decision and of the pending slices in the excess tier without a head that
-competes. ``gk_sched_link`` forms the link cost in four stages from the ``share`` flags of the
-leaves in cycle c, and ``gk_sched`` carries min S beside it:
+effective weights E = 2^22 / INV_WEIGHT of the slices that rules 2 and 3 compare in the first cycle
+c of the decision and of the slices in the excess tier without a head that competes, when they are
+pending or their S was above V in cycle c − 1. ``gk_sched_link`` forms the link cost in four stages
+from the ``share`` flags of the leaves in cycle c, and ``gk_sched`` carries min S beside it:
 
 .. list-table::
    :header-rows: 1
@@ -727,24 +726,24 @@ exceeds the E of each. The weight cost therefore limits the link cost only for a
 ``alone_q`` selects it without a compare. Assertion ``quotient_below_weight_a`` checks the
 quotient against the weight cost in every other excess decision.
 
-The update cycle holds two raises. Every S below the new V − C takes V − C, and a slice that took
-no part in the decision and is not pending takes the new V when its S is below it. A leaf notes
-in the first cycle of every decision whether it has no head or a head still loading, and keeps
-the note for two decisions (``apart_q``), so that the note of decision k is at hand in its update cycle. The
-raises need the new V in the cycle that V is chosen, and a compare of S with the chosen value
-would put two 40-bit compares in series. The cycle before therefore registers every value that
-the new V can take, V, min S and min S + C, and every value that the new V − C can take, V − C,
-min S − C and min S. The fourth value of each, V + link cost and V − C + link cost, is offered as
-V or V − C and the link cost, and the leaf compares its S with it in one three-input subtract.
-The leaf compares its S with all eight at once, and the V update picks the pair that applies, so
-that each raise is one compare level and a select. A raised leaf clears its F-ready flag, reloads
-F in the next second cycle and stays out of the excess set until then. A raised leaf that wins
-the decision in flight keeps the raised S when its old F is lower. Its F is then formed in the
-second cycle from the S it keeps and the weight cost of the next packet, beside the F precomputed
-from the S before the raise, and the compare of old F and raised S selects between them. That
-compare reads only registers, so the late win signal still drives only the last select, and a
-raised winner takes part in the next decision like any other winner. At a switch the front shows
-the next packet's new costs in the switch cycle too, for this F.
+The update cycle holds two raises. Every S below the new V − C takes V − C, and a slice that took no
+part in the decision and is not pending takes the new V when its S is below it. A leaf notes in the
+first cycle of every decision whether it has no head or a head still loading, and keeps the note for
+two decisions (``apart_q``), so that the note of decision k is at hand in its update cycle. The
+raises need the new V in the cycle that V is chosen, and a compare of S with the chosen value would
+put two 40-bit compares in series. The cycle before therefore registers every value that the new V
+can take, V, min S and min S + C, and every value that the new V − C can take, V − C, min S − C and
+min S. The fourth value of each, V + link cost and V − C + link cost, is offered as V or V − C and
+the link cost, and the leaf compares its S with it in one three-input subtract. The leaf compares
+its S with all eight at once, and the V update picks the pair that applies, so that each raise is
+one compare level and a select. A raised leaf clears its F-ready flag, reloads F in the next second
+cycle and stays out of the excess set until then. A raised leaf that wins the decision in flight
+keeps the raised S when its old F is lower. Its F is then formed in the second cycle from the S it
+keeps and the weight cost of the next packet, beside the F precomputed from the S before the raise,
+and the compare of old F and raised S selects between them. That compare reads only registers, so
+the late win signal still drives only the last select, and a raised winner takes part in the next
+decision like any other winner. At a switch the front shows the next packet's new costs in the
+switch cycle too, for this F.
 
 The reciprocal takes one seed from a constant table and one Newton step, written as
 length × r × (1 + e) so that the Newton multiply and the length multiply share the third stage.
@@ -830,8 +829,8 @@ limit or the egress latency.
      - Shortest and longest packet that slice i sends
      - bytes
    * - N
-     - Limits on decided work
-     - 96 beats and 32 packets
+     - Limit on decided cells
+     - 32 cells
    * - L
      - Decision to first beat on ``m_axis``
      - 34 cycles
@@ -905,11 +904,11 @@ default build.
        (M + o) / c.
      - 295.6 cycles
    * - Decided work
-     - A new decision starts only while fewer than 96 beats and fewer than 32 packets are
-       decided ahead of the link, so at most 95 beats (6,080 bytes) in at most 31 packets wait in
-       front of the packet in service, (6,080 + 31 × o) / c. With the packet in service this is
-       Q = (9,236 + 6,080 + 31 × o) / c.
-     - 214.4 cycles, Q = 510.0 cycles (295.6 with one packet decided ahead)
+     - A new decision starts only while fewer than N cells are decided ahead of the link, so at
+       most N − 1 other cells wait in front of the packet in service, each taking at most the
+       276 bytes of link of a 256-byte packet, (N − 1) × (256 + o) / c. With the packet in service this is
+       Q = (9,236 + (N − 1) × 276) / c.
+     - 273.8 cycles, Q = 569.3 cycles (295.6 at N = 1)
    * - Lead over now (review case V2)
      - None. A win holds D at now, so a slice is never decided before its virtual start, and the
        start lag never falls below L. The earlier rule let D lead now by one maximum committed
@@ -1002,10 +1001,9 @@ decided ahead. They meet the figure at seeds 1 to 8, with least margins of 4,601
 slices, 7,867 for eight, 7,268 for 64 and 5,475 beside the deep bucket. With one cell decided
 ahead the link waits for every decision, which the derivation excludes, and the eight-slice
 edge, where condition 1 binds, misses by 3,039 bytes, while the other three still meet the
-figure. The model tests have not been run at the design's limits of 96 beats and 32 packets.
-At those limits the two-slice edge and the edge beside the deep bucket move up to 12.095 and
-8.293 bytes per cycle, so the rates of the edges for 30 cells lie inside condition 2, and the
-eight-slice and 64-slice edges stay where they are.
+figure. The model tests have not been run at the design's limit of 32 cells. At N = 32 the
+two-slice edge and the edge beside the deep bucket move down to 11.079 and 7.798 bytes per cycle,
+and the eight-slice and 64-slice edges stay where they are.
 
 gk_sched still forms the committed key as D + committed cost of the head and holds D at
 now + LEAD before a win adds the cost (Selection loop). Until it follows the rules above, the
@@ -1026,7 +1024,7 @@ zero, so the next decision sees the buckets exactly as they are after the debit.
 
 The committed bucket has a depth floor of rate + 4 × 9,216 bytes (``COMMIT_FLOOR_PACKETS``),
 the peak and cap buckets rate + 9,216 bytes. The interface specification derives the committed
-floor from the limit of 96 beats on decisions ahead of the link.
+floor from the 72-cell limit on decisions ahead of the link.
 
 A bucket keeps only its tokens. The raised depth, the clip test and the refilled tokens are
 formed from the active settings in the refill cycle itself. The clip test (tokens + rate above
@@ -1176,13 +1174,14 @@ only 0.75 useful beats per cycle. After a long packet credits build up and are s
 and the data FIFO covers such a burst for a MAC credit pool of up to 256 units.
 
 A packet starts when the credit counter covers its beats and its first beat is in the data FIFO.
-``sent_beat_o`` is raised in the cycle after every beat accepted on ``m_axis``, for the decided
-work count of gk_sched. ``start_o`` is high once per packet, in the first cycle in which its first
-beat is valid on ``m_axis``, whether or not ``m_axis_tready_i`` is high, and ends the wait of that
-packet in gk_sched.
-Its chain enters an 8-entry splice queue after its last beat, and a packet starts only while the
-splice queue plus the started packets hold fewer than 8 chains, so a slow free list pauses the
-egress between packets and never loses a chain.
+Each beat carries a flag, set as it is issued, that marks the last beat of a 256-byte cell (beat 4k
++ 3, or the packet's last beat). ``sent_cell_o`` is raised in the cycle after such a beat is
+accepted on ``m_axis``, and the assertion ``CellsPerPacket`` checks that every packet reports
+exactly ceil(length / 256) cells. ``start_o`` is high once per packet, in the first cycle in which
+its first beat is valid on ``m_axis``, whether or not ``m_axis_tready_i`` is high, and ends the wait
+of that packet in gk_sched. Its chain enters an 8-entry splice queue after its last beat, and a
+packet starts only while the splice queue plus the started packets hold fewer than 8 chains, so a
+slow free list pauses the egress between packets and never loses a chain.
 
 Registers and counters (gk_csr)
 -------------------------------

@@ -702,8 +702,8 @@ Scheduler
 
 The scheduler makes at most one decision every two cycles. Each decision first picks a slice and
 then sends the head packet of that slice, which was fetched ahead of time by the class picker.
-No decision starts while the decided work that has not yet left on ``m_axis`` holds 96 beats or
-32 packets (see Decided work). This keeps the link time queued ahead of a new decision short.
+No decision starts while the decided work that has not yet left on ``m_axis`` holds 32 cells
+or more (see Decided work). This keeps the link time queued ahead of a new decision short.
 
 Formats
 ~~~~~~~
@@ -824,7 +824,7 @@ guarantee is given only for that pair.
 Otherwise it is not served.
 
 A slice without a head packet that competes is placed in a tier by its buckets under the same
-rule. That tier is read only for pending slices, by W_x and by the hold (see Selection).
+rule. That tier is read only by W_x and by the hold (see Selection).
 
 A decision sees every bucket with the debits of all earlier decisions taken. For a decision whose
 second cycle is b, the bucket contents are those at the start of cycle b − 2, so they include
@@ -882,7 +882,13 @@ effective weights E, under the set that the decision uses, of these slices:
 
 * every slice that rules 2 and 3 compare in cycle c,
 * every pending slice in the excess tier whose head packet does not compete in cycle c (it has no
-  head, its head is still loading, or it was raised).
+  head, its head is still loading, or it was raised),
+* every other slice in the excess tier whose head packet does not compete in cycle c and whose S
+  was above V in cycle c − 1.
+
+The last group is counted because the fluid reference goes on serving a slice whose last packet
+went out ahead of its fluid share until V reaches the finish of that packet. V must therefore
+advance as if that slice were still backlogged.
 
 min S is the S of the slice found by rule 3 in cycle c. The winner of an excess decision is one
 of the compared slices, so W_x is at least its own E. V is updated in cycle c + 4, which is the
@@ -892,8 +898,8 @@ first cycle of decision k + 2 when decisions are back to back, as follows::
    t = V + link cost
    V = min(max(t, min S), min S + C), and never below the old V
 
-A slice alone in W_x therefore moves V by its own weight cost, less the rounding
-below. The design forms length × 2^22 / W_x from the effective weights and a reciprocal of W_x,
+A slice alone in W_x therefore moves V by its own weight cost, less the rounding below. The
+design forms length × 2^22 / W_x from the effective weights and a reciprocal of W_x,
 and the value it uses is never above the exact quotient and may be below it by at most 2^-11 of the quotient and one unit. The quotient is at
 least 1,024 units for a 64-byte packet, so that is within 0.15% at every weight and within 0.06%
 for packets of 1,024 bytes or more. A link cost that is too small only delays V until min S
@@ -903,14 +909,13 @@ one, and V never comes back (review case S1).
 
 In the cycle in which V is updated, every slice whose S is below the new V − C takes S = V − C,
 whether or not it holds a head packet or is pending, and a slice that is not pending takes S = V
-when its S is below the new V. These are the raises of the update. A
-decision whose first cycle is the update cycle compares the S and F from before the raises. A
-raised slice reloads F = S + weight cost of its head in the cycle after the update and does not
-count as in the excess set in that cycle. If
-a raised slice wins that decision, it keeps the raised S when that is larger than the S the win
-gives it (its old F on an excess decision). F then becomes the S it keeps plus the weight cost of
-its new head, in the second cycle of the decision, as for every winner, so a raised winner takes
-part in the next decision like any other slice.
+when its S is below the new V. These are the raises of the update. A decision whose first cycle is
+the update cycle compares the S and F from before the raises. A raised slice reloads F = S + weight
+cost of its head in the cycle after the update and does not count as in the excess set in that
+cycle. If a raised slice wins that decision, it keeps the raised S when that is larger than the S
+the win gives it (its old F on an excess decision). F then becomes the S it keeps plus the weight
+cost of its new head, in the second cycle of the decision, as for every winner, so a raised winner
+takes part in the next decision like any other slice.
 
 A slice leaves the excess set when it has no head packet that competes or its tier changes.
 While a slice is not pending, its S is set to V whenever V has reached it, so a slice joins at
@@ -922,15 +927,15 @@ earns nor loses excess share beyond C. A newly fetched head at an empty slice co
 decision after the next one.
 
 A pending slice without a head packet keeps its S no further below V than one maximum cost under
-its own weight. In the second cycle of every decision slot its S is set to
-V − 9,216 × INV_WEIGHT when it lies below that. A rule 3 update takes V to the least S of the
+its own weight. In the second cycle of every decision slot its S is set to V − 9,216 × INV_WEIGHT
+when it lies below that. A rule 3 update takes V to the least S of the
 slices compared, which can pass the S of a slice whose head is still on its way, and without
 this bound the slice would keep the whole distance as a claim on the excess.
 
 A decision is held when all of these are true in its first cycle:
 
-* the beat count of decided work, as the start condition of Decided work reads it, is at least
-  H = 64 beats,
+* the count of decided cells, as the start condition of Decided work reads it, is at least
+  H = 16 cells,
 * no committed slice competes and no excess slice is eligible, so the winner would come from
   rule 3,
 * some pending slice in the excess tier has no head packet.
@@ -939,9 +944,9 @@ A held decision has no winner and sends nothing. It changes no S, F or D, V is n
 it, and the next decision slot tries again. Without the hold, rule 3 would give the link to a
 slice that leads V while a slice that the fluid reference counts as backlogged waits for its
 next head. A hold ends when the count falls below H, when a head of the pending slice arrives or
-when that slice stops being pending. When a hold starts, at least H beats wait ahead of the link,
-which takes longer to send them than the loop latency L of Decided work, so the link stays busy
-until a decision made after the hold can reach it.
+when that slice stops being pending. When a hold ends because the count fell below H, H − 1 cells
+of one beat or more still wait ahead of the link. Sending them takes longer than the loop latency
+L of Decided work, so the link stays busy until a decision made after the hold can reach it.
 
 Committed slices that all hold tokens share the link by key. Because D is not cut back to now
 while it lags, the deadlines of a slice are spaced by its own committed cost and follow the bytes
@@ -955,16 +960,16 @@ Ranges
 
 These ranges keep every modular compare valid, and the design asserts them in every bench.
 
-In every cycle every slice has S ≥ V − C, and every slice in the excess set has S ≤ V + 3C and
-F ≤ V + 4C. Outside the update of V no S falls below V − C, because a win moves it to the old F or
-keeps it, a raised winner keeps the raised S, a pending slice keeps its S, a slice that is not
-pending is set to V, and the switch lowers an S only to V + Cw or raises it to V − Cw, both within C of V. The raise in the update
-cycle restores S ≥ V − C for every slice. For the upper bound, a rule 2 winner had S at or below a
-V that is never newer than the present one and takes S = F ≤ V + C. A rule 3 winner takes at
-most min S + C, and the update of its decision brings V to at least min S. Between a win and that
-update, the same slice can win the two decisions that start before it, so its S leads V by at
-most 3C, and F adds one more cost. A slice that leaves the excess set and stays pending keeps its
-S while V never falls, so it returns within the same bound. A pending slice without a head lies
+In every cycle every slice has S ≥ V − C, and every slice in the excess set has S ≤ V + 3C and F ≤ V
++ 4C. Outside the update of V no S falls below V − C, because a win moves it to the old F or keeps
+it, a raised winner keeps the raised S, a pending slice keeps its S, a slice that is not pending is
+set to V, and the switch lowers an S only to V + Cw or raises it to V − Cw, both within C of V. The
+raise in the update cycle restores S ≥ V − C for every slice. For the upper bound, a rule 2 winner
+had S at or below a V that is never newer than the present one and takes S = F ≤ V + C. A rule 3
+winner takes at most min S + C, and the update of its decision brings V to at least min S. Between a
+win and that update, the same slice can win the two decisions that start before it, so its S leads V
+by at most 3C, and F adds one more cost. A slice that leaves the excess set and stays pending keeps
+its S while V never falls, so it returns within the same bound. A pending slice without a head lies
 at most one maximum cost under its own weight below V, which is within C of V.
 
 An update moves V by at most max(C, min S − V) ≤ 3C. Eligibility compares S with a V that is at
@@ -1009,11 +1014,10 @@ sends.
 
       J_i = Q + 16 + sum over committed j of (ℓ_j + 20) / 31.25   (cycles)
 
-      Q = (9,236 + 6,080 + 31 × 20) / 31.25 = 510.0   (cycles)
+      Q = (9,236 + (N − 1) × 276) / 31.25   (cycles)
 
-   The sum runs over every committed slice, slice i included. Q is the link time of one maximum
-   packet and of the work that the limits of Decided work let wait in front of it, at most 95
-   beats (6,080 bytes) in at most 31 packets, each with its 20 bytes. The term 50 × R_i covers the window that
+   The sum runs over every committed slice, slice i included. N is the limit of 32 decided
+   cells (see Decided work), so Q is 569.3 cycles. The term 50 × R_i covers the window that
    opens with the backlogged period, in which the first packet starts up to 50 cycles after its
    release. The last term is the rounding of COMMIT_INV_RATE, at most 977 bytes at the line
    rate.
@@ -1025,10 +1029,10 @@ whatever its tokens, and the bucket only decides whether the slice competes.
 
 Condition 2 limits the rate of a slice that sends long packets. A slice that sends 9,216-byte
 packets meets it only at rates up to 9,216 / 65,536 bytes per cycle (450 Mb/s), and a slice of
-1,518-byte packets beside one other committed slice of 1,518-byte packets up to 12.095 bytes per
-cycle (38.7 Gb/s). The settings below show where each condition binds. The rates of the first
-and fourth rows lie below the edge of condition 2, which for those slices is at 12.095 and
-8.293 bytes per cycle.
+1,518-byte packets beside one other committed slice of 1,518-byte packets up to 11.079 bytes per
+cycle (35.5 Gb/s). The settings below show where each condition binds. The rates of the first
+and fourth rows lie just above the edge of condition 2, which for those slices is at 11.079 and
+7.798 bytes per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1041,34 +1045,34 @@ and fourth rows lie below the edge of condition 2, which for those slices is at 
      - Test
    * - 2 at 11.363 bytes per cycle, 78 to 1,518 bytes
      - 28.553
-     - 8,742
-     - Inside both
+     - 9,417
+     - Outside condition 2 by 201 bytes
      - ``make tb-guarantee_edge_2``
    * - 8 at 3.831 bytes per cycle, 1,024 to 1,518 bytes
      - 31.250
-     - 5,056
+     - 5,284
      - Inside, condition 1 binds
      - ``make tb-guarantee_edge_8``
    * - 64 at 0.479 bytes per cycle, 1,024 to 1,518 bytes
      - 31.249
-     - 3,279
+     - 3,307
      - Inside, condition 1 binds
      - ``make tb-guarantee_edge_64``
    * - 2 at 7.939 bytes per cycle, 1,024 to 1,518 bytes, beside one at the lowest rate with a
        1,048,575-byte bucket and 9,216-byte packets
      - 16.193
-     - 8,885
-     - Inside both
+     - 9,356
+     - Outside condition 2 by 140 bytes
      - ``make tb-guarantee_edge_deep``
    * - 2 at 15.42 bytes per cycle, 1,518 to 9,216 bytes
      - 31.250
-     - 26,681
-     - Outside condition 2 by 17,465 bytes
+     - 27,597
+     - Outside condition 2 by 18,381 bytes
      - ``make tb-guarantee_fit_2``
    * - 0.285 bytes per cycle of 9,216 bytes beside 30.56 of 1,518 bytes (review case Y4)
      - 31.246
-     - 29,069
-     - Outside condition 2 for both slices, by up to 19,853 bytes
+     - 30,884
+     - Outside condition 2 for both slices, by up to 21,668 bytes
      - ``make tb-guarantee_y4``
 
 Shaper
@@ -1086,12 +1090,11 @@ A peak or cap depth below rate + 9,216 bytes is treated as that minimum. A commi
 rate + 36,864 bytes (four maximum packets) is treated as that minimum, so that a refill never clips
 tokens that a backlogged committed slice is owed. The floor follows from the longest wait of a
 slice that holds committed tokens. Decisions never stop for a commit, so the slice waits only on
-the link time queued ahead of it. A decision starts only while fewer than 96 beats are decided
-ahead of the link (see Decided work, which also limits the packets), and a decision adds at most
-144 beats. When the slice enters
-the committed tier, the beats queued ahead of it are those below the limit, the decision that
-passed it and the decision already started when the slice's tokens rose above zero, at most 95 + 2
-× 144 = 383 beats. That is 24,512 bytes, within four maximum packets, and also within three (27,648
+the link time queued ahead of it. A decision starts only while fewer than 32 cells are decided
+ahead of the link (see Decided work), and a decision adds at most 36 cells. When the slice enters
+the committed tier, the cells queued ahead of it are those below the limit, the decision that
+passed it and the decision already started when the slice's tokens rose above zero, at most 31 + 2
+× 36 = 103 cells. That is 26,368 bytes, within four maximum packets, and also within three (27,648
 bytes), so the floor of four keeps one maximum packet more than this wait needs. From then on the
 slice wins every decision slot, or shares the slots by key with other committed slices. Because the
 committed rates add up to no more than the link rate, its tokens grow by at most the link time
@@ -1285,21 +1288,16 @@ guarantee.
 Decided work
 ~~~~~~~~~~~~
 
-The scheduler counts decided work in beats and in packets. A decided packet adds
-ceil(length / 64) beats and one packet in the cycle after its decision ends. Each beat leaves the
-count in the cycle after it is accepted on ``m_axis``, and the packet leaves in the cycle after
-its last beat is accepted. A decision starts only while, in its first cycle and less what leaves
-in that cycle, the beat count is below 96 and the packet count is below 32. A decision adds at
-most 144 beats, so the beat count never exceeds 95 + 144 = 239 beats, and the packet count never
-exceeds 32.
+The scheduler counts decided work in cells. A decided packet adds ceil(length / 256) cells in the
+cycle after its decision ends. Each cell leaves the count in the cycle after its last beat is
+accepted on ``m_axis``, where the last beat of cell k of a packet is beat 4k + 3, or the packet's
+last beat for its last cell. A decision starts only while the count in its first cycle, less the
+cells that leave in that cycle, is below the limit of 32 cells. A decision adds at most 36
+cells, so the count never exceeds 31 + 36 = 67 cells.
 
-The packet limit keeps short packets from running further ahead of the link than 32 packets,
-whose preamble and gap would otherwise lengthen the wait of a committed slice (see Committed
-guarantee). 3-beat packets reach the beat limit at 32 packets, so the packet limit never binds
-where the read-ahead below is needed.
-
-The beat limit is the smallest count that keeps every beat busy while credits allow, for the credit
-returns given below and with one more cycle of buffer read latency than the design has today.
+The limit is one cell above the smallest count that keeps every beat busy while credits allow,
+for the credit returns given below and with one more cycle of buffer read latency than the design
+has today.
 
 .. list-table::
    :header-rows: 1
@@ -1307,15 +1305,15 @@ returns given below and with one more cycle of buffer read latency than the desi
 
    * - Step
      - Cycles
-   * - Beat accepted on ``m_axis`` (cycle a) to the first cycle of a decision that the beat lets
-       start
+   * - Last beat of a cell accepted on ``m_axis`` (cycle a) to the first cycle of a decision
+       that the cell lets start
      - 1 or 2
    * - First cycle of the decision to its second cycle
      - 1
    * - Second cycle of the decision to the first beat of its packet on ``m_axis``, with the
        egress FIFOs empty and credit available
      - 9
-   * - Loop latency L, from a beat to the first beat that replaces it
+   * - Loop latency L, from a cell's last beat to the first beat that replaces it
      - 11 or 12
 
 The 9 cycles are one cycle to the decided packet, 2 cycles to ``dec_valid_o`` and 6 cycles in
@@ -1325,90 +1323,38 @@ probe bound in by hand that is not a make target. One more cycle of buffer read 
 L = 13.
 
 A credit return lets the egress send one beat per cycle while the reads of the packets behind
-can supply less. A packet of n beats takes ceil(n / 2) rows, read one per read slot, so its reads
-supply r = n / (2 × ceil(n / 2)) beats per cycle. That is 1 for an even n and n / (n + 1) for an
-odd n, so 0.75 for a 3-beat packet. Before the return the egress waited for credit, so the count
-had reached the limit T and the data FIFO held every decided beat. During a burst of B beats the
-FIFO loses 1 − r beats per cycle, and the first packet decided in the burst adds beats only L
-cycles after the first beat leaves. The FIFO stays non-empty while::
+supply less. A 3-beat packet takes two rows, so its reads supply 0.75 beats per cycle. Before the
+return the egress waited for credit, so the count had reached the limit T and the data FIFO held
+every decided packet, 3T beats when the packets have 3 beats and one cell each. During a burst of
+B beats the FIFO loses 0.25 beats per cycle, and the first packet decided in the burst adds beats
+only L cycles after the first cell leaves. The FIFO stays non-empty while::
 
-   T ≥ (1 − r) × B + r × L
+   3T ≥ 0.25 × B + 0.75 × L, that is T ≥ (B + 3L) / 12
 
 The largest return covered is one maximum packet of 144 units, as from a MAC that returns each
 packet's units when the packet leaves the wire, with a pool of at least 144 units. While the burst
-runs, the MAC keeps sending the n-beat packets it holds and returns u = 31.25 × n / (length + 20)
-units per cycle, so the burst lasts B = 144 / (1 − u) beats. The need is largest at the shortest
-length of each beat count:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 12 24 28
-
-   * - Length (bytes)
-     - n
-     - r
-     - B (beats)
-     - T needed at L = 13 (beats)
-   * - 65 to 128
-     - 2
-     - 1
-     - 249 to 544
-     - 13
-   * - 141
-     - 3
-     - 0.75
-     - 344.7
-     - 95.9
-   * - 150
-     - 3
-     - 0.75
-     - 321.0
-     - 90.0
-   * - 257
-     - 5
-     - 0.833
-     - 330.3
-     - 65.9
-   * - 385
-     - 7
-     - 0.875
-     - 313.1
-     - 50.5
-   * - 513
-     - 9
-     - 0.9
-     - 304.9
-     - 42.2
-   * - 193 to 9,216, even n
-     - 4 to 144
-     - 1
-     - 281 to 349
-     - 13
-
-Every odd n from 11 on needs less than n = 9. The 3-beat packets of 141 bytes set the limit of
-96 beats. At 150 bytes it leaves 6 beats, or 8 more cycles of L, in hand. Packets with an even
-beat count need only L beats, because their reads keep up with the link.
-
-At the limits, 3-beat packets hold 96 beats in 32 packets, within the data FIFO of 128 beats and
-the packet info FIFO of 64 packets, and shorter packets stop at 32 packets. Longer packets can
-bring the count to 239 beats, more than the data FIFO holds, but none of them needs more than 66
-beats in it.
+runs, the MAC keeps sending the 3-beat packets it holds and returns 3 units for every (length + 20)
+/ 31.25 cycles of the wire at the line rate. For 150-byte packets that is 0.55 units per cycle, so
+the burst lasts B = 144 / (1 − 0.55) = 321 beats. T ≥ (321 + 3 × 12) / 12 = 29.8 at L = 12 and T ≥
+30.0 at L = 13, so at least 31 cells are needed. The limit of 32 cells gives 96 beats against the
+90 needed at L = 13, which leaves 6 beats, or 8 more cycles of L, in hand. The data FIFO holds 128
+beats and the packet info FIFO 64 packets, so both take the 32 cells of 3-beat packets.
 
 The following returns are not covered, and can leave idle beats while credits allow:
 
 * A returned maximum packet followed by 3-beat packets shorter than 141 bytes, because the MAC
-  returns their units faster and the burst grows longer. At 129 bytes B = 388 and T ≥ 107 beats,
-  so the FIFO runs about 11 beats short.
+  returns their units faster and the burst grows longer. At 129 bytes B = 388 and T ≥ 36, so the
+  FIFO runs about 10 beats short.
 * A MAC that holds back its returns and gives more than 144 units at once, for the same reason.
 * One-beat packets (64 bytes or less), which the decision rate of one packet every two cycles
   limits to half a beat per cycle with any count.
-* A return that comes while a hold (see Selection) keeps the count below the limit, because the
-  data FIFO then holds fewer beats than T.
+* A return that comes while a hold (see Selection) keeps the count near H, below the 31 cells
+  that the burst needs.
 
 The fluid reference counts the work of a packet at its first beat, and a packet arrives at the
-reference before the scheduler can serve it (see Fluid reference). A slice that joins therefore
-shares in the reference in the work of packets that were decided before it could compete. Let P
-be the last packet decided before the joining slice competes. The lag of the joining slice
+reference before the scheduler can serve it (see Fluid reference). A joining slice therefore
+earns fluid service from packets that were decided before it could compete. Let P be the last
+packet decided before the joining slice competes. The lag of the joining slice
 behind its fluid service is the sum of these terms:
 
 .. list-table::
@@ -1419,9 +1365,9 @@ behind its fluid service is the sum of these terms:
      - Bound
      - Bytes
    * - Decided lead
-     - Every decision, P included, started while the beat count was below its limit, so the
-       packets decided before P and not yet started hold at most 95 beats of 64 bytes
-     - 6,080
+     - Every decision, P included, started while the count was below the limit, so the packets
+       decided before P and not yet started hold at most 31 cells of 256 bytes
+     - 7,936
    * - P
      - One maximum packet, decided before the joining slice competes and counted by the
        reference after it joined
@@ -1436,15 +1382,15 @@ behind its fluid service is the sum of these terms:
      - 2,188
    * - Sum
      -
-     - 26,700
+     - 28,556
 
-The sum does not fit the bound of 18,432 bytes, and exceeds it by 8,268 bytes. The join error is
+The sum does not fit the bound of 18,432 bytes, and exceeds it by 10,124 bytes. The join error is
 larger after a credit return, when ``m_axis`` sends a beat in every cycle (4,480 bytes in 70
 cycles). A weight-4,095 slice that joins a weight-1 slice of 256 to 9,216-byte packets comes
 close to the first three terms (review case AA6). Behind a slice of 9,216-byte packets alone no
-packet decided before P can still wait, because each holds 144 beats, and P and the WF2Q+ term
-then come to 18,428 bytes of fluid share at weights 1 and 4,095, before the join error. The same
-argument bounds a slice that leads its fluid service.
+packet decided before P can still wait, because each holds 36 cells, more than the limit
+allows. P and the WF2Q+ term then come to 18,428 bytes of fluid share at weights 1 and 4,095,
+before the join error. The same argument bounds a slice that leads its fluid service.
 
 Egress
 ------

@@ -989,7 +989,9 @@ decided-work count, a row read engine with the 128-beat data FIFO, a MAC that re
 packet's units as the packet leaves a line-rate wire, and the fluid reference. It leaves out the
 head FIFO depth, the request arbiter, tier sampling, commits and the committed tier, and takes a
 newly noted packet to compete 12 cycles after its enqueue note, so its figures show the rules and
-not the design. No make target was run for the review.
+not the design. No make target was run for the review. The beat count was not taken, and decided
+work stays counted in cells with the limit of 32 cells. The count in W_x of a slice whose S is
+above V (Selection) was added after the review and is not covered by it.
 
 No fault was found in the ranges with the slower V, a slice that empties and rejoins in the same
 cycle, a credit stall while every packet of a slice is decided, the committed tier, commits,
@@ -1027,10 +1029,13 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        joiner keeps its S. The joiner is credited 1.3 to 1.6 MB for 320 to 384 bytes of fluid
        share, and the second joiner falls 659,490 bytes behind in the model with AA1 fixed.
      - Serious
-     - Partly fixed. A pending slice without a head keeps its S no further below V than one
-       maximum cost under its own weight, so the clamp leaves it at most that claim. The
-       reviewer's proposal, to raise such a slice by the amount that the clamp lifts V above
-       V + link cost, was not adopted. With it and AA1 fixed the model stays within 4,553 bytes.
+     - Addressed by two rules. A pending slice without a head keeps its S no further below V
+       than one maximum cost under its own weight, so a clamp leaves it at most that claim. A
+       decision that only rule 3 could make is held while such a slice waits and at least 16
+       cells are decided. In this input the count stays below 16 cells, so the bound alone limits
+       the claim. The reviewer's proposal, to raise such a slice by the amount that the clamp
+       lifts V above V + link cost, was not adopted. With it and AA1 fixed the model stays within
+       4,553 bytes.
      - None yet. A ``make unit-sched`` case with a lone weight-1 slice of 64-byte packets on a
        link of one beat per cycle and two weight-4,095 joiners
    * - AA3
@@ -1041,8 +1046,13 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        cycles, and a later burst of it puts the backlogged slice 41,713 bytes behind in the
        model, against 5,377 on the earlier rules.
      - Serious
-     - Open, not adopted in the design. The proposal counts a slice whose only packets are
-       decided and not started as pending only while its S is above V. With AA1 to AA3 fixed the model gives 3,100 bytes.
+     - Partly addressed. The trickling slice has no head while its packets wait, so the bound of
+       a pending slice without a head keeps its claim within one maximum cost under its own
+       weight, 9,216 bytes of its own service, and the claim no longer grows with every packet.
+       The count in W_x of a slice whose S is above V does not act here while the trickling
+       slice lies below V. The proposal, to count a slice whose only packets are decided and not
+       started as pending only while its S is above V, was not adopted. With AA1 to AA3 fixed
+       the model gives 3,100 bytes.
      - None yet. A top-level test of this input at the default build and a ``make unit-sched``
        case of a slice that trickles and then bursts
    * - AA4
@@ -1065,10 +1075,10 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        whether it reads the count before or after the beats that leave in the decision's first
        cycle.
      - Minor
-     - Open. The interface specification states H as 64 beats on the count that the start
-       condition reads. The design still compares the cell count, before the beat count is
-       merged, with 16 cells.
-     - None yet. A ``make unit-sched`` case that holds at H beats and decides at H − 1
+     - Not applicable, because the beat count was not taken. The interface specification
+       (Selection) gives H as 16 cells of the count that the start condition reads, after the
+       cells that leave in the decision's first cycle, and the design compares that count.
+     - None yet. A ``make unit-sched`` case that holds at H cells and decides at H − 1
    * - AA6
      - The lag sum took P as the WF2Q+ term. A weight-1 slice with 95 beats of 256-byte packets
        waiting has just won P, a 9,216-byte packet, when a weight-4,095 slice joins. The joiner
@@ -1078,9 +1088,9 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        (worst 25,721 bytes) and 37 and 38 on 32 cells. ``tb-weight_join`` sends only 9,216-byte
        packets, where the lag peaks at 18,428 bytes.
      - Serious
-     - Open. Decided work in the interface specification now counts P and the WF2Q+ term apart,
-       26,700 bytes in all, which does not fit the bound. The proposal credits a joining slice with its fluid share of the
-       work decided and not started, S = max(S, V − B × 2^22 / W_x) with B the bytes decided and
+     - Open. Decided work in the interface specification counts P and the WF2Q+ term apart,
+       28,556 bytes in all with the join error, which does not fit the bound. The proposal
+       credits a joining slice with its fluid share of the work decided and not started, S = max(S, V − B × 2^22 / W_x) with B the bytes decided and
        not started, with the floor at V − 2C and compares spanning 10C. In the model this keeps
        4,000 join cycles within 18,427 bytes.
      - None yet. A ``tb-weight_join`` variant whose weight-1 slice mixes 256-byte and 9,216-byte
@@ -1103,26 +1113,26 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        eligible, and takes the third 9,216-byte packet of the traced ``tb-weight_raise`` case.
      - Minor
      - Fixed. ``gk_sched_link`` sums W_x over the ``share`` flags, so ``alone_q`` is set only
-       when W_x counts one slice, pending slices included, and ``quotient_below_weight_a``
-       covers every excess decision that counts more than one.
+       when W_x counts one slice, pending slices and slices whose S is above V included, and
+       ``quotient_below_weight_a`` covers every excess decision that counts more than one.
      - ``quotient_below_weight_a`` in every bench
    * - AA9
      - The queue of winner slices that maps each start to its slice is not sized for the beat
        count. 96 one-beat packets fit under the limit, and ``dec_ready_o`` stops decisions only
        at about 70 to 74 packets.
      - Minor
-     - Fixed. Decided work is also limited to 32 packets, each counted until after its last
-       beat, so at most 32 decided packets wait for their start and the queue of 33 entries holds
-       them.
-     - ``wait_overflow_a`` and ``ahead_packets_bound_a`` in every bench
+     - Fixed on the cell count. Every decided packet holds at least one cell of the count until
+       its first cell leaves, which is after its start. At most 31 decided packets therefore wait
+       in the first cycle of a decision, one more whose cells have left can wait for its start to
+       be taken, and the decision adds one, so the queue of 33 entries holds them.
+     - ``wait_overflow_a`` in every bench
    * - AA10
      - The committed guarantee and the committed depth floor were derived from the count in
        cells. On the beat count Q falls from 569.3 to 550.9 cycles, and ``guarantee_edge_2`` and
        ``guarantee_edge_deep`` move from outside condition 2 to inside it, so a short window in
        them becomes a miss of the guarantee.
      - Minor
-     - Fixed in the interface specification (Committed guarantee, Shaper) and the design notes
-       (Committed bound). With the packet limit Q is 510.0 cycles, and both edge tests lie
-       inside condition 2 by 474 and 331 bytes. The bench's condition check still counts 32
-       cells.
+     - Not applicable, because the beat count was not taken. The committed guarantee, the depth
+       floor and the edge tests stay on the cell count, with Q = 569.3 cycles and both edge tests
+       outside condition 2 by 201 and 140 bytes.
      - ``make tb-guarantee_edge_2``, ``make tb-guarantee_edge_deep``

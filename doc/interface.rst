@@ -940,13 +940,14 @@ A decision is held when all of these are true in its first cycle:
   rule 3,
 * some pending slice in the excess tier has no head packet.
 
-A held decision has no winner and sends nothing. It changes no S, F or D, V is not updated for
-it, and the next decision slot tries again. Without the hold, rule 3 would give the link to a
-slice that leads V while a slice that the fluid reference counts as backlogged waits for its
-next head. A hold ends when the count falls below H, when a head of the pending slice arrives or
-when that slice stops being pending. When a hold ends because the count fell below H, H − 1 cells
-of one beat or more still wait ahead of the link. Sending them takes longer than the loop latency
-L of Decided work, so the link stays busy until a decision made after the hold can reach it.
+A held decision has no winner, sends nothing and makes no win update of S, F or D. V is not updated
+for it, and the next decision slot tries again. Without the hold, rule 3 would give the link to a
+slice that leads V while a slice that the fluid reference counts as backlogged waits for its next
+head. A hold ends when the count falls below H, when a head of the pending slice arrives or when
+that slice stops being pending. When a hold ends because the count fell below H, H − 1 = 15 cells of
+one beat or more still wait ahead of the link. Sending them takes at least 15 cycles, more than the
+loop latency L of Decided work, so the link stays busy until a decision made after the hold can
+reach it.
 
 Committed slices that all hold tokens share the link by key. Because D is not cut back to now
 while it lags, the deadlines of a slice are spaced by its own committed cost and follow the bytes

@@ -670,7 +670,7 @@ without a head raises S to V less one maximum cost under its own INV_WEIGHT (``c
 lies below that, because a rule 3 update can take V past it to the least S of the compared slices.
 In the first cycle of a decision gk_sched registers the hold (``hold_pick_q``) when no leaf offers a
 key, so no slice is committed or eligible, some leaf is absent, and ``ahead_d`` is at least the hold
-threshold H of the interface specification (Selection), ``HOLD_CELLS`` (16). The second cycle then
+threshold H of the interface specification (Selection), ``HOLD_CELLS`` (8). The second cycle then
 makes no decision, and the next decision slot starts as usual. ``decision_rate_a`` allows the held
 slots. ``wait_underflow_a`` and ``wait_overflow_a`` check the queue, ``waiting_underflow_a`` the
 counts, and ``waiting_pending_a`` that a slice with a waiting packet is pending.

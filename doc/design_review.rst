@@ -1031,8 +1031,8 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
      - Serious
      - Addressed by two rules. A pending slice without a head keeps its S no further below V
        than one maximum cost under its own weight, so a clamp leaves it at most that claim. A
-       decision that only rule 3 could make is held while such a slice waits and at least 16
-       cells are decided. In this input the count stays below 16 cells, so the bound alone limits
+       decision that only rule 3 could make is held while such a slice waits and at least 8
+       cells are decided. In this input the count stays near 6 cells, so the bound alone limits
        the claim. The reviewer's proposal, to raise such a slice by the amount that the clamp
        lifts V above V + link cost, was not adopted. With it and AA1 fixed the model stays within
        4,553 bytes.
@@ -1059,12 +1059,12 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
      - The hold keeps the decided work at H, below the count that carries a returned maximum
        packet. The traffic of ``tb-mac_jumbo_short`` with a second slice that sends a 150-byte
        packet every 150 cycles leaves that slice pending without a head through the credit stall,
-       so every decision is held at H = 16 cells, and the data FIFO holds 48 beats at the return
+       so every decision is held at H cells (16 in the input as reviewed, 8 in the design), and the data FIFO holds at most 48 beats at the return
        against the 90 needed. The model gives 318 idle beats while credits allow in 17,000 cycles,
        and 264 with H = 48 beats. A slice held by an empty class 0 cap is pending without a head
        for as long as the cap holds it.
      - Serious
-     - Open. The design holds from 16 cells of the cell count. The proposal holds only at or
+     - Open. The design holds from 8 cells of the cell count. The proposal holds only at or
        above the count that Decided work needs for the returns it covers, 90 beats, with the
        limit above H. The model then gives 0 idle beats. The interface specification lists a
        return during a hold among the returns that Decided work does not cover.
@@ -1076,7 +1076,7 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        cycle.
      - Minor
      - Not applicable, because the beat count was not taken. The interface specification
-       (Selection) gives H as 16 cells of the count that the start condition reads, after the
+       (Selection) gives H as 8 cells of the count that the start condition reads, after the
        cells that leave in the decision's first cycle, and the design compares that count.
      - None yet. A ``make unit-sched`` case that holds at H cells and decides at H − 1
    * - AA6

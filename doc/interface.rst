@@ -935,7 +935,7 @@ this bound the slice would keep the whole distance as a claim on the excess.
 A decision is held when all of these are true in its first cycle:
 
 * the count of decided cells, as the start condition of Decided work reads it, is at least
-  H = 16 cells,
+  H = 8 cells,
 * no committed slice competes and no excess slice is eligible, so the winner would come from
   rule 3,
 * some pending slice in the excess tier has no head packet.
@@ -944,10 +944,11 @@ A held decision has no winner, sends nothing and makes no win update of S, F or 
 for it, and the next decision slot tries again. Without the hold, rule 3 would give the link to a
 slice that leads V while a slice that the fluid reference counts as backlogged waits for its next
 head. A hold ends when the count falls below H, when a head of the pending slice arrives or when
-that slice stops being pending. When a hold ends because the count fell below H, H − 1 = 15 cells of
-one beat or more still wait ahead of the link. Sending them takes at least 15 cycles, more than the
-loop latency L of Decided work, so the link stays busy until a decision made after the hold can
-reach it.
+that slice stops being pending. When a hold ends because the count fell below H, up to H − 1 = 7
+cells still wait ahead of the link. For packets of two beats or more, sending them takes at least
+14 cycles, more than the loop latency L of Decided work, so the link stays busy until a decision
+made after the hold can reach it. One-beat packets can leave a few idle beats after a hold, but the
+decision rate already limits them to half a beat per cycle.
 
 Committed slices that all hold tokens share the link by key. Because D is not cut back to now
 while it lags, the deadlines of a slice are spaced by its own committed cost and follow the bytes

@@ -623,8 +623,9 @@ of two F values, so one comparator serves both tiers.
 A leaf decides its eligibility for the next decision in the second cycle of a decision, from V as
 it is then. V of the two decisions before is still being formed, so eligibility in decision k
 uses V after decision k − 3, and the minimum-S fallback keeps the loop busy when no slice is
-eligible. A leaf retires S to V only while it has no head or its head is loading. A slice that
-holds a head in the committed tier keeps its S apart from the raise.
+eligible. A leaf retires S to V only while its slice is not pending and it has no head or its
+head is loading. A pending slice, and so a slice that holds a head in the committed tier, keeps
+its S apart from the raise.
 
 A committed win adds the cost to D, or to now + LEAD when D leads by more, where LEAD is
 9,216 × COMMIT_INV_RATE of the slice. ``gk_sched`` registers now + LEAD per slice in every cycle
@@ -645,6 +646,35 @@ decision start one cycle earlier than ``ahead_q`` would. The limit and the lag i
 are derived in the interface specification (Decided work), and ``ahead_bound_a`` checks that the
 count never passes 31 + 36 = 67 cells.
 
+gk_sched flags a slice as pending (``pending_q``) while its class picker counts packets, a request
+of it is in flight, its head FIFO holds an entry or a packet it won has not started on
+``m_axis``. gk_egress pulses ``start_o`` in the cycle in which the first beat of a packet is first
+valid on ``m_axis``. The winner of every decision enters a queue of slice numbers (``wait_q``) in
+decision order, and because the egress sends decisions in that order, each start, registered as
+``start_q``, pops the oldest entry and takes one from that slice's count of waiting packets
+(``waiting_q``). ``pending_q`` is registered from the class, request, head and waiting counts.
+The queue holds ``WAIT_DEPTH`` (33) entries. Every decided packet holds at least one cell of
+``ahead_q`` until its first cell leaves, which is after its start. At most 31 decided packets
+therefore wait in the first cycle of a decision, one more whose cells have left can wait for its
+start to be taken, and the decision adds one.
+
+Each leaf gives two flags beside ``live``. ``share_o`` is high while the slice is live, and also
+while it is in the excess tier and either pending or holding S above V. ``gk_sched_link`` sums W_x
+over it. The leaf registers S > V in every cycle (``above_q``), so that part of the flag is one
+cycle late. Counting such a slice keeps V from running ahead of the fluid reference, which goes on
+serving a slice whose last packet left ahead of its share until V reaches that packet's finish.
+``absent_o`` is high while the slice is pending in the excess tier and has no head.
+
+A pending leaf neither retires S to V nor takes the rejoin raise of the update. A pending leaf
+without a head raises S to V less one maximum cost under its own INV_WEIGHT (``claim_cap``) when it
+lies below that, because a rule 3 update can take V past it to the least S of the compared slices.
+In the first cycle of a decision gk_sched registers the hold (``hold_pick_q``) when no leaf offers a
+key, so no slice is committed or eligible, some leaf is absent, and ``ahead_d`` is at least the hold
+threshold H of the interface specification (Selection), ``HOLD_CELLS`` (8). The second cycle then
+makes no decision, and the next decision slot starts as usual. ``decision_rate_a`` allows the held
+slots. ``wait_underflow_a`` and ``wait_overflow_a`` check the queue, ``waiting_underflow_a`` the
+counts, and ``waiting_pending_a`` that a slice with a waiting packet is pending.
+
 Assertions check that every S stays at or above V − C in every cycle, that every slice in the
 excess set (``live``) has S at most V + 3C and F at most V + 4C in every cycle, that the F values
 that rule 2 compares lie within [V − C, V + C], that D leads now by at most 2 × Cc and falls behind
@@ -656,9 +686,10 @@ V update
 ~~~~~~~~
 
 V advances by the link cost min(length × 2^22 / W_x, weight cost), where W_x is the sum of the
-effective weights E = 2^22 / INV_WEIGHT of the slices that rules 2 and 3 compare in the first
-cycle c of the decision. ``gk_sched_link`` forms the link cost in four stages from the ``live``
-flags of the leaves in cycle c, and ``gk_sched`` carries min S beside it:
+effective weights E = 2^22 / INV_WEIGHT of the slices that rules 2 and 3 compare in the first cycle
+c of the decision and of the slices in the excess tier without a head that competes, when they are
+pending or their S was above V in cycle c − 1. ``gk_sched_link`` forms the link cost in four stages
+from the ``share`` flags of the leaves in cycle c, and ``gk_sched`` carries min S beside it:
 
 .. list-table::
    :header-rows: 1
@@ -668,8 +699,8 @@ flags of the leaves in cycle c, and ``gk_sched`` carries min S beside it:
      - ``gk_sched_link``
      - ``gk_sched``
    * - c
-     - E of every live slice enters a carry-save tree of full adders (``gk_sched_csa``), which
-       leaves W as two vectors (``sum_q``, ``carry_q``). ``alone_q`` notes a single live slice.
+     - E of every sharing slice enters a carry-save tree of full adders (``gk_sched_csa``), which
+       leaves W as two vectors (``sum_q``, ``carry_q``). ``alone_q`` notes a single sharing slice.
      - The group minima are registered.
    * - c + 1
      - The two vectors are added, and W is normalized to a mantissa u in [1, 2) with 18 fraction
@@ -696,24 +727,24 @@ exceeds the E of each. The weight cost therefore limits the link cost only for a
 ``alone_q`` selects it without a compare. Assertion ``quotient_below_weight_a`` checks the
 quotient against the weight cost in every other excess decision.
 
-The update cycle holds two raises. Every S below the new V − C takes V − C, and a slice that took
-no part in the decision takes the new V when its S is below it. A leaf notes in the first cycle
-of every decision whether it has no head or a head still loading, and keeps the note for two
-decisions (``apart_q``), so that the note of decision k is at hand in its update cycle. The
-raises need the new V in the cycle that V is chosen, and a compare of S with the chosen value
-would put two 40-bit compares in series. The cycle before therefore registers every value that
-the new V can take, V, min S and min S + C, and every value that the new V − C can take, V − C,
-min S − C and min S. The fourth value of each, V + link cost and V − C + link cost, is offered as
-V or V − C and the link cost, and the leaf compares its S with it in one three-input subtract.
-The leaf compares its S with all eight at once, and the V update picks the pair that applies, so
-that each raise is one compare level and a select. A raised leaf clears its F-ready flag, reloads
-F in the next second cycle and stays out of the excess set until then. A raised leaf that wins
-the decision in flight keeps the raised S when its old F is lower. Its F is then formed in the
-second cycle from the S it keeps and the weight cost of the next packet, beside the F precomputed
-from the S before the raise, and the compare of old F and raised S selects between them. That
-compare reads only registers, so the late win signal still drives only the last select, and a
-raised winner takes part in the next decision like any other winner. At a switch the front shows
-the next packet's new costs in the switch cycle too, for this F.
+The update cycle holds two raises. Every S below the new V − C takes V − C, and a slice that took no
+part in the decision and is not pending takes the new V when its S is below it. A leaf notes in the
+first cycle of every decision whether it has no head or a head still loading, and keeps the note for
+two decisions (``apart_q``), so that the note of decision k is at hand in its update cycle. The
+raises need the new V in the cycle that V is chosen, and a compare of S with the chosen value would
+put two 40-bit compares in series. The cycle before therefore registers every value that the new V
+can take, V, min S and min S + C, and every value that the new V − C can take, V − C, min S − C and
+min S. The fourth value of each, V + link cost and V − C + link cost, is offered as V or V − C and
+the link cost, and the leaf compares its S with it in one three-input subtract. The leaf compares
+its S with all eight at once, and the V update picks the pair that applies, so that each raise is
+one compare level and a select. A raised leaf clears its F-ready flag, reloads F in the next second
+cycle and stays out of the excess set until then. A raised leaf that wins the decision in flight
+keeps the raised S when its old F is lower. Its F is then formed in the second cycle from the S it
+keeps and the weight cost of the next packet, beside the F precomputed from the S before the raise,
+and the compare of old F and raised S selects between them. That compare reads only registers, so
+the late win signal still drives only the last select, and a raised winner takes part in the next
+decision like any other winner. At a switch the front shows the next packet's new costs in the
+switch cycle too, for this F.
 
 The reciprocal takes one seed from a constant table and one Newton step, written as
 length × r × (1 + e) so that the Newton multiply and the length multiply share the third stage.
@@ -1144,13 +1175,14 @@ only 0.75 useful beats per cycle. After a long packet credits build up and are s
 and the data FIFO covers such a burst for a MAC credit pool of up to 256 units.
 
 A packet starts when the credit counter covers its beats and its first beat is in the data FIFO.
-Each beat carries a flag, set as it is issued, that marks the last beat of a 256-byte cell (beat
-4k + 3, or the packet's last beat). ``sent_cell_o`` is raised in the cycle after such a beat is
+Each beat carries a flag, set as it is issued, that marks the last beat of a 256-byte cell (beat 4k
++ 3, or the packet's last beat). ``sent_cell_o`` is raised in the cycle after such a beat is
 accepted on ``m_axis``, and the assertion ``CellsPerPacket`` checks that every packet reports
-exactly ceil(length / 256) cells.
-Its chain enters an 8-entry splice queue after its last beat, and a packet starts only while the
-splice queue plus the started packets hold fewer than 8 chains, so a slow free list pauses the
-egress between packets and never loses a chain.
+exactly ceil(length / 256) cells. ``start_o`` is high once per packet, in the first cycle in which
+its first beat is valid on ``m_axis``, whether or not ``m_axis_tready_i`` is high, and ends the wait
+of that packet in gk_sched. Its chain enters an 8-entry splice queue after its last beat, and a
+packet starts only while the splice queue plus the started packets hold fewer than 8 chains, so a
+slow free list pauses the egress between packets and never loses a chain.
 
 Registers and counters (gk_csr)
 -------------------------------

@@ -823,6 +823,9 @@ bucket refills at COMMIT_RATE while the deadlines are spaced by COMMIT_INV_RATE,
 guarantee is given only for that pair.
 Otherwise it is not served.
 
+A slice without a head packet that competes is placed in a tier by its buckets under the same
+rule. That tier is read only by W_x and by the hold (see Selection).
+
 A decision sees every bucket with the debits of all earlier decisions taken. For a decision whose
 second cycle is b, the bucket contents are those at the start of cycle b − 2, so they include
 every refill made in cycle b − 3 or earlier, and the packet of the decision whose second cycle
@@ -842,6 +845,16 @@ Ties left after these rules go to the lower slice number. Eligibility (S ≤ V) 
 the decision's first cycle, before an update made in that cycle. With decisions back to back that
 is V after decision k − 3 for decision k, because V of the two decisions before is still being
 computed when decision k starts. Rule 3 keeps the scheduler busy when that lag leaves no slice eligible.
+
+A slice is pending while it holds a packet that the scheduler has been told of and that has not
+started on ``m_axis`` (see Fluid reference for the cycle in which a packet starts). Such a packet
+is counted in one of the slice's classes, is being fetched, waits in its head FIFO, or has been
+decided and has not started. A pending slice can be without a head packet that competes, when its
+released packets are all decided or its next head is still being fetched. The fluid reference
+counts it as backlogged all that time, so W_x counts it and a decision can be held for it, as
+given below. A slice becomes pending in the second cycle after the cycle in which the enqueue
+note of a packet reaches the scheduler. It stops being pending in the third cycle after the
+first beat of the last packet that kept it pending.
 
 The key D is the deadline of the last packet that the slice sent on a committed decision, which
 is the time at which its head packet starts when the slice is served at exactly its committed
@@ -865,17 +878,28 @@ D = now − LAG in that cycle when its D is behind now − LAG, and keeps D othe
 
 On an excess win, S becomes the old F and F becomes S + weight cost of the new head. V follows
 the slices that share the excess. For a decision whose first cycle is c, W_x is the sum of the
-effective weights E of the slices that rules 2 and 3 compare in cycle c, under the set that the
-decision uses, and min S is the S of the slice found by rule 3 in cycle c. The winner of an
-excess decision is one of those slices, so W_x is at least its own E. V is updated in cycle c + 4,
-which is the first cycle of decision k + 2 when decisions are back to back, as follows::
+effective weights E, under the set that the decision uses, of these slices:
+
+* every slice that rules 2 and 3 compare in cycle c,
+* every pending slice in the excess tier whose head packet does not compete in cycle c (it has no
+  head, its head is still loading, or it was raised),
+* every other slice in the excess tier whose head packet does not compete in cycle c and whose S
+  was above V in cycle c − 1.
+
+The last group is counted because the fluid reference goes on serving a slice whose last packet
+went out ahead of its fluid share until V reaches the finish of that packet. V must therefore
+advance as if that slice were still backlogged.
+
+min S is the S of the slice found by rule 3 in cycle c. The winner of an excess decision is one
+of the compared slices, so W_x is at least its own E. V is updated in cycle c + 4, which is the
+first cycle of decision k + 2 when decisions are back to back, as follows::
 
    link cost = min(length × 2^22 / W_x, weight cost of the packet served)
    t = V + link cost
    V = min(max(t, min S), min S + C), and never below the old V
 
-A slice alone in the excess set therefore moves V by its own weight cost, less the rounding
-below. The design forms length × 2^22 / W_x from the effective weights and a reciprocal of W_x,
+A slice alone in W_x therefore moves V by its own weight cost, less the rounding below. The
+design forms length × 2^22 / W_x from the effective weights and a reciprocal of W_x,
 and the value it uses is never above the exact quotient and may be below it by at most 2^-11 of the quotient and one unit. The quotient is at
 least 1,024 units for a 64-byte packet, so that is within 0.15% at every weight and within 0.06%
 for packets of 1,024 bytes or more. A link cost that is too small only delays V until min S
@@ -884,25 +908,47 @@ lags a change of the set by one decision moves V by a whole C when a heavy slice
 one, and V never comes back (review case S1).
 
 In the cycle in which V is updated, every slice whose S is below the new V − C takes S = V − C,
-whether or not it holds a head packet. A slice that had no head packet in cycle c, or whose
-head was fetched too late to compete in the decision (see below), joins in the same way, and
-takes S = V when its S is below the new V. V of that decision moved by work that the slice had no
-part in, so the slice joins at the V that includes it. These are the raises of the update. A
-decision whose first cycle is the update cycle compares the S and F from before the raises. A
-raised slice reloads F = S + weight cost of its head in the cycle after the update and does not
-count as in the excess set in that cycle. If
-a raised slice wins that decision, it keeps the raised S when that is larger than the S the win
-gives it (its old F on an excess decision). F then becomes the S it keeps plus the weight cost of
-its new head, in the second cycle of the decision, as for every winner, so a raised winner takes
-part in the next decision like any other slice.
+whether or not it holds a head packet or is pending, and a slice that is not pending takes S = V
+when its S is below the new V. These are the raises of the update. A decision whose first cycle is
+the update cycle compares the S and F from before the raises. A raised slice reloads F = S + weight
+cost of its head in the cycle after the update and does not count as in the excess set in that
+cycle. If a raised slice wins that decision, it keeps the raised S when that is larger than the S
+the win gives it (its old F on an excess decision). F then becomes the S it keeps plus the weight
+cost of its new head, in the second cycle of the decision, as for every winner, so a raised winner
+takes part in the next decision like any other slice.
 
-A slice leaves the excess set when it has no head packet or its tier changes. While it has no
-head packet, and in the second cycle of the decision in which a newly fetched head first
-appears, its S is set to V whenever V has reached it, so a slice that becomes backlogged joins
-at S = max(S, V). A slice that holds a head packet outside the excess set (in the committed tier
-or without peak tokens) keeps its S apart from the raise to V − C and the hold at a switch (see
-Changes at a commit), so a committed visit neither earns nor loses excess share beyond C. A newly fetched head at an empty slice competes from the
+A slice leaves the excess set when it has no head packet that competes or its tier changes.
+While a slice is not pending, its S is set to V whenever V has reached it, so a slice joins at
+S = max(S, V) in the cycle in which it becomes pending. A pending slice keeps its S apart from the
+raise to V − C and the hold at a switch (see Changes at a commit). It keeps it also while it has
+no head packet, while it holds a head packet outside the excess set (in the committed tier or
+without peak tokens) and when a newly fetched head first appears, so a committed visit neither
+earns nor loses excess share beyond C. A newly fetched head at an empty slice competes from the
 decision after the next one.
+
+A pending slice without a head packet keeps its S no further below V than one maximum cost under
+its own weight. In the second cycle of every decision slot its S is set to V − 9,216 × INV_WEIGHT
+when it lies below that. A rule 3 update takes V to the least S of the
+slices compared, which can pass the S of a slice whose head is still on its way, and without
+this bound the slice would keep the whole distance as a claim on the excess.
+
+A decision is held when all of these are true in its first cycle:
+
+* the count of decided cells, as the start condition of Decided work reads it, is at least
+  H = 8 cells,
+* no committed slice competes and no excess slice is eligible, so the winner would come from
+  rule 3,
+* some pending slice in the excess tier has no head packet.
+
+A held decision has no winner, sends nothing and makes no win update of S, F or D. V is not updated
+for it, and the next decision slot tries again. Without the hold, rule 3 would give the link to a
+slice that leads V while a slice that the fluid reference counts as backlogged waits for its next
+head. A hold ends when the count falls below H, when a head of the pending slice arrives or when
+that slice stops being pending. When a hold ends because the count fell below H, up to H − 1 = 7
+cells still wait ahead of the link. For packets of two beats or more, sending them takes at least
+14 cycles, more than the loop latency L of Decided work, so the link stays busy until a decision
+made after the hold can reach it. One-beat packets can leave a few idle beats after a hold, but the
+decision rate already limits them to half a beat per cycle.
 
 Committed slices that all hold tokens share the link by key. Because D is not cut back to now
 while it lags, the deadlines of a slice are spaced by its own committed cost and follow the bytes
@@ -916,15 +962,17 @@ Ranges
 
 These ranges keep every modular compare valid, and the design asserts them in every bench.
 
-In every cycle every slice has S ≥ V − C, and every slice in the excess set has S ≤ V + 3C and
-F ≤ V + 4C. Outside the update of V no S falls below V − C, because a win moves it to the old F or
-keeps it, a raised winner keeps the raised S, a slice without a head is set to V, and the switch
-lowers an S only to V + Cw or raises it to V − Cw, both within C of V. The raise in the update
-cycle restores S ≥ V − C for every slice. For the upper bound, a rule 2 winner had S at or below a
-V that is never newer than the present one and takes S = F ≤ V + C. A rule 3 winner takes at
-most min S + C, and the update of its decision brings V to at least min S. Between a win and that
-update, the same slice can win the two decisions that start before it, so its S leads V by at
-most 3C, and F adds one more cost.
+In every cycle every slice has S ≥ V − C, and every slice in the excess set has S ≤ V + 3C and F ≤ V
++ 4C. Outside the update of V no S falls below V − C, because a win moves it to the old F or keeps
+it, a raised winner keeps the raised S, a pending slice keeps its S, a slice that is not pending is
+set to V, and the switch lowers an S only to V + Cw or raises it to V − Cw, both within C of V. The
+raise in the update cycle restores S ≥ V − C for every slice. For the upper bound, a rule 2 winner
+had S at or below a V that is never newer than the present one and takes S = F ≤ V + C. A rule 3
+winner takes at most min S + C, and the update of its decision brings V to at least min S. Between a
+win and that update, the same slice can win the two decisions that start before it, so its S leads V
+by at most 3C, and F adds one more cost. A slice that leaves the excess set and stays pending keeps
+its S while V never falls, so it returns within the same bound. A pending slice without a head lies
+at most one maximum cost under its own weight below V, which is within C of V.
 
 An update moves V by at most max(C, min S − V) ≤ 3C. Eligibility compares S with a V that is at
 most two updates old, so S − V lies within [−C, 9C] there. Rule 3 compares S values within
@@ -1186,7 +1234,8 @@ The design releases a packet later than that. Its classification follows the iss
 descriptor, 1 to 70 cycles after the descriptor arrives, and a timer event is issued up to
 8 + 8n cycles after the start of its tick (see Hole timeout). A slice can therefore join the reference up to about 70 cycles
 before the scheduler can serve it, and gain there its share of the work done in those cycles,
-about 2,200 bytes at the line rate. The bound below is not widened for this error.
+about 2,200 bytes at the line rate. The bound below is not widened for this error, and the lag
+derived under Decided work counts it.
 
 A slice is backlogged in the reference while the bytes that arrived exceed its fluid service. A
 slice that becomes backlogged joins with its fluid service as it was, so it gets no credit for
@@ -1301,16 +1350,49 @@ The following returns are not covered, and can leave idle beats while credits al
 * A MAC that holds back its returns and gives more than 144 units at once, for the same reason.
 * One-beat packets (64 bytes or less), which the decision rate of one packet every two cycles
   limits to half a beat per cycle with any count.
+* A return that comes while a hold (see Selection) keeps the count near H, below the 31 cells
+  that the burst needs.
 
-The fluid reference counts the work of a packet at its first beat, so a slice that joins shares in
-the work of every packet decided before it can compete. Let P be the last packet decided before the
-joining slice competes. The WF2Q+ term is one maximum packet (9,216 bytes), for P, which the
-joining slice cannot take back. Every decision, P included, started while the count was below the
-limit, so the packets decided before P and not yet started hold at most 31 cells. The lead of the
-decided work therefore adds at most 31 × 256 = 7,936 bytes, and the sum of 17,152 bytes is 1,280
-bytes inside the bound of 18,432 bytes. The join error of the reference (up to about 70 cycles
-early, see Fluid reference) is not part of this sum. The same argument bounds a slice that leads
-its fluid service.
+The fluid reference counts the work of a packet at its first beat, and a packet arrives at the
+reference before the scheduler can serve it (see Fluid reference). A joining slice therefore
+earns fluid service from packets that were decided before it could compete. Let P be the last
+packet decided before the joining slice competes. The lag of the joining slice
+behind its fluid service is the sum of these terms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Term
+     - Bound
+     - Bytes
+   * - Decided lead
+     - Every decision, P included, started while the count was below the limit, so the packets
+       decided before P and not yet started hold at most 31 cells of 256 bytes
+     - 7,936
+   * - P
+     - One maximum packet, decided before the joining slice competes and counted by the
+       reference after it joined
+     - 9,216
+   * - WF2Q+
+     - One maximum packet that a slice already present wins by rule 2 after the first win of the
+       joining slice, whose S then leads V
+     - 9,216
+   * - Join error of the reference
+     - The work that starts in the up to 70 cycles in which the slice is backlogged in the
+       reference before the scheduler can serve it, at the line rate
+     - 2,188
+   * - Sum
+     -
+     - 28,556
+
+The sum does not fit the bound of 18,432 bytes, and exceeds it by 10,124 bytes. The join error is
+larger after a credit return, when ``m_axis`` sends a beat in every cycle (4,480 bytes in 70
+cycles). A weight-4,095 slice that joins a weight-1 slice of 256 to 9,216-byte packets comes
+close to the first three terms (review case AA6). Behind a slice of 9,216-byte packets alone no
+packet decided before P can still wait, because each holds 36 cells, more than the limit
+allows. P and the WF2Q+ term then come to 18,428 bytes of fluid share at weights 1 and 4,095,
+before the join error. The same argument bounds a slice that leads its fluid service.
 
 Egress
 ------

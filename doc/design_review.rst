@@ -564,14 +564,16 @@ the review.
        9,216-byte packets fell 27,639 bytes behind in the model, and 6 of 12 random seeds went
        over the bound (worst 27,458 bytes).
      - Serious
-     - Open. The decided-ahead limit of 72 cells, counted until a packet's last beat, leaves up
-       to three maximum packets ahead of a joining slice. The reviewer's proposal, to decide no
-       further ahead than the link needs, was tried as a limit of one maximum packet counted until
-       a packet's first beat. It kept every idle-beat figure but made the committed guarantee
-       and use case 3 worse, so it is not in the design. A limit of 18 cells, each counted until
-       its own last beat, was then tried. It brought weight_join under the bound at seeds 1 to 3
-       but made guarantee_fit_2 fail at seed 1, so it is not in the design either.
-     - ``make tb-weight_join``, failing
+     - Addressed, with no proved bound. A slice stays pending while a packet of it that the
+       scheduler knows of has not started, and a pending slice counts in W_x and keeps its S
+       instead of joining at V. A decision that only rule 3 could make is held while a pending
+       slice of the excess tier has no head and at least 8 cells are decided. The limit of 32
+       decided cells stays. Lower limits were tried before (one maximum packet counted to the
+       first beat, 18 cells) and cost the committed guarantee, and a count in beats was tried
+       with the new rules and made four guarantee_fit seeds fail that pass, so none is in the
+       design. The lag sum of Decided work in the interface specification is above 18,432 bytes
+     - ``make tb-weight_join``, ``make tb-gps_mix8``, ``make tb-gps_onoff8``,
+       ``make tb-gps_switch4_half``, passing at seed 1 (see the README for the listed seeds)
    * - W3
      - The tolerance of the link cost was two-sided, and a cost rounded up is never taken back,
        so V drifted ahead of every backlogged S. A third weight-4,095 slice joining two others
@@ -605,9 +607,12 @@ the review.
        slices backlogged in the fluid. V can gain on the fluid virtual time and keep the gain. In
        16-slice random traffic one slice led its fluid share by 20,992 bytes in the model.
      - Serious
-     - Open. No V rule was found that holds in every case, and the specification has no derived
-       bound for the chosen rule.
-     - None yet
+     - Addressed, with no proved bound. W_x adds the effective weights of the pending slices of
+       the excess tier and of the slices of that tier whose S is above V (one cycle late), which
+       the fluid reference still counts as backlogged until V reaches the finish of their last
+       packet. The specification has no derived bound for these rules
+     - ``make tb-weight_random16 BUILD=mid``, ``make tb-weight_random16``,
+       ``make tb-gps_light63_reserved``
    * - W6
      - The timing words were ambiguous when decisions are not back to back: the cycle of the V
        update, the V that eligibility reads, and which raise applies.

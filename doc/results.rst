@@ -1391,22 +1391,70 @@ holds in every cycle (review case R19). Every S below V − C is raised in the c
 and F range assertions are bound into every top-level bench, and the scheduler unit testbench's case
 peak_held_behind passes with every assertion on.
 
-``tb-uc3_share`` fails at the small build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Excess set and the fluid backlog
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With decisions held to 32 cells ahead of the link, counted cell by cell, ``make tb-uc3_share
-BUILD=small`` (8 slices, seed 1, RTL of commit c4879b5) still fails in its first phase only. With
-weights 1 to 4,095 slice 2 falls 19,372 bytes behind fluid GPS, in 3 of 5,607 checks over 18,432
-bytes. The second phase (weight 63 at 78 bytes against weight 1 at 9,216 bytes) and the tier
-hand-over pass with 14,352 and 18,032 bytes. At the default build the test passes. ``make
-tb-uc3_share BUILD=default TB_JOBS=1 VJOBS=1`` at seed 1, on the RTL of commit e277b5d, gives
-13,352, 9,024 and 7,619 bytes in the three phases, and the known-issue list records seeds 1 to 8
-passing there, with at most 17,332 bytes in the first phase (seed 5).
+The scheduler now counts a slice as pending while a packet of it that it knows of has not started
+on ``m_axis``, and W_x adds the pending slices and the slices whose S is above V, as the
+interface specification describes under Selection. The table gives the worst lag from fluid GPS
+(A ahead, B behind) at seed 1 on the rules before this change (RTL of commit 3785d8f, figures from
+the known-issue list and the run of each new test on that RTL) and on the present RTL, each run by
+its make target through ``dv/scripts/run_tests.py``.
 
-The Selection rules of the reference model alone, on the releases of the small-build run, stay
-within 12,537 bytes in the first phase when one cell is decided ahead. The fluid reference shares with a slice that joins
-the work of the packets already decided for the others (review case W2 in the Design review), and
-the remaining lag is not separated from that case.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test and build
+     - Earlier rules
+     - Present rules
+   * - ``gps_mix8``, default and small
+     - 20,515 A, 22,016 A (fail)
+     - 17,187 B, 17,530 A
+   * - ``gps_switch4``, default and small
+     - 19,766 B (fail), 17,668 A
+     - 10,425 A, 19,861 B (fail)
+   * - ``gps_onoff8``, default and small
+     - 18,530 (fail), 18,350
+     - 13,888 B, 12,634 B
+   * - ``gps_switch4_half``, default and small
+     - 21,978 (fail), 17,895
+     - 16,816 A, 11,203 A
+   * - ``gps_light63_reserved``, default, seeds 1 to 4
+     - 30,881, 34,157, 25,197, 25,967 (fail)
+     - 9,121, 9,109, 9,120, 9,120
+   * - ``gps_light63_open`` and ``gps_light63``, default
+     - 9,327 and 18,285
+     - 9,121 and 18,285
+   * - ``uc3_share``, small, first phase
+     - 19,372 B (fail)
+     - 15,452 B
+   * - ``weight_raise``, small
+     - 22,969 A (fail, outside CI)
+     - 13,756 A
+   * - ``weight_random16``, mid and default
+     - 22,069 B and 24,011 B (fail)
+     - 17,588 B and 19,721 B (fail)
+
+At other seeds ``gps_switch4_half`` fails at seeds 2 and 3 of the small build (22,991 B and 25,666 A,
+where seed 3 passed with 14,071 bytes before) and seed 4 of the default build (18,783 A), and
+``weight_random16`` at mid seeds 2, 3 and 5. ``gps_mix8`` passes at seeds 2 to 4 of the small build
+and ``gps_switch4`` at seeds 2 to 4 of both builds. The line-rate tests (``uc1_78``, ``long_short``,
+``mac_jumbo_short``, ``backpressure``, ``credit_single``) keep 0 idle beats while credits allow,
+``guarantee_fit_2`` passes at seeds 1 to 6 and ``guarantee_fit_8`` at seeds 1 to 4 and 6 as before,
+and ``make unit-sched BUILD=small`` passes its 33 cases, with 2 of 2,000 decision slots held in
+``all_backlogged``.
+
+The rules were chosen on the replay of the reference model's rules (``+AHEAD_RULES`` of the
+weighted-share tests): the hold from 8 decided cells missed fewer inputs than from 16 or 24, and the
+share of slices whose S is above V brought ``gps_light63_reserved`` from about 47,000 bytes to about
+6,000 in the replay. Tried and not taken: a count of decided work in beats with a limit of 96 beats
+and 32 packets, which passed ``gps_mix8`` and ``uc3_share`` but made ``guarantee_fit_2`` fail at
+seeds 3 and 5, ``guarantee_fit_8`` at seeds 2 and 6 and ``gps_switch4`` at the small build; a cap
+of V at the least S of the pending slices, which broke the S range in the unit case
+``min_s_update``; giving up a rising slice's lag at a switch, which made ``gps_switch4`` fail at the
+default build; and a hold only while a pending slice has an undecided packet, which let V run away
+in the replay of ``weight_join``.
 
 ``tb-guarantee_full_2`` and ``tb-guarantee_full_8`` fail
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -134,13 +134,14 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Least bytes of eight 12.5 Gb/s committed slices at the smallest depth against a flood, outside the guarantee's conditions | 246,784 | see Known issues | `make tb-guarantee_full_8` |
 | Least bytes of eight 12.34 Gb/s committed slices at the smallest depth, outside the guarantee's conditions | 243,456 | see Known issues | `make tb-guarantee_fit_8` |
 | Least window margin over committed bytes less one packet, at the edge of the guarantee's conditions with 2, 8 and 64 committed slices and a deep-bucket slice beside two high-rate ones | 0 or more | +3,725, +8,371, +7,549 and +4,950 bytes (0 short windows) | `make tb-guarantee_edge_2`, `_8`, `_64`, `_deep` |
-| Worst lag from fluid GPS in the three phases of uc3_share | 18,432 bytes | 13,352, 9,024 and 7,619 bytes (commit e277b5d), and 19,372 (known issue), 14,352 and 18,032 bytes at the small build (commit c4879b5) | `make tb-uc3_share` |
-| Worst lag from fluid GPS with a MAC that returns each packet's units as it leaves the wire: eight mixed slices of which six switch, four slices across six weight commits, and a weight-63 slice of 78-byte packets beside 63 weight-1 slices of 9,216-byte packets | 18,432 bytes | 20,515 and 19,766 bytes (known issue) and 18,285 bytes, and 22,016 (known issue) and 17,668 bytes at the small build | `make tb-gps_mix8`, `make tb-gps_switch4`, `make tb-gps_light63` |
+| Worst lag from fluid GPS in the three phases of uc3_share | 18,432 bytes | 15,452, 9,105 and 14,795 bytes at the small build (seed 1), and passing at the default build | `make tb-uc3_share` |
+| Worst lag from fluid GPS with a MAC that returns each packet's units as it leaves the wire: eight mixed slices of which six switch, four slices across six weight commits, and a weight-63 slice of 78-byte packets beside 63 weight-1 slices of 9,216-byte packets | 18,432 bytes | 17,187, 10,425 and 18,285 bytes, and 17,530 and 19,861 bytes (known issue) at the small build (seed 1) | `make tb-gps_mix8`, `make tb-gps_switch4`, `make tb-gps_light63` |
+| Worst lag from fluid GPS on the three inputs of the customer's report (eight slices switching on and off, four slices at half the line rate across six commits, a weight-63 slice beside 63 weight-1 slices) under a MAC pool of 144 to 300 units | 18,432 bytes | 13,888, 16,816, 9,121 and 9,120 bytes (with one 9,216-byte packet per weight-1 slice), and 12,634 and 11,203 bytes at the small build (seed 1). Seeds 2 to 4 are in Known issues | `make tb-gps_onoff8`, `make tb-gps_switch4_half`, `make tb-gps_light63_open`, `make tb-gps_light63_reserved` |
 | Worst lag from fluid GPS when a weight-4,095 slice joins a lone weight-1 slice of 9,216-byte packets | 18,432 bytes | 12,654 bytes, and 15,141 bytes at the small build (at most 18,404 over seeds 1 to 3 at both builds) | `make tb-weight_join` |
 | Worst lag from fluid GPS across weight, rate and threshold commits | 18,432 bytes | 5,294 bytes | `make tb-uc5_reconfig` |
 | In-order latency gain of a reordering context over one with reordering off | 4 cycles | 0 cycles | `make tb-uc4_reorder` |
 | Packets lost, duplicated or reordered within a flow over 17 commits under traffic | 0 | 0 | `make tb-uc5_reconfig` |
-| Least bytes of a 23.5 B/cycle committed slice in a 65,536-cycle window with commits every 640, 100 and 40 cycles | 1,530,880 | 1,543,808, 1,539,712 and 1,539,776, and 1,530,688 in the 78-byte overload phases (known issue) | `make tb-uc5_commit_spacing` |
+| Least bytes of a 23.5 B/cycle committed slice in a 65,536-cycle window with commits every 640, 100 and 40 cycles | 1,530,880 | 1,554,176, 1,540,032 and 1,539,904, and 1,530,752 in the 78-byte overload phases (known issue) | `make tb-uc5_commit_spacing` |
 | Longest wait from a COMMIT access to the switch to its set, with commits every 640 to 40 cycles and under 78-byte overload | 2 × NUM_SLICES + 9 = 137 cycles | 134 cycles (70 and 134 under 78-byte overload) | `make tb-uc5_commit_spacing` |
 | Decisions against the smaller committed key, two committed slices across commits | all | all (5,434 decisions checked) | `make tb-cost_order` |
 | Clock of each unit at the WC corner, before placement, with port budgets that add up to the cycle at every unit boundary | 400 MHz | met at the default build by gk_admit, gk_bufmgr, gk_qmgr, gk_egress, gk_csr, gk_ingress and gk_reorder with gk_rtimer (+76.9 to +368.7 ps, no net over a slew or capacitance limit). gk_sched has only its figure on the earlier 750 ps budgets, with gk_shaper as one unit, which missed by 573.4 ps from `commit_i` before the pulse was registered, and gk_shaper alone has no figure (known issue). At the small build, gk_ingress (+302.0 ps) and gk_rtimer (+492.1 ps) meet on their present RTL | `make synth UNIT=<unit> BUILD=default`, `make synth UNIT=<unit> BUILD=small SYN_ABC_AREA=1` |
@@ -160,24 +161,23 @@ These stand open. Each failing top-level test stays in the suite and is listed i
 `dv/tests/known_issues.txt` with the figure checks it misses. A listed test is reported as a known
 failure only when those named checks are its sole misses, and it fails `make test` on any other
 missed check, scoreboard error, watchdog stop or design assertion. Of the review
-findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, W2, W5 and Z1 to Z9 stay open, and X1 to X3 are fixed.
+findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, Z1 to Z9 and AA1, AA3, AA4, AA6 and AA7 stay open, W2 and W5 are addressed with no proved bound, and X1 to X3 are fixed.
 Rows that name a section of Results are given in full there.
 
 | Item | What misses and its best figure | Make target |
 |---|---|---|
-| `tb-uc3_share` fails at the small build | With decisions held to 32 cells ahead of the link, the first phase (weights 1 to 4,095) still falls 19,372 bytes behind fluid GPS against 18,432, in 3 of 5,607 checks (seed 1). The second and third phases now pass (14,352 and 18,032 bytes). See Results, section `tb-uc3_share` fails at the small build. | `make tb-uc3_share BUILD=small` |
 | Guarantee tests outside the conditions of the committed guarantee | The interface specification now gives the committed guarantee under two conditions derived in the design notes (Committed bound). `tb-guarantee_full_2` and `tb-guarantee_full_8` exceed condition 1 by 26,983 bytes per window, and `tb-guarantee_fit_2`, `tb-guarantee_fit_8` and `tb-guarantee_fit_low` exceed condition 2 by 18,381, 11,388 and 22,936 bytes at the limit of 32 decided cells (and `tb-guarantee_fit_8` condition 1 by 8 bytes per window). `tb-guarantee_fit_2` passes at seeds 1 to 6 and fails at seeds 7 and 8, and `tb-guarantee_fit_8` passes at seeds 1 to 4 and 6 and fails at seeds 5, 7 and 8, one or two windows short at each, so the list names those seeds. `tb-guarantee_y4` (review case Y4) shows the miss outside the conditions, 48 of 3,873 windows short, the fast slice at 1,990,098 bytes against 1,993,434. Each is listed in `dv/tests/known_issues.txt` with its excess. | `make tb-guarantee_full_2`, `make tb-guarantee_fit_2`, `make tb-guarantee_y4` |
 | Revised committed rules not yet in the RTL, and open findings of their review | The specification and the reference model now take D itself as the committed key and hold D at now, not at now + one maximum committed cost, before a win adds its cost. The RTL still compares D + committed cost and holds D at now + LEAD, so the guarantee edge tests (`tb-guarantee_edge_2`, `_8`, `_64`, `_deep`) check the design on rules that the derivation does not cover. The review of the revised rules (Z1 to Z9 in doc/design_review.rst) found three serious faults that stay open: the start lag has no MAC credit term (Z1), a commit keeps a lead in D earned at the old rate (Z2), and the conditions were written for 30 decided cells where the design decides up to 32 (Z3). The conditions are now worked at 32 cells, where `guarantee_edge_2` and `guarantee_edge_deep` lie outside condition 2 by 201 and 140 bytes and still pass, and the model tests of the edges still run at 30. The condition is narrower than the one the plan proposed, because that form admits a single committed slice of 9,216-byte packets beside a flood that misses the figure in the model. | `make unit-model`, `make tb-guarantee_edge_2` |
 | Timing not closed for every unit | gk_sched with gk_shaper missed 400 MHz at the default build by 573.4 ps, on 439 endpoints all reached from `commit_i` through its fan-out to 2.2 million cells (commit f4ea369). gk_sched now registers `commit_i` and keeps its front costs in fixed places, and `make synth UNIT=gk_sched` synthesizes it without the shaper, which is its own unit (`make synth UNIT=gk_shaper`). Neither has a default-build figure on the new RTL. A run of `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1` was stopped in ABC after 73 minutes, and `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1` on commit bd95803 built 1,688,758 cells with 92,982 flip-flops and was stopped in its timing step before a report, and gk_shaper was not run. gk_shaper still takes `commit_i` straight to its refill hold. See Results, section Timing not closed for every unit. | `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`, `make synth UNIT=gk_shaper BUILD=default` |
 | Layouts not finished for every unit | Hold is timed with 50 ps of clock uncertainty, which covers variation between clock branches, and every unit port has a budget that adds up to the cycle with the port it faces (syn/constraints.sdc). On these constraints gk_admit, gk_qmgr, gk_ingress and gk_rtimer pass `make pnr` at the small build on their present RTL, with every net routed, no router DRC violation and no negative slack at WC and BC. gk_qmgr, gk_ingress and gk_rtimer need ASAP7's hold buffers HB1xp67 to HB4xp67 (`PNR_HOLD_BUFFER_UNITS` in syn/syn.mk). gk_qmgr passes at its second attempt, because its register files take their inputs straight from rising-edge flip-flops. gk_ingress passes at its third: its row staging register files now take addresses and data from the falling edge, and its stream open mark leaves a flip-flop. gk_csr passed global routing in two runs and finished detailed routing in neither; the second was killed for want of memory on the shared machine in its first detailed-routing iteration. gk_bufmgr now launches every packet-buffer macro input on the falling edge from 27 fakeram7_2048x39 macros (review case Y5), and its layout has not been rerun on this RTL. gk_reorder is 135,782 cells at the small build with gk_rtimer (commit 0c93a4e) and stays far above what the flow routes in this machine's memory alone, so it has no layout until its window logic is made smaller. gk_egress, gk_shaper and gk_sched have no layout. See Results, sections Layout and Layouts not finished for every unit. | `make pnr UNIT=<unit>` |
 | Flat gate-level copy not proved equivalent | The synthesized gk_tm small netlist of commit 32b4048 passes the `jumbo` and `regress` top-level tests with every unit at gate level, and the Icarus reset check on the netlist and on its flat copy. Verilator runs a flat copy written module by module, which is not proved equivalent to the netlist as one design. See Results, section Flat gate-level copy not proved equivalent. | `make gate-flat`, `make gate-test` |
-| Open findings of the scheduler revision | Review findings W2 and W5 are not fixed, and W4 is fixed by holding S at a weight switch. With decisions held to 32 cells, counted cell by cell, `tb-weight_join` passes at seeds 1 to 3 at the small and default builds (at most 18,404 bytes against 18,432), and only the first phase of the small-build `tb-uc3_share` still misses. `tb-weight_raise` (W4) passes at seeds 1 to 3 at the default build and fails at the small build, outside CI, at seeds 1 and 3 (22,969 and 21,374 bytes ahead). `tb-weight_random16` (W5) fails at the mid build (seed 1, slice 13 22,069 bytes behind fluid GPS, 20 of 52,693 checks over). The inputs of `tb-gps_mix8` and `tb-gps_switch4`, with a MAC that returns each packet's units as it leaves the wire, fail at seed 1 (20,515 and 19,766 bytes at the default build, 22,016 bytes for `tb-gps_mix8` at the small build). A decision traced at the small build is won by a weight-1 slice while the joining slices have every released packet already decided and no head fetched. Holding decisions that only a lone recent winner can take was tried in two forms and is not in the design: the first made passing seeds fail, and the second broke the decision rate of the scheduler unit bench. See Results, section Open findings of the scheduler revision. | `make tb-gps_mix8`, `make tb-gps_switch4`, `make tb-weight_random16 BUILD=mid` |
+| Open findings of the scheduler revision | The excess set now follows the backlog of the fluid reference (review findings W2 and W5): a slice stays pending while a packet of it that the scheduler knows of has not started on `m_axis`, pending slices and slices whose S is above V count in W_x, a pending slice keeps its S (no further than one own maximum cost below V), and a decision that only rule 3 could make is held while a pending slice of the excess tier has no head and at least 8 cells are decided. The weighted-share tests pass at seed 1 except `tb-gps_switch4` at the small build, which passed on the earlier rules (17,668 bytes) and now falls 19,861 bytes behind fluid GPS after its last weight commit, because the hold of S at a switch bounds a claim in units of V, not in bytes. At other seeds `tb-gps_switch4_half` fails at seeds 2 and 3 of the small build (22,991 and 25,666 bytes, seed 3 passed before) and seed 4 of the default build (18,783), and `tb-weight_random16` at mid seeds 2, 3 and 5 (up to 22,172 bytes) and default seed 1 (19,721). The lag sum derived in the interface specification (Decided work) is above 18,432 bytes, so the bound is measured, not proved. Review findings AA1, AA3, AA4, AA6 and AA7 stay open: among them a credit return during a hold can leave idle beats (AA4), and the reference's join error is larger than the specification assumed (AA7). A count of decided work in beats was tried with these rules and made `tb-guarantee_fit_2` (seeds 3 and 5) and `tb-guarantee_fit_8` (seeds 2 and 6) fail, so it is not in the design. See Results, section Excess set and the fluid backlog. | `make tb-gps_switch4 BUILD=small`, `make tb-gps_switch4_half BUILD=small TB_SEED=3`, `make tb-weight_random16 BUILD=mid TB_SEED=3` |
 | Scheduler unit cases at the default build | modular_wrap now passes at the small and mid builds (18,425 bytes against 18,432), and commit_fit_2 was moved to the edge of condition 2 and passes at the small and mid builds (491,617 and 491,589 bytes against 486,102). Neither list change has been run at the default build, where the unit bench did not finish on the loaded machine. See Results, section Scheduler unit cases at the default build. | `make unit-sched BUILD=default` |
 | Scheduler flip-flops above the target | 102,976 flip-flops at the default build against a target of about 85,000 (101,549 flip-flop cells after synthesis, before the fixed cost places). The fixed places keep as many flip-flops as the slots did (13,163 flip-flop bits against 13,080 at the small build). See Results, section Scheduler flip-flops above the target. | none, counted by hand with Yosys |
 | Formal proofs are bounded | Only the release queue is proved for every depth. Cell conservation holds to 23 steps, release order to 18, classification to 8 and the cell count to 17, and `make -j2 formal` took 1,215 s, above the 15-minute aim. See Results, section Formal proofs are bounded. | `make formal`, `make formal-long` |
 | Counter wraps reached from a preloaded count | Drop counter high words and the CREDIT_OVERFLOWS wrap at 2^32 are reached only from a preloaded count. See Results, section Counter wraps reached from a preloaded count. | `make unit-csr` |
 | Reference model's hole timeout window | The model judges each timer event by the 8 + 8n cycles of the interface specification (Hole timeout, Timing) from a wheel it keeps. Where it cannot know whether an entry was placed ahead of another (a classification and a timer event for the same tick, or an earlier tick's event that was allowed to wait past the tick start), it counts the entry, so n can be larger than the design's and a late event between the two bounds is accepted. A fill whose descriptor arrives up to 69 cycles before a due edge is still applied ahead of the timeout, although the design may classify it after the timer event, which the specification allows; no test has met that case. | `make unit-model`, `make tb-timer_rearm BUILD=mid` |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released. See Results, section Held-cell cap per context. | none |
-| `tb-uc5_commit_spacing` short in its 78-byte overload phases | In the overload phases added for review case Y1, 6 of 107,453 windows of the 23.5 bytes-per-cycle committed slice fall short, the least 1,530,688 bytes against 1,530,880 (default build, seed 1). The slice lies outside condition 2 of the committed guarantee. The COMMIT wait stays within its limit (at most 134 cycles against 137), and the three phases without overload pass. The entry excuses only the short windows (`guarantee_overload`); a COMMIT wait over 2 × NUM_SLICES + 9 cycles still fails `make test`. | `make tb-uc5_commit_spacing` |
+| `tb-uc5_commit_spacing` short in its 78-byte overload phases | In the overload phases added for review case Y1, 24 of 107,623 windows of the 23.5 bytes-per-cycle committed slice fall short, the least 1,530,752 bytes against 1,530,880 (default build, seed 1, 6 windows on the rules before the pending slices). The slice lies outside condition 2 of the committed guarantee. The COMMIT wait stays within its limit (at most 134 cycles against 137), and the three phases without overload pass. The entry excuses only the short windows (`guarantee_overload`); a COMMIT wait over 2 × NUM_SLICES + 9 cycles still fails `make test`. | `make tb-uc5_commit_spacing` |
 | Credit returns that the 32-cell count does not cover | The count of decided work covers a returned maximum packet (144 units) while the MAC sends 150-byte packets. After a returned jumbo, 3-beat packets below 141 bytes can leave about 10 idle beats while credits allow (129-byte packets), as can a MAC that returns more than 144 units at once. One-beat packets are limited by the decision rate whatever the count. These come from the derivation in the interface specification (Decided work) and no test runs them. | none |
 | Gate-level model of the falling-edge flip-flops | The packet buffer now uses DFFLQx4 falling-edge flip-flops, which the flat Verilator gate-level copy has no model for, so `make gate-test` on a new gk_tm netlist needs that model first. The gate-level checks were not run on the RTL of this tree. | `make gate-test` |

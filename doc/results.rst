@@ -1439,7 +1439,7 @@ its make target through ``dv/scripts/run_tests.py``.
 At other seeds ``gps_switch4_half`` fails at seeds 2 and 3 of the small build (22,991 B and 25,666 A,
 where seed 3 passed with 14,071 bytes before) and seed 4 of the default build (18,783 A), and
 ``weight_random16`` at mid seeds 2, 3 and 5. ``gps_mix8`` passes at seeds 2 to 4 of the small build
-and ``gps_switch4`` at seeds 2 to 4 of both builds. The line-rate tests (``uc1_78``, ``long_short``,
+and ``gps_switch4`` at seeds 2 to 4 of the small build and seed 2 of the default build. The line-rate tests (``uc1_78``, ``long_short``,
 ``mac_jumbo_short``, ``backpressure``, ``credit_single``) keep 0 idle beats while credits allow,
 ``guarantee_fit_2`` passes at seeds 1 to 6 and ``guarantee_fit_8`` at seeds 1 to 4 and 6 as before,
 and ``make unit-sched BUILD=small`` passes its 33 cases, with 2 of 2,000 decision slots held in

@@ -15,12 +15,12 @@ COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(TB_ORDERED))
 # uc2_guarantee writes slices 8 to 23, and the guarantee_full and guarantee_fit tests (one test
 # class) flood slices 16 to 31, beyond the small build, where those register writes fail.
 # uc4_reorder sends on contexts 100 to 107, beyond the 64 contexts, and no packet of those flows
-# is delivered. uc3_share fails its fluid GPS checks at the small build (92 errors at seed 1 on
-# the revised Selection rules), where it is a known issue, and so does weight_raise (review case
-# W4). weight_random16 needs 16 slices and gps_light63 needs 64, and each stops at once at the
-# small build. The data of a failing test is never merged, so running them would only cost time.
+# is delivered. weight_random16 needs 16 slices, and gps_light63, gps_light63_open,
+# gps_light63_reserved and guarantee_edge_64 need 64, and each stops at once at the small build.
+# The data of a failing test is never merged, so running them would only cost time.
 COV_SKIP_TESTS ?= uc2_guarantee guarantee_full_2 guarantee_full_8 guarantee_fit_2 guarantee_fit_8 \
-                  guarantee_fit_low uc3_share uc4_reorder weight_raise weight_random16 gps_light63
+                  guarantee_fit_low uc4_reorder weight_random16 gps_light63 gps_light63_open \
+                  gps_light63_reserved guarantee_edge_64
 COV_BUILD ?= small
 COV_DEFS := $(BUILD_DEFS_$(COV_BUILD))
 COV_TOP_JOBS ?= 4

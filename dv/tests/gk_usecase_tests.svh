@@ -1933,6 +1933,10 @@
 
       // Hold every slice to a small share, so admission works at the edge of the buffer
       for (int unsigned s = 0; s < NUM_SLICES; s++) regs.slice_write(s, S_ALPHA_SHIFT, 3'b110);
+
+      // Keep holes open to the longest timeout. A timeout that meets a fill leaves that packet's
+      // outcome open, and the drop counter reads below must all have an exact expected value.
+      regs.write(REG_TIMEOUT_TICKS, 63);
       regs.commit();
 
       traffic = new();

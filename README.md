@@ -171,7 +171,7 @@ Rows that name a section of Results are given in full there.
 | Timing not closed for every unit | gk_sched with gk_shaper missed 400 MHz at the default build by 573.4 ps, on 439 endpoints all reached from `commit_i` through its fan-out to 2.2 million cells (commit f4ea369). gk_sched now registers `commit_i` and keeps its front costs in fixed places, and `make synth UNIT=gk_sched` synthesizes it without the shaper, which is its own unit (`make synth UNIT=gk_shaper`). Neither has a default-build figure on the new RTL. A run of `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1` was stopped in ABC after 73 minutes, and `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1` on commit bd95803 built 1,688,758 cells with 92,982 flip-flops and was stopped in its timing step before a report, and gk_shaper was not run. gk_shaper still takes `commit_i` straight to its refill hold. See Results, section Timing not closed for every unit. | `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`, `make synth UNIT=gk_shaper BUILD=default` |
 | Layouts not finished for every unit | Hold is timed with 50 ps of clock uncertainty, which covers variation between clock branches, and every unit port has a budget that adds up to the cycle with the port it faces (syn/constraints.sdc). On these constraints gk_admit, gk_qmgr, gk_ingress and gk_rtimer pass `make pnr` at the small build on their present RTL, with every net routed, no router DRC violation and no negative slack at WC and BC. gk_qmgr, gk_ingress and gk_rtimer need ASAP7's hold buffers HB1xp67 to HB4xp67 (`PNR_HOLD_BUFFER_UNITS` in syn/syn.mk). gk_qmgr passes at its second attempt, because its register files take their inputs straight from rising-edge flip-flops. gk_ingress passes at its third: its row staging register files now take addresses and data from the falling edge, and its stream open mark leaves a flip-flop. gk_csr passed global routing in two runs and finished detailed routing in neither; the second was killed for want of memory on the shared machine in its first detailed-routing iteration. gk_bufmgr now launches every packet-buffer macro input on the falling edge from 27 fakeram7_2048x39 macros (review case Y5), and its layout has not been rerun on this RTL. gk_reorder is 135,782 cells at the small build with gk_rtimer (commit 0c93a4e) and stays far above what the flow routes in this machine's memory alone, so it has no layout until its window logic is made smaller. gk_egress, gk_shaper and gk_sched have no layout. See Results, sections Layout and Layouts not finished for every unit. | `make pnr UNIT=<unit>` |
 | Flat gate-level copy not proved equivalent | The synthesized gk_tm small netlist of commit 32b4048 passes the `jumbo` and `regress` top-level tests with every unit at gate level, and the Icarus reset check on the netlist and on its flat copy. Verilator runs a flat copy written module by module, which is not proved equivalent to the netlist as one design. See Results, section Flat gate-level copy not proved equivalent. | `make gate-flat`, `make gate-test` |
-| Open findings of the scheduler revision | The excess set now follows the backlog of the fluid reference (review findings W2 and W5): a slice stays pending while a packet of it that the scheduler knows of has not started on `m_axis`, pending slices and slices whose S is above V count in W_x, a pending slice keeps its S (no further than one own maximum cost below V), and a decision that only rule 3 could make is held while a pending slice of the excess tier has no head and at least 8 cells are decided. The weighted-share tests pass at seed 1 except `tb-gps_switch4` at the small build, which passed on the earlier rules (17,668 bytes) and now falls 19,861 bytes behind fluid GPS after its last weight commit, because the hold of S at a switch bounds a claim in units of V, not in bytes. At other seeds `tb-gps_switch4_half` fails at seeds 2 and 3 of the small build (22,991 and 25,666 bytes, seed 3 passed before) and seed 4 of the default build (18,783), and `tb-weight_random16` at mid seeds 2, 3 and 5 (up to 22,172 bytes) and default seed 1 (19,721). The lag sum derived in the interface specification (Decided work) is above 18,432 bytes, so the bound is measured, not proved. Review findings AA1, AA3, AA4, AA6 and AA7 stay open: among them a credit return during a hold can leave idle beats (AA4), and the reference's join error is larger than the specification assumed (AA7). A count of decided work in beats was tried with these rules and made `tb-guarantee_fit_2` (seeds 3 and 5) and `tb-guarantee_fit_8` (seeds 2 and 6) fail, so it is not in the design. See Results, section Excess set and the fluid backlog. | `make tb-gps_switch4 BUILD=small`, `make tb-gps_switch4_half BUILD=small TB_SEED=3`, `make tb-weight_random16 BUILD=mid TB_SEED=3` |
+| Open findings of the scheduler revision | The excess set now follows the backlog of the fluid reference (review findings W2 and W5): a slice stays pending while a packet of it that the scheduler knows of has not started on `m_axis`, pending slices and slices whose S is above V count in W_x, a pending slice keeps its S (no further than one own maximum cost below V), and a decision that only rule 3 could make is held while a pending slice of the excess tier has no head and at least 8 cells are decided. The weighted-share tests pass at seed 1 except `tb-gps_switch4` at the small build, which passed on the earlier rules (17,668 bytes) and now falls 19,861 bytes behind fluid GPS after its last weight commit. The likely cause, traced on a first form of these rules, is the hold of S at a switch, which bounds a claim in units of V, not in bytes. At other seeds `tb-gps_switch4_half` fails at seeds 2 and 3 of the small build (22,991 and 25,666 bytes, seed 3 passed before) and seed 4 of the default build (18,783), and `tb-weight_random16` at mid seeds 2, 3 and 5 (up to 22,172 bytes) and default seed 1 (19,721). The lag sum derived in the interface specification (Decided work) is above 18,432 bytes, so the bound is measured, not proved. Review findings AA1, AA3, AA4, AA6 and AA7 stay open: among them a credit return during a hold can leave idle beats (AA4), and the reference's join error is larger than the specification assumed (AA7). A count of decided work in beats was tried with these rules and made `tb-guarantee_fit_2` (seeds 3 and 5) and `tb-guarantee_fit_8` (seeds 2 and 6) fail, so it is not in the design. See Results, section Excess set and the fluid backlog. | `make tb-gps_switch4 BUILD=small`, `make tb-gps_switch4_half BUILD=small TB_SEED=3`, `make tb-weight_random16 BUILD=mid TB_SEED=3` |
 | Scheduler unit cases at the default build | modular_wrap now passes at the small and mid builds (18,425 bytes against 18,432), and commit_fit_2 was moved to the edge of condition 2 and passes at the small and mid builds (491,617 and 491,589 bytes against 486,102). Neither list change has been run at the default build, where the unit bench did not finish on the loaded machine. See Results, section Scheduler unit cases at the default build. | `make unit-sched BUILD=default` |
 | Scheduler flip-flops above the target | 102,976 flip-flops at the default build against a target of about 85,000 (101,549 flip-flop cells after synthesis, before the fixed cost places). The fixed places keep as many flip-flops as the slots did (13,163 flip-flop bits against 13,080 at the small build). See Results, section Scheduler flip-flops above the target. | none, counted by hand with Yosys |
 | Formal proofs are bounded | Only the release queue is proved for every depth. Cell conservation holds to 23 steps, release order to 18, classification to 8 and the cell count to 17, and `make -j2 formal` took 1,215 s, above the 15-minute aim. See Results, section Formal proofs are bounded. | `make formal`, `make formal-long` |

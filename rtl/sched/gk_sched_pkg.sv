@@ -83,7 +83,7 @@ package gk_sched_pkg;
 
   // Cells decided at or above which a decision that only rule 3 could make waits for a pending
   // slice. The link stays busy on those cells meanwhile.
-  localparam int unsigned HOLD_CELLS = 8;
+  localparam int unsigned HOLD_CELLS = 31;
 
   // Depth floor of a committed bucket in maximum packets. A committed slice that holds tokens can
   // wait behind up to 143 cells of link time (71 below the limit above, the decision that passes

@@ -84,9 +84,11 @@ module gk_sched
   gk_inv_t [NUM_SLICES-1:0] active_inv, force_inv_q, pend_inv_q, pend_inv_d;
   gk_tier_cfg_t [NUM_SLICES-1:0] active_tier, force_tier_q, pend_tier_q, pend_tier_d;
 
-  // Slices whose weight changes at the switch, and one maximum cost under the new weight
+  // Slices whose weight changes at the switch, one maximum cost under the new weight and the
+  // scale of S - V
   logic [NUM_SLICES-1:0] reweigh_q;
   logic [NUM_SLICES-1:0][COST_W-1:0] hold_span_q;
+  gk_scale_t [NUM_SLICES-1:0] scale_q;
 
   // Effective weights in force and the link cost of the decision in its V update cycle
   logic scan;
@@ -234,6 +236,7 @@ module gk_sched
       .phase_b_i    (phase_b_q),
       .pend_inv_i   (pend_inv_q),
       .force_inv_i  (force_inv_q),
+      .weight_i     (weight),
       .slot_len_i   (slot_len),
       .write_valid_i(write_valid),
       .write_slice_i(write_slice),
@@ -250,7 +253,8 @@ module gk_sched
       .pend_load_o  (pend_load),
       .idle_o       (set_idle),
       .reweigh_o    (reweigh_q),
-      .hold_span_o  (hold_span_q)
+      .hold_span_o  (hold_span_q),
+      .scale_o      (scale_q)
   );
 
   // Departure settings of the active set
@@ -396,6 +400,7 @@ module gk_sched
         .reload_i    (switch_set),
         .hold_i      (switch_set && reweigh_q[s]),
         .hold_span_i (hold_span_q[s]),
+        .scale_i     (scale_q[s]),
         .raise_i     (raise),
         .cand_o      (cand[s]),
         .live_o      (live[s]),

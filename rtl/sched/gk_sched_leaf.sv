@@ -22,6 +22,7 @@ module gk_sched_leaf
     input  logic                   reload_i,
     input  logic                   hold_i,
     input  logic      [COST_W-1:0] hold_span_i,
+    input  gk_scale_t              scale_i,
     input  gk_raise_t              raise_i,
     output gk_cand_t               cand_o,
     output logic                   live_o,
@@ -56,10 +57,13 @@ module gk_sched_leaf
   logic [VT_W-1:0] claim_span, claim_low;
   logic claim_cap;
 
-  // Hold of S around V at a change of weight
-  logic [VT_W-1:0] span, hold_high, hold_low;
-  logic [VT_W-1:0] hold_high_next, hold_low_next, hold_high_head, hold_low_head;
-  logic f_above, f_below, s_above, s_below, from_f, hold_above, hold_below;
+  // Scale of S - V at a change of weight, held within one new maximum cost of V
+  logic [INV_W-1:0] inv_old_q;
+  logic [VT_W-1:0] span, span_old, hold_high, hold_low;
+  logic [VT_W-1:0] f_dist, s_dist, f_scaled, s_scaled;
+  logic [VT_W-1:0] f_held, s_held, f_held_next, s_held_next, s_held_head;
+  logic f_above, f_below, s_above, s_below, f_not_after, s_not_after;
+  logic from_f, hold;
 
   // Select by AND and OR, not by a multiplexer. Synthesis merges two adders or compares that
   // feed one multiplexer into a single one behind it, which would put the late win before a
@@ -186,28 +190,49 @@ module gk_sched_leaf
   assign keep_raised = raised_q && vt_lt(f_q, s_q);
   assign raised_f = s_q + next_w;
 
-  // Hold S within one new maximum cost of V when the weight changes at the switch. The bounds
-  // and the F that goes with each are formed beside the compares, and the compares are made on
-  // both the old F and the old S, because the win that picks one arrives late.
+  // Keep the inverse of the set in force a cycle, so that the old one is at hand in the switch
+  // cycle, after the new set is loaded
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_old_q <= '0;
+    end else begin
+      inv_old_q <= inv_weight_i;
+    end
+  end
+
+  // Scale S - V by the new over the old inverse weight when the weight changes at the switch, so
+  // that the claim of the slice in bytes is kept. A distance beyond one old maximum cost is held
+  // at one new maximum cost. Both the old F and the old S are scaled, because the win that picks
+  // one arrives late, and F is formed beside each.
   assign span = cost_ext(hold_span_i);
+  assign span_old = cost_ext(hold_span(inv_old_q));
   assign hold_high = vtime_i + span;
   assign hold_low = vtime_i - span;
-  assign hold_high_next = vtime_i + span + next_w;
-  assign hold_low_next = vtime_i - span + next_w;
-  assign hold_high_head = vtime_i + span + head_w;
-  assign hold_low_head = vtime_i - span + head_w;
 
-  assign f_above = vt_sum_lt(vtime_i, span, f_q);
-  assign f_below = vt_sum_lt(f_q, span, vtime_i);
-  assign s_above = vt_sum_lt(vtime_i, span, s_q);
-  assign s_below = vt_sum_lt(s_q, span, vtime_i);
+  assign f_above = vt_sum_lt(vtime_i, span_old, f_q);
+  assign f_below = vt_sum_lt(f_q, span_old, vtime_i);
+  assign s_above = vt_sum_lt(vtime_i, span_old, s_q);
+  assign s_below = vt_sum_lt(s_q, span_old, vtime_i);
 
-  // A slice retired to V is within the bounds already
+  assign f_dist = scale_shift(f_q - vtime_i, scale_i);
+  assign s_dist = scale_shift(s_q - vtime_i, scale_i);
+  assign f_scaled = vtime_i + scale_mul(f_dist, scale_i);
+  assign s_scaled = vtime_i + scale_mul(s_dist, scale_i);
+
+  assign f_held = f_above ? hold_high : f_below ? hold_low : f_scaled;
+  assign s_held = s_above ? hold_high : s_below ? hold_low : s_scaled;
+  assign f_held_next = f_held + next_w;
+  assign s_held_next = s_held + next_w;
+  assign s_held_head = s_held + head_w;
+
+  // The mantissa is at least one, so the held S is at or below V exactly when the shifted
+  // distance is
+  assign f_not_after = f_below || (!f_above && (f_dist[VT_W-1] || f_dist == '0));
+  assign s_not_after = s_below || (!s_above && (s_dist[VT_W-1] || s_dist == '0));
+
+  // A slice retired to V stays there
   assign from_f = win_i && !win_commit_i && !keep_raised;
-  assign hold_above = hold_i && (win_i || !retire_s)
-      && ((from_f && f_above) || (!from_f && s_above));
-  assign hold_below = hold_i && (win_i || !retire_s)
-      && ((from_f && f_below) || (!from_f && s_below));
+  assign hold = hold_i && (win_i || !retire_s);
 
   // Update on a win, retire or load in the second cycle
   always_comb begin
@@ -276,12 +301,11 @@ module gk_sched_leaf
         elig_d = vt_le(s_q, vtime_i);
       end
 
-      // Apply the hold over the outcome above
-      if (hold_above || hold_below) begin
-        s_d    = vt_pick(hold_above, hold_high, hold_low);
-        f_d    = vt_pick(hold_above, vt_pick(win_i, hold_high_next, hold_high_head),
-                         vt_pick(win_i, hold_low_next, hold_low_head));
-        elig_d = hold_below;
+      // Apply the scale over the outcome above
+      if (hold) begin
+        s_d    = vt_pick(from_f, f_held, s_held);
+        f_d    = vt_pick(from_f, f_held_next, vt_pick(win_i, s_held_next, s_held_head));
+        elig_d = from_f ? f_not_after : s_not_after;
       end
     end
   end
@@ -340,5 +364,10 @@ module gk_sched_leaf
   // cycle
   `GK_ASSERT(hold_range_a,
              $past(hold_i) |-> !vt_sum_lt(vtime_i, span, s_q) && !vt_sum_lt(s_q, span, vtime_i))
+
+  // A scaled slice at or below V stays there
+  `GK_ASSERT(hold_side_a,
+             $past(hold && !from_f && vt_le(s_q, vtime_i)) |-> vt_le(s_q, vtime_i))
+  `GK_ASSERT(scale_set_a, hold_i |-> scale_i.mant[SCALE_MANT_W-1])
 
 endmodule

@@ -288,6 +288,62 @@ package gk_sched_pkg;
     return COST_W'(MAX_PKT_BYTES) * COST_W'(inv);
   endfunction
 
+  // Ratio of the new to the old inverse weight at a switch, new INV_WEIGHT times the old
+  // effective weight, with WEIGHT_FRAC_W + INV_W fraction bits
+  localparam int unsigned RATIO_W = INV_W + WEIGHT_W;
+  localparam int unsigned RATIO_FRAC_W = INV_W + WEIGHT_FRAC_W;
+
+  // The ratio is taken down by 2^-12 before it is rounded down, because the effective weight can
+  // lie above its exact value by up to 2^-14. The scale then never exceeds the exact ratio, and
+  // a held S stays within one new maximum cost of V.
+  localparam int unsigned RATIO_TRIM = 12;
+
+  // Scale applied at the switch: an 8-bit mantissa in [1, 2) and a shift. The distance S - V is
+  // shifted left by SCALE_LEFT, right by the shift, then multiplied by the mantissa, so that
+  // ratios from 2^-12 to 2^12 are covered.
+  localparam int unsigned SCALE_MANT_W = 8;
+  localparam int unsigned SCALE_SHIFT_W = 5;
+  localparam int unsigned SCALE_LEFT = 5;
+  localparam int unsigned SCALE_TOP = RATIO_FRAC_W + SCALE_MANT_W - 1 + SCALE_LEFT;
+  localparam int unsigned RATIO_POS_W = $clog2(RATIO_W);
+
+  typedef struct packed {
+    logic [SCALE_MANT_W-1:0]  mant;
+    logic [SCALE_SHIFT_W-1:0] shift;
+  } gk_scale_t;
+
+  // Round a trimmed ratio down to the scale
+  function automatic gk_scale_t scale_of(logic [RATIO_W-1:0] ratio);
+    gk_scale_t scale;
+    int unsigned lead;
+    lead = 0;
+    for (int b = 0; b < RATIO_W; b++) begin
+      if (ratio[b]) begin
+        lead = b;
+      end
+    end
+    scale.mant = '0;
+    scale.shift = '0;
+    if (lead >= SCALE_MANT_W - 1 && SCALE_TOP - lead < (1 << SCALE_SHIFT_W)) begin
+      scale.mant = SCALE_MANT_W'(ratio >> (lead - (SCALE_MANT_W - 1)));
+      scale.shift = SCALE_SHIFT_W'(SCALE_TOP - lead);
+    end
+    return scale;
+  endfunction
+
+  // Shifted distance, taken as a signed 40-bit value. Bits shifted out on the right are dropped,
+  // which loses less than one mantissa of the result.
+  function automatic logic [VT_W-1:0] scale_shift(logic [VT_W-1:0] distance, gk_scale_t scale);
+    logic signed [VT_W+SCALE_LEFT-1:0] wide;
+    wide = $signed({{SCALE_LEFT{distance[VT_W-1]}}, distance}) <<< SCALE_LEFT;
+    wide = wide >>> scale.shift;
+    return VT_W'(wide);
+  endfunction
+
+  function automatic logic [VT_W-1:0] scale_mul(logic [VT_W-1:0] distance, gk_scale_t scale);
+    return distance * VT_W'(scale.mant);
+  endfunction
+
   // Keys and finish times go in the top bits of a tree key, so that the modular order on tree
   // keys is the 39-bit one on keys and the 40-bit one on F
   function automatic logic [KEY_W-1:0] commit_key(logic [TIME_W-1:0] key);

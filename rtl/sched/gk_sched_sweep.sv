@@ -9,6 +9,7 @@ module gk_sched_sweep
     input  logic                                                   phase_b_i,
     input  gk_inv_t  [ NUM_SLICES-1:0]                             pend_inv_i,
     input  gk_inv_t  [ NUM_SLICES-1:0]                             force_inv_i,
+    input  logic     [ NUM_SLICES-1:0][   WEIGHT_W-1:0]            weight_i,
     input  logic     [ NUM_SLICES-1:0][FRONT_DEPTH-1:0][LEN_W-1:0] slot_len_i,
     input  logic     [            1:0]                             write_valid_i,
     input  logic     [            1:0][    SLICE_W-1:0]            write_slice_i,
@@ -25,7 +26,8 @@ module gk_sched_sweep
     output logic                                                   pend_load_o,
     output logic                                                   idle_o,
     output logic     [ NUM_SLICES-1:0]                             reweigh_o,
-    output logic     [ NUM_SLICES-1:0][     COST_W-1:0]            hold_span_o
+    output logic     [ NUM_SLICES-1:0][     COST_W-1:0]            hold_span_o,
+    output gk_scale_t [NUM_SLICES-1:0]                             scale_o
 );
 
   `include "gk_assert.svh"
@@ -163,6 +165,61 @@ module gk_sched_sweep
   assign reweigh_o   = reweigh_q;
   assign hold_span_o = hold_span_q;
 
+  // Form the scale of S - V on the same walk, as the new inverse times the old effective weight.
+  // The multiply is split in two halves of the inverse a register apart, like the costs, and the
+  // scale of the last slice is written in the cycle after its sum, in time for the earliest
+  // switch.
+  logic [INV_W-HALF_W-1:0] ratio_hi;
+  logic [HALF_W-1:0] ratio_lo;
+  logic [HALF_W+WEIGHT_W-1:0] ratio_lo_q;
+  logic [INV_W-HALF_W+WEIGHT_W-1:0] ratio_hi_q;
+  logic ratio_valid_q;
+  logic [SLICE_W-1:0] ratio_slice_q;
+  logic [RATIO_W-1:0] ratio_q, ratio_trim;
+  gk_scale_t [NUM_SLICES-1:0] scale_q;
+
+  assign ratio_lo = pend_inv_i[read_slice_q].inv_weight[HALF_W-1:0];
+  assign ratio_hi = pend_inv_i[read_slice_q].inv_weight[INV_W-1:HALF_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ratio_lo_q <= '0;
+      ratio_hi_q <= '0;
+    end else if (read_valid_q) begin
+      ratio_lo_q <= (HALF_W + WEIGHT_W)'(ratio_lo) * (HALF_W + WEIGHT_W)'(weight_i[read_slice_q]);
+      ratio_hi_q <= (INV_W - HALF_W + WEIGHT_W)'(ratio_hi)
+          * (INV_W - HALF_W + WEIGHT_W)'(weight_i[read_slice_q]);
+    end
+  end
+
+  // Add the halves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ratio_valid_q <= 1'b0;
+      ratio_slice_q <= '0;
+      ratio_q       <= '0;
+    end else begin
+      ratio_valid_q <= mul_valid_q;
+      ratio_slice_q <= mul_slice_q;
+      if (mul_valid_q) begin
+        ratio_q <= RATIO_W'(ratio_lo_q) + (RATIO_W'(ratio_hi_q) << HALF_W);
+      end
+    end
+  end
+
+  // Trim, round down and keep per slice
+  assign ratio_trim = ratio_q - (ratio_q >> RATIO_TRIM);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_q <= '0;
+    end else if (ratio_valid_q) begin
+      scale_q[ratio_slice_q] <= scale_of(ratio_trim);
+    end
+  end
+
+  assign scale_o = scale_q;
+
   // Write the new costs into the second field of every slot of the slice
   assign fix_valid_o = mul_valid_q;
   assign fix_slice_o = mul_slice_q;
@@ -207,5 +264,8 @@ module gk_sched_sweep
   `GK_ASSERT(switch_in_phase_b_a, switch_o |-> phase_b_i)
   `GK_ASSERT_NEVER(fix_after_done_a, fix_valid_o && done_q)
   `GK_ASSERT_NEVER(start_while_walking_a, start && (scan_q || read_valid_q || mul_valid_q))
+
+  // The scale of the last slice is written before the switch reads it
+  `GK_ASSERT_NEVER(scale_at_switch_a, ratio_valid_q && switch_o)
 
 endmodule

@@ -161,6 +161,10 @@ module tb_sched;
 
   // Hold of S around V for the slices whose INV_WEIGHT changes at a switch
   bit weight_changed[N];
+  longint unsigned old_inv[N];
+  bit scale_pending[N];
+  longint unsigned scale_low[N], scale_high[N];
+  longint scale_checks;
   bit hold_pending;
   longint unsigned hold_v;
   longint hold_checks, holds_applied;
@@ -339,6 +343,37 @@ module tb_sched;
     return vt(x);
   endfunction
 
+  // Range of S after the switch scales S - V by the new over the old INV_WEIGHT. The scale
+  // applied is at most the exact ratio and at least (1 - 2^-7)(1 - 2^-12) of it, and the result
+  // is rounded down by less than 256 units. A distance beyond one old maximum cost is held at one
+  // new maximum cost.
+  function automatic void scaled_range(longint unsigned x, int unsigned s,
+                                       output longint unsigned low, output longint unsigned high);
+    longint distance, span_old, span_new;
+    real ratio, exact, least;
+    span_new = longint'(MAX_PKT_BYTES) * longint'(force_cfg[s].inv_weight);
+    span_old = longint'(MAX_PKT_BYTES) * longint'(old_inv[s]);
+    distance = longint'(vt(x - hold_v));
+    if (distance >= longint'(VT_MOD >> 1)) distance -= longint'(VT_MOD);
+    if (distance > span_old) begin
+      low = vt(hold_v + span_new);
+      high = low;
+    end else if (distance < -span_old) begin
+      low = vt(hold_v - span_new);
+      high = low;
+    end else begin
+      ratio = real'(force_cfg[s].inv_weight) / real'(old_inv[s]);
+      exact = real'(distance) * ratio;
+      least = exact * (1.0 - 2.0 ** -7) * (1.0 - 2.0 ** -12);
+      low = vt(hold_v + longint'($floor((exact < least) ? exact : least)) - 256);
+      high = vt(hold_v + longint'($ceil((exact < least) ? least : exact)));
+    end
+  endfunction
+
+  function automatic bit in_scaled(longint unsigned x, int unsigned s);
+    return vt(x - scale_low[s]) <= vt(scale_high[s] - scale_low[s]);
+  endfunction
+
   // Effective weight E of a slice under the set in force
   function automatic real weight_of(int unsigned s);
     return WEIGHT_ONE / real'(force_cfg[s].inv_weight);
@@ -448,7 +483,10 @@ module tb_sched;
     check_count_pending = 1'b0;
     switch_next_wins = 0;
     hold_pending = 1'b0;
-    for (int s = 0; s < N; s++) weight_changed[s] = 1'b0;
+    for (int s = 0; s < N; s++) begin
+      weight_changed[s] = 1'b0;
+      scale_pending[s] = 1'b0;
+    end
     shadow_cfg = slice_cfg;
     shadow_global = global_cfg;
     force_cfg = slice_cfg;
@@ -515,6 +553,7 @@ module tb_sched;
   function automatic void apply_switch();
     for (int s = 0; s < N; s++) begin
       weight_changed[s] = force_cfg[s].inv_weight != pending_cfg[s].inv_weight;
+      old_inv[s] = force_cfg[s].inv_weight;
     end
     force_cfg = pending_cfg;
     for (int s = 0; s < N; s++) begin
@@ -994,6 +1033,24 @@ module tb_sched;
         check_count_pending = 1'b0;
       end
 
+      // Check the S of every scaled slice against its range, and go on from the S the design chose
+      // within it
+      for (int s = 0; s < N; s++) begin
+        if (!scale_pending[s]) continue;
+        scale_checks++;
+        if (!in_scaled(u_sched.leaf_s[s], s)) begin
+          fail($sformatf("slice %0d S %0h after the scale at the switch, expected %0h to %0h",
+                         s, u_sched.leaf_s[s], scale_low[s], scale_high[s]));
+        end
+        if (check_leaf_pending && check_slice == s) begin
+          expect_s = vt(u_sched.leaf_s[s]);
+          expect_f = expect_f_valid ? expect_s + expect_next_w : 0;
+        end else begin
+          raise_floor[s] = vt(u_sched.leaf_s[s]);
+        end
+        scale_pending[s] = 1'b0;
+      end
+
       // Check the state left by the last decision, across a switch too
       if (check_leaf_pending) begin
         leaf_view_t w;
@@ -1398,12 +1455,14 @@ module tb_sched;
         hold_pending = 1'b1;
         for (int s = 0; s < N; s++) begin
           if (!weight_changed[s]) continue;
-          if (held_before[s] && held_s(raise_floor[s], s) != vt(raise_floor[s])) holds_applied++;
-          raise_floor[s] = held_s(raise_floor[s], s);
           if (made && made_slice == s && check_leaf_pending) begin
-            if (held_s(expect_s, s) != vt(expect_s)) holds_applied++;
-            expect_s = held_s(expect_s, s);
-            expect_f = expect_f_valid ? expect_s + expect_next_w : 0;
+            scaled_range(expect_s, s, scale_low[s], scale_high[s]);
+            scale_pending[s] = 1'b1;
+            if (vt(expect_s) != vt(hold_v)) holds_applied++;
+          end else if (held_before[s]) begin
+            scaled_range(raise_floor[s], s, scale_low[s], scale_high[s]);
+            scale_pending[s] = 1'b1;
+            if (vt(raise_floor[s]) != vt(hold_v)) holds_applied++;
           end
         end
       end
@@ -1755,8 +1814,8 @@ module tb_sched;
                cycle, bucket_checks, buckets_left_out);
     end
     if (hold_checks != 0) begin
-      $display("[%0d] %0d slices checked after a weight change at a switch, %0d moved by the hold",
-               cycle, hold_checks, holds_applied);
+      $display("[%0d] %0d slices checked after a weight change at a switch, %0d moved by the scale, %0d scaled S checked",
+               cycle, hold_checks, holds_applied, scale_checks);
     end
     $display("[%0d] %0d pending flags checked, %0d decision slots held for a pending slice",
              cycle, pending_checks, hold_slots);
@@ -1798,6 +1857,7 @@ module tb_sched;
     bucket_errors = 0;
     buckets_left_out = 0;
     holds_applied = 0;
+    scale_checks = 0;
     fetch_checks = 0;
     win_checks = 0;
     pending_checks = 0;
@@ -3218,7 +3278,7 @@ module tb_sched;
     do_commit();
     switch_cycle = switch_due;
     while (cycle <= switch_cycle + 1) @(posedge clk);
-    $display("[%0d] slice 0 won decision %0d after it joined, switch in cycle %0d, %0d moved by the hold",
+    $display("[%0d] slice 0 won decision %0d after it joined, switch in cycle %0d, %0d moved by the scale",
              cycle, won_at, switch_cycle, holds_applied);
     if (holds_applied == 0) begin
       ok = 1'b0;

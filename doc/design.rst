@@ -1117,26 +1117,31 @@ weight (``hold_span_q``) depend on the settings alone. The walk forms both for t
 multiply stage, with one compare and one product for all slices, and they are read in the switch
 cycle only.
 
-After the last write the sweep waits for a first cycle (``soon``). In that cycle the set in force
-loads the recomputed set, and the fronts show the new costs of the next packet, so that the
-winner of the decision in progress precomputes its new F and key from them. In the second cycle
-that follows (``switch_set``) the fronts show the new costs of the head, every leaf reloads F
-and its key through ``reload_i``, and every costed front place copies its second field into the
-first. The fourth place holds no costs and needs no switch, because a packet is costed with the
-set in force and the set being recomputed when it moves up to the third place.
+The walk also forms the scale of S − V for each slice (``scale_q``), so that no divide is needed
+at the switch. The ratio new INV_WEIGHT / old INV_WEIGHT is taken as the new INV_WEIGHT times the
+effective weight in force, which still holds the old set during the walk. One shared 22 × 29-bit
+multiply is split into two half products in the multiply stage and summed a cycle later. In the
+next cycle the sum is taken down by 2^-12 of itself and rounded down to an 8-bit mantissa in
+[1, 2) and a 5-bit shift. The effective weight lies above its exact value by less than 2^-14, so
+the trim keeps the scale at or below the exact ratio, and a scaled S can never pass the hold
+bound V ± Cw. The scale of the last slice is written in the cycle after its sum, which is the
+earliest ``soon``, one cycle before the earliest switch.
 
-The walk covers NUM_SLICES slices from the cycle after the commit pulse, and the last write lands 2
-cycles after its read. The switch is therefore in the first odd cycle at or after
-s + NUM_SLICES + 4 for a pulse in cycle s, as the interface specification states, the same cycle
-as before the pulse was registered.
-``decisions_q`` counts decisions, and ``commit_decisions_q`` takes the count including the
-decision of the switch cycle, which gk_csr shows as COMMIT_DECISIONS.
+In the switch cycle each leaf forms the scaled S from both its old S and its old F, because the
+win that picks one arrives late. The distance from V is sign-extended, shifted left by 5 and
+right by the stored shift, multiplied by the mantissa (8 partial products) and added to V. Bits
+shifted out on the right lose less than one mantissa, 256 units, of the result. A distance
+beyond one old maximum cost (9,216 × old INV_WEIGHT) is set to V ± Cw instead, by compares that
+run beside the multiply. The old INV_WEIGHT is kept for this in ``inv_old_q``, because the set in
+force already holds the new one in the switch cycle. F is formed beside each held S by adding the
+product to V + next cost or V + head cost, which are summed while the multiply runs, so the path
+from the registers holds a subtract, a shift, the multiply and one add. The late win only
+selects among finished sums, as before.
 
-The second field costs 73 flops on each of the head, next and third places, 14,016 flops at the
-default build, which is the price of never stopping the decisions. The third place needs it too,
-because the winner of the switch decision moves its third packet to the next place, whose new
-costs its leaf reads in the following cycle. The effective weights of the recomputed set add 29
-flops per slice (see Effective weights).
+The scale adds 13 flops per slice in ``gk_sched_sweep`` and 22 flops per leaf, and 138 flops of
+walk pipeline, 2,378 flops at the default build. Each leaf adds two subtracts for the distances,
+two shifters, two 40 × 8-bit multiplies, the add of the old span and seven adds of V and a
+product. Its four three-input compares use the old span in place of the new one.
 
 Measured decision rate in ``make unit-sched``, with responses after 6 or 8 cycles at every build:
 

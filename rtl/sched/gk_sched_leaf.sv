@@ -60,7 +60,8 @@ module gk_sched_leaf
   // Scale of S - V at a change of weight, held within one new maximum cost of V
   logic [INV_W-1:0] inv_old_q;
   logic [VT_W-1:0] span, span_old, hold_high, hold_low;
-  logic [VT_W-1:0] f_dist, s_dist, f_scaled, s_scaled;
+  logic [VT_W-1:0] hold_high_next, hold_low_next, hold_high_head, hold_low_head;
+  logic [VT_W-1:0] f_dist, s_dist, f_move, s_move, vtime_next, vtime_head;
   logic [VT_W-1:0] f_held, s_held, f_held_next, s_held_next, s_held_head;
   logic f_above, f_below, s_above, s_below, f_not_after, s_not_after;
   logic from_f, hold;
@@ -203,11 +204,18 @@ module gk_sched_leaf
   // Scale S - V by the new over the old inverse weight when the weight changes at the switch, so
   // that the claim of the slice in bytes is kept. A distance beyond one old maximum cost is held
   // at one new maximum cost. Both the old F and the old S are scaled, because the win that picks
-  // one arrives late, and F is formed beside each.
+  // one arrives late. F is formed beside each by adding the product to V plus the cost, so that
+  // no add follows another.
   assign span = cost_ext(hold_span_i);
   assign span_old = cost_ext(hold_span(inv_old_q));
   assign hold_high = vtime_i + span;
   assign hold_low = vtime_i - span;
+  assign hold_high_next = vtime_i + span + next_w;
+  assign hold_low_next = vtime_i - span + next_w;
+  assign hold_high_head = vtime_i + span + head_w;
+  assign hold_low_head = vtime_i - span + head_w;
+  assign vtime_next = vtime_i + next_w;
+  assign vtime_head = vtime_i + head_w;
 
   assign f_above = vt_sum_lt(vtime_i, span_old, f_q);
   assign f_below = vt_sum_lt(f_q, span_old, vtime_i);
@@ -216,14 +224,14 @@ module gk_sched_leaf
 
   assign f_dist = scale_shift(f_q - vtime_i, scale_i);
   assign s_dist = scale_shift(s_q - vtime_i, scale_i);
-  assign f_scaled = vtime_i + scale_mul(f_dist, scale_i);
-  assign s_scaled = vtime_i + scale_mul(s_dist, scale_i);
+  assign f_move = scale_mul(f_dist, scale_i);
+  assign s_move = scale_mul(s_dist, scale_i);
 
-  assign f_held = f_above ? hold_high : f_below ? hold_low : f_scaled;
-  assign s_held = s_above ? hold_high : s_below ? hold_low : s_scaled;
-  assign f_held_next = f_held + next_w;
-  assign s_held_next = s_held + next_w;
-  assign s_held_head = s_held + head_w;
+  assign f_held = f_above ? hold_high : f_below ? hold_low : vtime_i + f_move;
+  assign s_held = s_above ? hold_high : s_below ? hold_low : vtime_i + s_move;
+  assign f_held_next = f_above ? hold_high_next : f_below ? hold_low_next : vtime_next + f_move;
+  assign s_held_next = s_above ? hold_high_next : s_below ? hold_low_next : vtime_next + s_move;
+  assign s_held_head = s_above ? hold_high_head : s_below ? hold_low_head : vtime_head + s_move;
 
   // The mantissa is at least one, so the held S is at or below V exactly when the shifted
   // distance is

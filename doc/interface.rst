@@ -965,7 +965,7 @@ These ranges keep every modular compare valid, and the design asserts them in ev
 In every cycle every slice has S ≥ V − C, and every slice in the excess set has S ≤ V + 3C and F ≤ V
 + 4C. Outside the update of V no S falls below V − C, because a win moves it to the old F or keeps
 it, a raised winner keeps the raised S, a pending slice keeps its S, a slice that is not pending is
-set to V, and the switch lowers an S only to V + Cw or raises it to V − Cw, both within C of V. The
+set to V, and the switch leaves an S within Cw of V, which is within C of V. The
 raise in the update cycle restores S ≥ V − C for every slice. For the upper bound, a rule 2 winner
 had S at or below a V that is never newer than the present one and takes S = F ≤ V + C. A rule 3
 winner takes at most min S + C, and the update of its decision brings V to at least min S. Between a
@@ -1125,16 +1125,23 @@ The switch changes the slice state as follows:
 
 * The decision that ends in cycle w is completed with the old set. Its winner is charged the old
   costs of the packet served, so S, V and D move as the Selection rules give with those costs.
-* A slice whose INV_WEIGHT in the new set differs from the one in force has its S held within one
-  maximum weight cost under the new INV_WEIGHT around V. In cycle w, after S has moved as the decision that ends in w gives it,
-  such a slice takes::
+* A slice whose INV_WEIGHT in the new set differs from the one in force has S − V scaled by the
+  ratio of the new to the old INV_WEIGHT, so that its lead or lag in bytes (its claim) is kept,
+  and held within one maximum weight cost under the new INV_WEIGHT around V. In cycle w, after S
+  has moved as the decision that ends in w gives it, such a slice takes::
 
      Cw = 9,216 × new INV_WEIGHT
-     S = min(max(S, V − Cw), V + Cw)
+     Cold = 9,216 × old INV_WEIGHT
+     S = V + Cw                  when S − V > Cold
+     S = V − Cw                  when S − V < −Cold
+     S = V + q × (S − V)         otherwise
 
   V is V in cycle w, which is the V that eligibility reads for the decision that starts in cycle
-  w + 1. The rule applies with or without a head packet and in every tier. A slice set to V in
-  cycle w already lies within the bound.
+  w + 1. The rule applies with or without a head packet and in every tier, and to the S that a
+  winner of that decision takes from its old F. A slice set to V in cycle w stays at V. The
+  scale q lies within [(1 − 2^-7)(1 − 2^-12), 1] of new INV_WEIGHT / old INV_WEIGHT, and the
+  product q × (S − V) is rounded down by less than 256 units. The kept claim is therefore never
+  larger than the old one and is at most 0.81% and 0.25 bytes smaller, and S stays within Cw of V.
 * Every slice, the winner included, takes F = S + weight cost of its head packet from the new
   costs, exactly as after a decision. A slice whose S was held by the rule above forms F from the
   held S in the same cycle w. D, and so the committed key, and V are not changed by the switch
@@ -1146,17 +1153,15 @@ The switch changes the slice state as follows:
 * The tiers of the decision that starts in cycle w + 1 are taken from the buckets by the Tiers
   rule with the new COMMIT_RATE and COMMIT_INV_RATE (zero or not) and PEAK_RATE.UNLIMITED.
 
-The decision that starts in cycle w + 1 compares the held S and the F formed from it, so a slice
-whose S was held takes part in it like any other slice. Without the hold, the distance of S from
-V would keep its size in virtual time while the cost of a packet changes by the ratio of the
-inverse weights. For example, a slice of weight 1 that wins the decision that ends in cycle w
-leads V by up to C. If its INV_WEIGHT changes to 1,024 (weight 4,095), that lead is 4,096 of its
-new maximum packets. It would get nothing until V had advanced by C, which takes 9,216 × W_x bytes
-of work (about 75 MB beside one other slice of weight 4,095). The hold brings S to
-V + 9,216 × 1,024, so it waits for V to advance by one of its new maximum packets.
-In the same way a slice that lags V is limited to one new maximum packet of catch-up. Holding S
-within Cw of V replaces a scaling of S − V by the ratio of the inverse weights, which would need a
-divide at the switch.
+The decision that starts in cycle w + 1 compares the scaled S and the F formed from it, so a
+slice whose S was scaled takes part in it like any other slice. S − V is measured in virtual
+time, in which a byte of the slice costs INV_WEIGHT, so without the scale a change of weight
+would multiply the claim in bytes by old / new INV_WEIGHT. For example, a slice of weight 1 that
+has just won leads V by up to one of its packets. If its INV_WEIGHT changes to 1,024 (weight
+4,095), the same distance is 4,096 of its new packets. With the scale it keeps a lead of one
+packet. In the same way a slice that lags V at weight 4,095 keeps its catch-up when its weight
+drops. The hold at Cw is reached only by a claim above one maximum packet, which the Ranges allow
+for a slice that won decisions ahead of V.
 
 A recompute runs from its start cycle s to its switch cycle w. A COMMIT write whose cycle a + 1
 falls in that range neither cancels nor delays it. The running recompute ends with the switch to

@@ -965,8 +965,8 @@ These ranges keep every modular compare valid, and the design asserts them in ev
 In every cycle every slice has S ≥ V − C, and every slice in the excess set has S ≤ V + 3C and F ≤ V
 + 4C. Outside the update of V no S falls below V − C, because a win moves it to the old F or keeps
 it, a raised winner keeps the raised S, a pending slice keeps its S, a slice that is not pending is
-set to V, and the switch leaves an S within Cw of V, which is within C of V. The
-raise in the update cycle restores S ≥ V − C for every slice. For the upper bound, a rule 2 winner
+set to V, and the switch leaves an S within Cw of V, which is within C of V. The raise in the
+update cycle restores S ≥ V − C for every slice. For the upper bound, a rule 2 winner
 had S at or below a V that is never newer than the present one and takes S = F ≤ V + C. A rule 3
 winner takes at most min S + C, and the update of its decision brings V to at least min S. Between a
 win and that update, the same slice can win the two decisions that start before it, so its S leads V
@@ -1143,8 +1143,8 @@ The switch changes the slice state as follows:
   product q × (S − V) is rounded down by less than 256 units. The kept claim is therefore never
   larger than the old one and is at most 0.81% and 0.25 bytes smaller, and S stays within Cw of V.
 * Every slice, the winner included, takes F = S + weight cost of its head packet from the new
-  costs, exactly as after a decision. A slice whose S was held by the rule above forms F from the
-  held S in the same cycle w. D, and so the committed key, and V are not changed by the switch
+  costs, exactly as after a decision. A slice whose S was scaled by the rule above forms F from
+  the scaled S in the same cycle w. D, and so the committed key, and V are not changed by the switch
   itself, and neither is the S of a slice whose INV_WEIGHT stays the same. The new
   COMMIT_INV_RATE applies to the committed cost that the next committed win adds to D.
 * The W_x of the decision that starts in cycle w + 1 and of every later decision sums the new

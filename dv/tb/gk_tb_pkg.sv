@@ -870,6 +870,8 @@ package gk_tb_pkg;
     int unsigned burst;
     // Chance in percent of a cycle without a transfer
     int unsigned gap_pct;
+    // No byte leaves the wire while set, so no unit comes back
+    bit wire_stopped;
 
     int unsigned mac_queue[$];
     bit mac_last[$];
@@ -942,7 +944,7 @@ package gk_tb_pkg;
         mac_last.delete();
       end else if (drain == DRAIN_PACKET) begin
         if (mac_queue.size() == 0) budget = 0;
-        else budget += LINE_QBYTES_PER_CYCLE;
+        else if (!wire_stopped) budget += LINE_QBYTES_PER_CYCLE;
         while (mac_queue.size() != 0 && budget >= mac_queue[0]) begin
           budget -= mac_queue.pop_front();
           wire_units++;

@@ -402,6 +402,162 @@
     endtask
   endclass
 
+  // One busy slice fills the buffer behind a stopped MAC wire, then keeps jumbo and 150-byte
+  // packets at 120% of the line rate while a light slice on its own flow sends now and then. The
+  // light slice is pending between its packets, and with a class 0 cap it stays pending while
+  // its head waits for cap tokens. Every beat must stay busy while credits allow.
+  class gk_test_pending_idle extends gk_test_line_rate;
+    localparam int unsigned POOL_MIN = 144;
+    localparam int unsigned POOL_MAX = 200;
+    localparam int unsigned SHORT_BYTES = 150;
+    localparam int unsigned FILL_LONG_BYTES = 257;
+    localparam int unsigned SHORTS_PER_JUMBO = 400;
+    localparam int unsigned BUSY_PACKETS = 3000;
+    localparam real OFFERED = 1.2;
+    localparam int unsigned CAPPED_MIN_BYTES = 78;
+    localparam int unsigned CAPPED_MAX_BYTES = 1518;
+    // CAP0_RATE of 0.2 to 1.0 bytes per cycle, Q12.12 bytes per 8 cycles
+    localparam int unsigned CAP_RATE_MIN = 6554;
+    localparam int unsigned CAP_RATE_MAX = 32768;
+    int unsigned busy_slice = 6;
+    int unsigned light_slice = 7;
+    int unsigned busy_flows[2] = '{1020, 1021};
+    int unsigned light_flow = 1022;
+    bit capped;
+    int unsigned mac_pool;
+    int unsigned busy_classes[2];
+    int unsigned light_class;
+    int unsigned cap_rate;
+    int unsigned next_packet_id = 1600000;
+    int unsigned busy_offered;
+    int unsigned light_offered;
+    real next_busy;
+    longint next_light;
+
+    function longint light_spacing();
+      return capped ? 300 : 150;
+    endfunction
+
+    // Cycles of a packet on the wire at the offered rate
+    static function real busy_spacing(int unsigned length);
+      return real'(length + WIRE_OVERHEAD_BYTES) * 4.0 / (real'(LINE_QBYTES_PER_CYCLE) * OFFERED);
+    endfunction
+
+    function gk_packet packet(int unsigned flow, int unsigned slice, int unsigned cls,
+                              int unsigned length);
+      gk_packet p;
+      p = make_packet(flow, slice, cls, length, next_packet_id++);
+      p.may_drop = 1;
+      return p;
+    endfunction
+
+    // Queue the next busy packet, a jumbo ahead of every run of 150-byte packets
+    function void offer_busy(bit fill);
+      int unsigned length;
+      int unsigned k;
+      k = busy_offered % 2;
+      if (fill) length = $urandom_range(1) ? SHORT_BYTES : FILL_LONG_BYTES;
+      else length = busy_offered % (SHORTS_PER_JUMBO + 1) == 0 ? MAX_PKT_BYTES : SHORT_BYTES;
+      env.source.push(packet(busy_flows[k], busy_slice, busy_classes[k], length));
+      busy_offered++;
+      next_busy += busy_spacing(length);
+    endfunction
+
+    function void offer_light();
+      int unsigned length;
+      length = capped ? $urandom_range(CAPPED_MAX_BYTES, CAPPED_MIN_BYTES) : SHORT_BYTES;
+      env.source.push(packet(light_flow, light_slice, light_class, length));
+      light_offered++;
+      next_light += light_spacing();
+    endfunction
+
+    function int unsigned sent_by(int unsigned slice);
+      int unsigned n;
+      n = 0;
+      foreach (env.ports.delivered[i]) if (env.ports.delivered[i].slice == slice) n++;
+      return n;
+    endfunction
+
+    virtual task body();
+      longint window_start;
+      int unsigned fill_packets;
+      int unsigned fill_limit;
+      longint next_report;
+      max_cycles = 1500000;
+      expect_all_delivered = 0;
+      mac_pool = $urandom_range(POOL_MAX, POOL_MIN);
+      env.source.rate = 0.0;
+      env.credit.drain = gk_credit_model::DRAIN_PACKET;
+      env.credit.pool = mac_pool;
+      env.credit.wire_stopped = 1;
+      bring_up();
+
+      // Draw the classes and commit the class 0 cap of the light slice
+      foreach (busy_classes[k]) busy_classes[k] = $urandom_range(7, 2);
+      light_class = capped ? 0 : $urandom_range(7, 2);
+      if (capped) begin
+        cap_rate = $urandom_range(CAP_RATE_MAX, CAP_RATE_MIN);
+        regs.slice_write(light_slice, S_CAP0_RATE, cap_rate);
+        regs.commit();
+        progress($sformatf("slice %0d CAP0_RATE %0d (%0.3f bytes per cycle) committed", light_slice,
+                           cap_rate, real'(cap_rate) / 4096.0 / 8.0));
+      end
+      progress($sformatf("MAC pool %0d units, wire stopped, slice %0d on flows %0d and %0d of classes %0d and %0d, slice %0d on flow %0d of class %0d",
+                         mac_pool, busy_slice, busy_flows[0], busy_flows[1], busy_classes[0],
+                         busy_classes[1], light_slice, light_flow, light_class));
+
+      // Fill the buffer from the busy slice until the model drops a packet for want of cells
+      fill_limit = 8 * NUM_CELLS;
+      next_busy = real'(env.vif.cycle);
+      while (sb.drop_count[DROP_BUFFER] == 0 && busy_offered < fill_limit) begin
+        if (env.source.queue.size() == 0 && real'(env.vif.cycle) >= next_busy) offer_busy(1'b1);
+        env.wait_cycles(1);
+      end
+      fill_packets = busy_offered;
+      if (sb.drop_count[DROP_BUFFER] == 0) begin
+        gk_log::error($sformatf("no BUFFER drop after %0d packets behind the stopped wire",
+                                fill_packets));
+        return;
+      end
+      progress($sformatf("first BUFFER drop after %0d packets of %0d and %0d bytes, %0d started on m_axis",
+                         fill_packets, SHORT_BYTES, FILL_LONG_BYTES, env.out_monitor.packets));
+
+      // Run the wire and offer both slices, measuring until the busy load ends
+      env.credit.wire_stopped = 0;
+      env.meter.start_window();
+      window_start = env.vif.cycle;
+      busy_offered = 0;
+      next_busy = real'(env.vif.cycle);
+      next_light = env.vif.cycle + light_spacing();
+      next_report = env.vif.cycle + 4000;
+      progress("wire running, measurement window opened");
+      while (busy_offered < BUSY_PACKETS) begin
+        if (real'(env.vif.cycle) >= next_busy) offer_busy(1'b0);
+        if (env.vif.cycle >= next_light) offer_light();
+        env.wait_cycles(1);
+        if (env.vif.cycle >= next_report) begin
+          progress($sformatf("%0d busy and %0d light packets offered, %0d sent, %0d packet credit returns",
+                             busy_offered, light_offered, env.out_monitor.packets,
+                             env.credit.packet_returns));
+          next_report += 4000;
+        end
+      end
+      while (!env.source.idle()) env.wait_cycles(1);
+      env.meter.stop_window();
+      progress($sformatf("busy load ended, %0d light packets offered", light_offered));
+      drain();
+
+      $display("FIGURE %s: MAC pool %0d units, %0d fill packets to the first BUFFER drop, %0d BUFFER drops in all",
+               target, mac_pool, fill_packets, sb.drop_count[DROP_BUFFER]);
+      $display("FIGURE %s: slice %0d sent %0d of %0d packets of class %0d%s", target, light_slice,
+               sent_by(light_slice), light_offered, light_class,
+               capped ? $sformatf(" under CAP0_RATE %0d", cap_rate) : "");
+      report_figures(env.meter.window_end - window_start);
+      if (sent_by(light_slice) == 0)
+        gk_log::error($sformatf("slice %0d sent nothing, so it was never pending", light_slice));
+    endtask
+  endclass
+
   // Cost order and credit tests by name
   function automatic gk_test credit_test(string name);
     case (name)
@@ -416,6 +572,17 @@
       "mac_jumbo_short": begin
         gk_test_mac_jumbo_short t = new();
         t.target = "tb-mac_jumbo_short";
+        return t;
+      end
+      "pending_share_idle": begin
+        gk_test_pending_idle t = new();
+        t.target = "tb-pending_share_idle";
+        return t;
+      end
+      "capped_pending_idle": begin
+        gk_test_pending_idle t = new();
+        t.capped = 1;
+        t.target = "tb-capped_pending_idle";
         return t;
       end
       default: return null;

@@ -471,10 +471,13 @@
       next_light += light_spacing();
     endfunction
 
-    function int unsigned sent_by(int unsigned slice);
+    function int unsigned sent_by(int unsigned slice, int unsigned length = 0);
       int unsigned n;
       n = 0;
-      foreach (env.ports.delivered[i]) if (env.ports.delivered[i].slice == slice) n++;
+      foreach (env.ports.delivered[i])
+        if (env.ports.delivered[i].slice == slice &&
+            (length == 0 || env.ports.delivered[i].length == length))
+          n++;
       return n;
     endfunction
 
@@ -549,6 +552,9 @@
 
       $display("FIGURE %s: MAC pool %0d units, %0d fill packets to the first BUFFER drop, %0d BUFFER drops in all",
                target, mac_pool, fill_packets, sb.drop_count[DROP_BUFFER]);
+      $display("FIGURE %s: slice %0d sent %0d of %0d jumbo packets, the others dropped at admission",
+               target, busy_slice, sent_by(busy_slice, MAX_PKT_BYTES),
+               (BUSY_PACKETS + SHORTS_PER_JUMBO) / (SHORTS_PER_JUMBO + 1));
       $display("FIGURE %s: slice %0d sent %0d of %0d packets of class %0d%s", target, light_slice,
                sent_by(light_slice), light_offered, light_class,
                capped ? $sformatf(" under CAP0_RATE %0d", cap_rate) : "");

@@ -32,6 +32,7 @@ TB_TESTS += guarantee_edge_2 guarantee_edge_8 guarantee_edge_64 guarantee_edge_d
 TB_TESTS += slice_join timer_drain egress_head egress_head_flow
 TB_TESTS += gps_mix8 gps_switch4 gps_light63
 TB_TESTS += gps_onoff8 gps_switch4_half gps_light63_open gps_light63_reserved
+TB_TESTS += gps_switch_claim
 TB_LONG_TESTS := uc1_imix uc1_dup
 TB_REDUCED_TESTS := regs drops regress reorder_burst_release admit_alpha irq_credit reg_access peak_bound init_status cap_timing \
                     class_priority tick_start commit_release slice_join timer_drain egress_head \
@@ -40,7 +41,7 @@ TB_REDUCED_TESTS := regs drops regress reorder_burst_release admit_alpha irq_cre
 # input of review finding X2, which needs more than the 64 contexts of the small build.
 TB_MID_TESTS := weight_random16 timer_rearm
 # Weighted-share tests that also run on the eight slices of the small build
-TB_SMALL_TESTS := gps_mix8 gps_switch4 gps_onoff8 gps_switch4_half
+TB_SMALL_TESTS := gps_mix8 gps_switch4 gps_onoff8 gps_switch4_half gps_switch_claim
 TB_LOOP_TESTS := gen_check loop_traffic loop_corpora loop_reset loop_meter loop_meter_stall
 TB_RUN := $(TB_PY) dv/scripts/run_tests.py --out $(TB_OUT) --seed $(TB_SEED) -j $(TB_JOBS)
 

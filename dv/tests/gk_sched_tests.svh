@@ -1302,6 +1302,147 @@
     endtask
   endclass
 
+  // Eight backlogged slices and many weight switches. The first test slice alternates between
+  // weight 1 and 4,095, the next four take random weights from 2,048 to 4,095 and the last three
+  // random weights from 1 to 4,095, at commits 2,000 to 4,000 cycles apart. A slice at weight 1
+  // beside the heavy slices is served now and then, so at its raise S - V holds a lead or lag of
+  // a few bytes, which the hold of S at the switch turns into up to one maximum packet.
+  class gk_test_gps_switch_claim extends gk_test_gps_open;
+    localparam int unsigned SLICES = 8;
+    localparam int unsigned HEAVY_LAST = 4;
+    localparam int unsigned COMMITS = 20;
+    localparam longint SPACING_MIN = 2000;
+    localparam longint SPACING_MAX = 4000;
+    localparam real SHARE = 0.5;
+    localparam int unsigned HEAVY_MIN = 2048;
+    int unsigned slices[$];
+    int unsigned weights[SLICES];
+    int unsigned longest[SLICES] = '{1518, 1518, 1518, 1518, 1518, 9216, 9216, 9216};
+
+    static function int unsigned log_weight();
+      int unsigned weight;
+      weight = int'($pow(4095.0, real'($urandom_range(1000)) / 1000.0));
+      return weight < 1 ? 1 : weight;
+    endfunction
+
+    task set_weights();
+      string listed;
+      listed = "";
+      foreach (weights[i]) begin
+        regs.slice_write(slices[i], S_INV_WEIGHT, inv_weight(weights[i]));
+        listed = {listed, $sformatf(" %0d", weights[i])};
+      end
+      regs.commit();
+      progress($sformatf("weights%s committed", listed));
+    endtask
+
+    // Packets of a slice decided from the given decision on
+    function int unsigned decided_from(int unsigned s, longint decision);
+      int unsigned n;
+      n = 0;
+      for (longint k = decision; k < probe.sent.size(); k++) if (probe.sent[k].slice == s) n++;
+      return n;
+    endfunction
+
+    // Lead of every slice over its fluid service in the reference, just before the first beat
+    // of the first decision under each named switch
+    function void switch_leads();
+      real most_lead;
+      real most_lag;
+      real beyond;
+      int unsigned k;
+      int unsigned named;
+      real lead[int unsigned];
+      most_lead = 0.0;
+      most_lag = 0.0;
+      beyond = 0.0;
+      named = 0;
+      k = 0;
+      foreach (sb.switches[i]) begin
+        longint first;
+        string listed;
+        if (!sb.switches[i].named || sb.switches[i].value == 0 ||
+            sb.switches[i].value >= probe.sent.size())
+          continue;
+        first = probe.sent[sb.switches[i].value].valid_cycle;
+
+        // Take the last check of each slice before that first beat
+        while (k < sb.gps.kept_cycle.size() && sb.gps.kept_cycle[k] < first) begin
+          lead[sb.gps.kept_slice[k]] = sb.gps.kept_served[k] - sb.gps.kept_fluid[k];
+          k++;
+        end
+        listed = "";
+        foreach (slices[j]) begin
+          real x;
+          if (!lead.exists(slices[j])) continue;
+          x = lead[slices[j]];
+          listed = {listed, $sformatf(" %0.0f", x)};
+          if (x > most_lead) most_lead = x;
+          if (-x > most_lag) most_lag = -x;
+          if (-x - real'(MAX_PKT_BYTES) > beyond) beyond = -x - real'(MAX_PKT_BYTES);
+        end
+        named++;
+        progress($sformatf("switch in cycle %0d from decision %0d, leads over fluid GPS of slices %0d to %0d:%s",
+                           sb.switches[i].cycle, sb.switches[i].value, slices[0], slices[$],
+                           listed));
+      end
+      figure($sformatf("reference at %0d switches: largest lead %0.0f bytes, largest lag %0.0f bytes, largest lag beyond one maximum packet %0.0f bytes",
+                       named, most_lead, most_lag, beyond));
+    endfunction
+
+    virtual task body();
+      longint spacing;
+      max_cycles = SPACING_MAX * (COMMITS + 1) + 400000;
+      expect_all_delivered = 0;
+      if (!enough_slices(SLICES)) return;
+      open_mac(1'b0);
+      start_test();
+
+      // Spread the slices over the build
+      for (int unsigned i = 0; i < SLICES; i++) slices.push_back(i * NUM_SLICES / SLICES);
+      foreach (slices[i]) regs.slice_write(slices[i], S_ALPHA_SHIFT, ALPHA_EIGHT);
+      foreach (weights[i]) weights[i] = i == 0 ? 1 : 4095;
+      set_weights();
+
+      // Offer every slice half the line rate on two flows
+      mix.clear();
+      foreach (slices[i]) mix.add(slices[i], SHARE, 64, longest[i], 2);
+      env.source.rate = SHARE * real'(SLICES);
+      progress($sformatf("%0.2f of the line rate offered, commits %0d to %0d cycles apart",
+                         env.source.rate, SPACING_MIN, SPACING_MAX));
+      begin_phase();
+      sb.gps.keep_checks = 1;
+      feed_until(env.vif.cycle + SPACING_MAX);
+
+      // Toggle the first slice and draw the others at every commit
+      for (int unsigned k = 0; k < COMMITS; k++) begin
+        longint from;
+        weights[0] = weights[0] == 1 ? 4095 : 1;
+        for (int unsigned i = 1; i < SLICES; i++)
+          weights[i] = i <= HEAVY_LAST ? $urandom_range(4095, HEAVY_MIN) : log_weight();
+        set_weights();
+        from = env.vif.cycle;
+        spacing = $urandom_range(SPACING_MAX, SPACING_MIN);
+        feed_until(from + spacing);
+
+        // Report the first slice from the first decision under the new weights
+        if (sb.switches.size() == 0 || !sb.switches[$].named) begin
+          gk_log::error($sformatf("no COMMIT_DECISIONS value for the commit before cycle %0d", from));
+          continue;
+        end
+        progress($sformatf("slice %0d at weight %0d: %0d packets decided from decision %0d in %0d cycles, %0.0f bytes ahead of fluid GPS",
+                           slices[0], weights[0], decided_from(slices[0], sb.switches[$].value),
+                           sb.switches[$].value, spacing,
+                           sb.gps.served[slices[0]] - sb.gps.fluid[slices[0]]));
+      end
+      quiet_drain();
+      end_phase("gps_switch_claim", $sformatf("eight slices across %0d commits", COMMITS), slices);
+      figure($sformatf("GPS check: %s", sb.gps.summary()));
+      switch_leads();
+      sb.gps.keep_checks = 0;
+    endtask
+  endclass
+
   // Scheduler tests by name
   function automatic gk_test sched_test(string name);
     case (name)
@@ -1372,6 +1513,7 @@
       "gps_onoff8": begin gk_test_gps_onoff8 t = new(); return t; end
       "gps_switch4_half": begin gk_test_gps_switch4_half t = new(); return t; end
       "gps_light63_open": begin gk_test_gps_light63_open t = new(); return t; end
+      "gps_switch_claim": begin gk_test_gps_switch_claim t = new(); return t; end
       "gps_light63_reserved": begin
         gk_test_gps_light63_open t = new();
         t.heavy_backlog = 1;

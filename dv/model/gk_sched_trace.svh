@@ -56,6 +56,19 @@ class gk_ahead_rule;
   // waits only for a packet that is not yet decided
   bit fluid_weights;
   bit fetch_hold;
+  // Trial: at a switch, S - V of a slice whose INV_WEIGHT changes is scaled by new / old
+  // INV_WEIGHT before the hold, so the slice keeps its lead or lag in bytes
+  bit scale_at_switch;
+  // Trial: the scaling also applies to min S of the V updates still to be made at the switch,
+  // by the ratio of the slice that won the decision
+  bit scale_updates;
+  // Excess V updates not yet made in the model of the present run, with the slices that won
+  // their decisions
+  gk_sched_model flight_model;
+  gk_vtime_update flight[$];
+  int unsigned flight_winner[$];
+  // Trial: a pending slice without a head keeps its S however far below V it lies
+  bit skip_pending_bound;
   // Link figures of the last run: cycles the link waited while a released packet waited too
   longint idle_cycles;
   longint decisions;
@@ -92,6 +105,9 @@ class gk_ahead_rule;
     if (pending_min_start) rules = {rules, " with min S over the pending slices"};
     if (fluid_weights) rules = {rules, " with fluid-backlogged slices in W_x"};
     if (fetch_hold) rules = {rules, " holding only for undecided packets"};
+    if (skip_pending_bound) rules = {rules, " without the bound on a pending slice"};
+    if (scale_at_switch) rules = {rules, " with S - V scaled to the new weight at a switch"};
+    if (scale_updates) rules = {rules, " and min S of the V updates in flight"};
     return $sformatf("%0d %s %s, start %0d cycles after the decision%s, %s", cells, unit(),
                      counted, start_delay,
                      fetch_delay > 0 ? $sformatf(", enqueue %0d cycles after the arrival",
@@ -114,6 +130,9 @@ class gk_ahead_rule;
     rule.pending_min_start = pending_min_start;
     rule.fluid_weights = fluid_weights;
     rule.fetch_hold = fetch_hold;
+    rule.scale_at_switch = scale_at_switch;
+    rule.scale_updates = scale_updates;
+    rule.skip_pending_bound = skip_pending_bound;
     rule.trace_slice = trace_slice;
     rule.trace_from = trace_from;
     rule.trace_to = trace_to;
@@ -148,8 +167,11 @@ class gk_ahead_rule;
   // updates V in the decision's own cycle, and M takes min S of the V update over the pending
   // slices without a head as well. A adds to W_x every excess slice without a head whose S is
   // above V, and U holds only while a pending slice without a head has a packet that is not
-  // decided. +PENDING_RULES, a list of hold counts such as 8,16,-, adds a copy of every rule
-  // without P for each count, where - stands for the pending rules without the hold.
+  // decided. K leaves a pending slice without a head unbounded below V, and X scales S - V of
+  // a slice whose weight changes at a switch by the ratio of the new INV_WEIGHT to the old
+  // before the hold, and Y with X scales min S of the V updates in flight as well.
+  // +PENDING_RULES, a list of hold counts such as 8,16,-, adds a copy of every rule without P
+  // for each count, where - stands for the pending rules without the hold.
   // Returns 0 without +AHEAD_RULES.
   static function bit from_plusarg(ref gk_ahead_rule rules[$]);
     string text;
@@ -207,7 +229,13 @@ class gk_ahead_rule;
     bit least_start;
     bit fluid;
     bit undecided;
+    bit scaled;
+    bit scaled_updates;
+    bit unbounded;
     number = '{default: 0};
+    scaled = 1'b0;
+    scaled_updates = 1'b0;
+    unbounded = 1'b0;
     least_start = 1'b0;
     fluid = 1'b0;
     undecided = 1'b0;
@@ -237,6 +265,9 @@ class gk_ahead_rule;
       else if (c == "M" || c == "m") least_start = 1'b1;
       else if (c == "A" || c == "a") fluid = 1'b1;
       else if (c == "U" || c == "u") undecided = 1'b1;
+      else if (c == "X" || c == "x") scaled = 1'b1;
+      else if (c == "Y" || c == "y") scaled_updates = 1'b1;
+      else if (c == "K" || c == "k") unbounded = 1'b1;
       else if (c == "/") field = 1;
       else if (c == "P" || c == "p") begin
         pending = 1'b1;
@@ -258,7 +289,76 @@ class gk_ahead_rule;
     rule.pending_min_start = least_start;
     rule.fluid_weights = fluid;
     rule.fetch_hold = undecided;
+    rule.scale_at_switch = scaled;
+    rule.scale_updates = scaled_updates;
+    if (scaled_updates && !scaled) $fatal(1, "AHEAD_RULES: Y without X in %s", token);
+    rule.skip_pending_bound = unbounded;
     return rule;
+  endfunction
+
+  // Switch the model to a committed set in cycle w, after the decision that ends in w
+  function void switch_model(gk_sched_model sched, gk_cfg_snapshot next, longint w);
+    longint offset[NUM_SLICES];
+    if (!scale_at_switch) begin
+      sched.switch_set(next, w);
+      return;
+    end
+
+    // Scale S - V exactly, then let the model hold it within Cw of V
+    while (sched.updates.size() > 0 && sched.updates[0].cycle <= w)
+      sched.apply_update(sched.updates.pop_front());
+    foreach (sched.slices[s]) begin
+      offset[s] = sched.slices[s].start - sched.vtime;
+      if (next.inv_weight[s] == sched.cfg.inv_weight[s]) continue;
+      sched.slices[s].start = sched.vtime + offset[s] * next.inv_weight[s] /
+                              sched.cfg.inv_weight[s];
+    end
+
+    // Scale min S of a later update when it leads V. It then came from a rule 3 decision,
+    // whose winner was the slice with the least S.
+    if (scale_updates)
+      foreach (flight[i]) begin
+        int unsigned s;
+        s = flight_winner[i];
+        if (flight[i].cycle <= w || flight[i].min_start <= sched.vtime) continue;
+        flight[i].min_start = sched.vtime + (flight[i].min_start - sched.vtime) *
+                              next.inv_weight[s] / sched.cfg.inv_weight[s];
+      end
+    sched.switch_set(next, w);
+    sched.switch_offset = offset;
+  endfunction
+
+  // Second cycle of a decision slot, with the packet it won or null
+  function void after_decision(gk_sched_model sched, longint cycle, gk_sched_pkt won);
+    // Note the winner of an excess update, and forget the updates made
+    if (scale_updates) begin
+      if (flight_model != sched) begin
+        flight_model = sched;
+        flight.delete();
+        flight_winner.delete();
+      end
+      while (flight.size() > 0 && flight[0].cycle <= cycle) begin
+        void'(flight.pop_front());
+        void'(flight_winner.pop_front());
+      end
+      if (won != null && sched.updates.size() > 0 &&
+          sched.updates[$].decision == sched.decisions - 1 && sched.updates[$].excess) begin
+        flight.push_back(sched.updates[$]);
+        flight_winner.push_back(won.slice);
+      end
+    end
+
+    // Keep a pending slice without a head at most one maximum cost under its own weight below
+    // V, after the updates made by then
+    if (!pending || skip_pending_bound) return;
+    while (sched.updates.size() > 0 && sched.updates[0].cycle <= cycle)
+      sched.apply_update(sched.updates.pop_front());
+    foreach (sched.slices[s]) begin
+      longint lowest;
+      if (sched.slices[s].size() > 0 || !sched.pending(s)) continue;
+      lowest = sched.vtime - longint'(MAX_PKT_BYTES) * sched.cfg.inv_weight[s];
+      if (sched.slices[s].start < lowest) sched.slices[s].start = lowest;
+    end
   endfunction
 endclass
 

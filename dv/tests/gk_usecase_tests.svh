@@ -223,7 +223,8 @@
         inv = new[NUM_SLICES];
         foreach (inv[s]) inv[s] = plan.next_cfg.inv_weight[s];
         sched.hold_at_switch = plan.hold;
-        sched.switch_set(plan.next_cfg, longint'(t) - 1);
+        if (rule != null) rule.switch_model(sched, plan.next_cfg, longint'(t) - 1);
+        else sched.switch_set(plan.next_cfg, longint'(t) - 1);
         gps.settle(gps.decisions, inv, 1'b0);
         plan.switch_cycle = longint'(t);
         plan.decision = gps.decisions;
@@ -232,6 +233,7 @@
       end
       sched.decided_count = held;
       p = sched.decide(longint'(t));
+      if (rule != null) rule.after_decision(sched, longint'(t) + 1, p);
       decided = t;
       // a head at an empty slice competes one slot later, so an empty slot can still leave
       // packets queued
@@ -385,7 +387,9 @@
             if (i == 0 || sb.model.history[i].effective <= first) continue;
             step = new();
             step.next_cfg = sb.model.history[i];
-            step.after_cycle = sb.model.history[i].effective;
+            // switch in the first odd cycle at or after a + NUM_SLICES + 5 of the COMMIT write
+            step.after_cycle = (sb.model.history[i].effective - sb.model.commit_delay +
+                                NUM_SLICES + 5) | 1;
             if (later.size() > 0) later[$].next = step;
             later.push_back(step);
           end

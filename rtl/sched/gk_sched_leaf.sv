@@ -222,10 +222,10 @@ module gk_sched_leaf
   assign s_above = vt_sum_lt(vtime_i, span_old, s_q);
   assign s_below = vt_sum_lt(s_q, span_old, vtime_i);
 
-  assign f_dist = scale_shift(f_q - vtime_i, scale_i);
-  assign s_dist = scale_shift(s_q - vtime_i, scale_i);
-  assign f_move = scale_mul(f_dist, scale_i);
-  assign s_move = scale_mul(s_dist, scale_i);
+  assign f_dist = scale_shift(f_q - vtime_i, scale_i.shift);
+  assign s_dist = scale_shift(s_q - vtime_i, scale_i.shift);
+  assign f_move = scale_mul(f_dist, scale_i.mant);
+  assign s_move = scale_mul(s_dist, scale_i.mant);
 
   assign f_held = f_above ? hold_high : f_below ? hold_low : vtime_i + f_move;
   assign s_held = s_above ? hold_high : s_below ? hold_low : vtime_i + s_move;

@@ -305,7 +305,6 @@ package gk_sched_pkg;
   localparam int unsigned SCALE_SHIFT_W = 5;
   localparam int unsigned SCALE_LEFT = 5;
   localparam int unsigned SCALE_TOP = RATIO_FRAC_W + SCALE_MANT_W - 1 + SCALE_LEFT;
-  localparam int unsigned RATIO_POS_W = $clog2(RATIO_W);
 
   typedef struct packed {
     logic [SCALE_MANT_W-1:0]  mant;
@@ -333,15 +332,17 @@ package gk_sched_pkg;
 
   // Shifted distance, taken as a signed 40-bit value. Bits shifted out on the right are dropped,
   // which loses less than one mantissa of the result.
-  function automatic logic [VT_W-1:0] scale_shift(logic [VT_W-1:0] distance, gk_scale_t scale);
+  function automatic logic [VT_W-1:0] scale_shift(logic [VT_W-1:0] distance,
+                                                 logic [SCALE_SHIFT_W-1:0] shift);
     logic signed [VT_W+SCALE_LEFT-1:0] wide;
     wide = $signed({{SCALE_LEFT{distance[VT_W-1]}}, distance}) <<< SCALE_LEFT;
-    wide = wide >>> scale.shift;
+    wide = wide >>> shift;
     return VT_W'(wide);
   endfunction
 
-  function automatic logic [VT_W-1:0] scale_mul(logic [VT_W-1:0] distance, gk_scale_t scale);
-    return distance * VT_W'(scale.mant);
+  function automatic logic [VT_W-1:0] scale_mul(logic [VT_W-1:0] distance,
+                                               logic [SCALE_MANT_W-1:0] mant);
+    return distance * VT_W'(mant);
   endfunction
 
   // Keys and finish times go in the top bits of a tree key, so that the modular order on tree

@@ -1141,3 +1141,123 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        floor and the edge tests stay on the cell count, with Q = 569.3 cycles and both edge tests
        outside condition 2 by 201 and 140 bytes.
      - ``make tb-guarantee_edge_2``, ``make tb-guarantee_edge_deep``
+
+Review of the hold and scale mends
+----------------------------------
+
+Two mends of the scheduler were reviewed against the interface specification, the design notes
+and the scheduler RTL: the hold of rule 3 decisions taken only at 31 decided cells (branch
+``hold``) and the conversion of S − V by the ratio of the inverse weights at a switch (branch
+``scale``). Both start from main with HOLD_CELLS set to 31. The reviewer had no part in either.
+The RTL of main was read in full for gk_sched, gk_sched_leaf, gk_sched_link, gk_sched_sweep,
+gk_sched_pkg and gk_egress_read, and in part for gk_sched_req, gk_sched_class, gk_shaper_bucket
+and gk_egress. gk_sched_head, gk_sched_front, gk_sched_weight and the splice path of gk_bufmgr
+were not read. The cases were worked by hand, and AB1 was also run once as a temporary case of the
+unit bench at the small build, which is not kept in the tree.
+
+Apart from the hold, no rule of the RTL keeps the count of decided cells below 31 while credits
+allow and a slice is ready, except the decision rate for packets of one beat, which Decided work
+already lists. The checks were these:
+
+- The output FIFO of two entries sustains one decision every two cycles whenever
+  ``dec_ready_i`` is high in the cycle after an entry appears.
+- The descriptor FIFO of gk_egress lowers ``dec_ready_o`` only while row reads are slower than
+  decisions, that is for packets of more than two beats, and then the reads set the beat rate
+  whatever the count. The data FIFO refuses a read only above 126 beats, which is 32 cells or
+  more, and the packet info FIFO only at 64 packets, so during a credit stall the reads go on
+  until the count reaches the limit.
+- The reads of 3-beat packets supply 0.75 beats per cycle, more than the 0.55 units per cycle that
+  a MAC returns at the line rate for 150-byte packets. They bind only in the burst after a
+  return, which Decided work covers.
+- The winner queue of 33 entries has no flow control, and AA9 shows that it cannot overflow.
+- A raised slice competes with its S and F from before the raise in the decision that starts in
+  its update cycle and is reloaded before the next one, so no decision slot is lost.
+- The commit switch skips no decision slot. Its hold of S changes only eligibility, and rule 3
+  covers a slot in which no slice is eligible.
+- Shaper and cap buckets make a slice not ready, as they are meant to.
+- The splice queue of gk_egress can pause ``m_axis`` while credits allow, but the count then
+  rises. Its causes in gk_bufmgr were not examined.
+
+With old inverse a and new inverse b, a distance Δ = S − V is a claim of Δ / a bytes of the
+slice's own service, a lead when Δ is positive and a lag when it is negative. Kept unchanged, Δ
+becomes a claim of Δ / b bytes, which is the old claim times a / b. Converted to Δ × b / a, the
+claim stays Δ / a bytes, and the hold within Cw then limits it to 9,216 bytes in either
+direction. Cw is at most 9,216 × (2^22 − 1), below C, so a held S lies within [V − C, V + C] and its
+F within V + 2C, inside the Ranges of the interface specification. A pending slice without a head
+has the same cap on its claim, 9,216 bytes of its own service, before and after the switch. A
+relative error ε of the ratio changes a claim by at most 9,216 × ε bytes, which is 4.5 bytes at
+ε = 2^-11.
+
+Neither mend changes a term of the lag sum under Decided work. The terms rest on the limit of 32
+cells and on a rule 2 win, and the hold only withholds rule 3 decisions, so a hold at 31 cells, or
+none, leaves every term as it is. The sum covers a join and has no term for a switch (AB3). P and
+the decided lead count different packets. The join error counts work that starts before the
+joining slice competes, and the decided lead and P count work that has not started when P is
+decided. The two overlap only when P was decided before the slice joined the reference, while
+decisions wait at the limit. The work of the join window is then part of the decided lead and P,
+so the sum overstates the lag in that case and no packet is counted twice where decisions go on
+up to the join. The bound of 18,432 bytes stays as it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AB1
+     - The V updates of the decisions that started in cycles w − 3 and w − 1 land in w + 1 and
+       w + 3, after S was held or converted around V of cycle w. They move V by link costs of the
+       old set, while the reference shares that work by the old weights, so each update of dV
+       changes the claim of a reweighed slice by dV × (1 / b − 1 / a) bytes. With a share
+       E_old / W_x, a packet of L bytes in flight changes it by L × (E_new − E_old) / W_x bytes.
+       On main at the small build, slice 0 alone at weight 1 sends 64-byte packets back to back
+       and is committed to INV_WEIGHT 1,024. At the switch its S leads V by about two old costs,
+       only because V lags two decisions, and is held to V + Cw. The update in w + 3 then moves V
+       by one old cost, 268,435,392 units, which leaves S 258,867,136 units below V, a claim of
+       about 253 kB at the new weight. Slice 1 of weight 4,095 with 64-byte packets joins 3,000
+       cycles later. Slice 0 wins 1,962 of the next 2,000 decisions and 11,976 of 20,000, and the
+       fluid reference of the unit bench gives a worst distance of 126,464 bytes. The conversion
+       does not remove this. It keeps the lead of two old costs as two new costs, and the same
+       updates then leave a lag of about 512 kB. At the last commit of ``tb-gps_switch4``
+       (weight 4,095 to 836 beside 32, 18 and 2) two packets of 9,216 bytes in flight would leave
+       slice 0 up to 14,485 bytes behind, which is the direction of its known failure. That
+       failure was not traced.
+     - Serious
+     - Open. No V update of the old set may land after the switch. The simplest form holds the
+       excess decisions of the two slots that start in w − 3 and w − 1, as a held decision is
+       held, so that V in cycle w is final for the old set. Committed decisions can still be made
+       there, because they do not move V. This costs at most two decision slots per switch and
+       changes the rule that decisions never stop for a commit. Without a hold, every reweighed
+       slice would instead add dV × (1 − b / a) to S and F at those two updates, which needs a
+       product per leaf in the update cycle.
+     - None yet. A ``make unit-sched`` case of the input above with the fluid check over the
+       join, and the same with slice 0 beside a second light slice
+   * - AB2
+     - The conversion rule leaves four things open. Δ reaches 4C for the winner of the decision
+       that ends in w, and 4C × 2^22 needs 60 bits, so a product taken before the hold wraps in
+       40 bits. The precision and the rounding direction are not stated, and rounding a lead
+       down or a lag up favours the slice. In cycle w the leaf already reads the new INV_WEIGHT,
+       loaded into the set in force in cycle w − 1, while S is still in old units, so
+       ``claim_cap`` compares an old-unit S with a new-unit bound. The min S of the two updates
+       in flight is taken from S before the conversion, so the clamp of V to at least min S can
+       pass a converted S (part of AB1).
+     - Minor
+     - Open. The rule should hold Δ within 9,216 × old INV_WEIGHT first, then multiply by
+       new / old with a stated precision and rounding toward zero. The conversion of cycle w
+       must take precedence over ``claim_cap`` and the retire to V, for the winner of the
+       decision that ends in w as well.
+     - None yet. A ``make unit-sched`` case with a pending slice without a head reweighed from
+       weight 1 to 4,095 and back, and one whose S leads V by more than one new maximum cost
+   * - AB3
+     - The lag sum under Decided work has no term for a switch, although the fluid reference is
+       checked across weight commits and the README gives 18,432 bytes as the bound across
+       them. AB1 shows that the term is not bounded on the present rules. With AB1 fixed, a
+       switch still adds the conversion error of up to 9,216 × ε bytes for each reweighed slice
+       and the part of any claim above one maximum packet that the hold cuts off.
+     - Minor
+     - Open. Once AB1 is fixed, a row for the switch should be added to the sum, or the switch
+       error shown to fall inside an existing term. The bound is not eased.
+     - None yet

@@ -1214,17 +1214,17 @@ up to the join. The bound of 18,432 bytes stays as it is.
        changes the claim of a reweighed slice by dV × (1 / b − 1 / a) bytes. With a share
        E_old / W_x, a packet of L bytes in flight changes it by L × (E_new − E_old) / W_x bytes.
        On main at the small build, slice 0 alone at weight 1 sends 64-byte packets back to back
-       and is committed to INV_WEIGHT 1,024. At the switch its S leads V by about two old costs,
-       only because V lags two decisions, and is held to V + Cw. The update in w + 3 then moves V
-       by one old cost, 268,435,392 units, which leaves S 258,867,136 units below V, a claim of
-       about 253 kB at the new weight. Slice 1 of weight 4,095 with 64-byte packets joins 3,000
-       cycles later. Slice 0 wins 1,962 of the next 2,000 decisions and 11,976 of 20,000, and the
-       fluid reference of the unit bench gives a worst distance of 126,464 bytes. The conversion
-       does not remove this. It keeps the lead of two old costs as two new costs, and the same
-       updates then leave a lag of about 512 kB. At the last commit of ``tb-gps_switch4``
-       (weight 4,095 to 836 beside 32, 18 and 2) two packets of 9,216 bytes in flight would leave
-       slice 0 up to 14,485 bytes behind, which is the direction of its known failure. That
-       failure was not traced.
+       and is committed to INV_WEIGHT 1,024. In cycle w its S equals V, and it wins the decision
+       that ends in w, so S takes the old F, one old cost above V, and is held to V + Cw. The
+       update of that decision in w + 3 then moves V by the old cost, 268,435,392 units, which
+       leaves S 258,867,136 units below V, a claim of about 253 kB at the new weight. Slice 1 of
+       weight 4,095 with 64-byte packets joins 3,000 cycles later. Slice 0 wins 1,962 of the next
+       2,000 decisions and 11,976 of 20,000, and the fluid reference of the unit bench gives a
+       worst distance of 126,464 bytes. The conversion does not remove this, because it keeps
+       the old cost as one new cost and the same update follows. At the last commit of
+       ``tb-gps_switch4`` (weight 4,095 to 836 beside 32, 18 and 2) two packets of 9,216 bytes in
+       flight would leave slice 0 up to 14,485 bytes behind, which is the direction of its known
+       failure. That failure was not traced.
      - Serious
      - Open. No V update of the old set may land after the switch. The simplest form holds the
        excess decisions of the two slots that start in w − 3 and w − 1, as a held decision is

@@ -1146,14 +1146,17 @@ Review of the hold and scale mends
 ----------------------------------
 
 Two mends of the scheduler were reviewed against the interface specification, the design notes
-and the scheduler RTL: the hold of rule 3 decisions taken only at 31 decided cells (branch
-``hold``) and the conversion of S − V by the ratio of the inverse weights at a switch (branch
-``scale``). Both start from main with HOLD_CELLS set to 31. The reviewer had no part in either.
-The RTL of main was read in full for gk_sched, gk_sched_leaf, gk_sched_link, gk_sched_sweep,
-gk_sched_pkg and gk_egress_read, and in part for gk_sched_req, gk_sched_class, gk_shaper_bucket
-and gk_egress. gk_sched_head, gk_sched_front, gk_sched_weight and the splice path of gk_bufmgr
-were not read. The cases were worked by hand, and AB1 was also run once as a temporary case of the
-unit bench at the small build, which is not kept in the tree.
+and the scheduler RTL. The first removes the hold of rule 3 decisions (branch ``hold``), after a
+first form that held only at 31 decided cells. The second scales S − V by the ratio of the inverse
+weights at a switch (branch ``scale``). Both start from main with HOLD_CELLS set to 31. The
+reviewer had no part in either. The RTL of main was read in full for gk_sched, gk_sched_leaf,
+gk_sched_link, gk_sched_sweep, gk_sched_pkg and gk_egress_read, and in part for gk_sched_req,
+gk_sched_class, gk_shaper_bucket and gk_egress. gk_sched_head, gk_sched_front, gk_sched_weight
+and the splice path of gk_bufmgr were not read. The diffs of both branches were read in full. The
+cases were worked by hand. AB1 was also run as a temporary case of the unit bench at the small
+build, on main and on ``scale``, and that case is not kept in the tree. ``make unit-sched
+BUILD=small`` passes on ``scale`` and on the merge of both branches (33 passed, 0 failed, 0.500
+decisions per cycle in the rate cases). No synthesis was run.
 
 Apart from the hold, no rule of the RTL keeps the count of decided cells below 31 while credits
 allow and a slice is ready, except the decision rate for packets of one beat, which Decided work
@@ -1178,25 +1181,47 @@ already lists. The checks were these:
 - The splice queue of gk_egress can pause ``m_axis`` while credits allow, but the count then
   rises. Its causes in gk_bufmgr were not examined.
 
+With HOLD_CELLS at 31 the hold could act only at a count of exactly 31, because no decision starts
+at 32 or more. Removing it leaves every case above as it is, and ``decision_rate_a`` on ``hold``
+again requires a decision in every slot that starts with room and a ready slice. The claim of a
+pending slice without a head then rests on ``claim_cap`` alone, as AA2 already found for its
+input. AA4 is settled by the removal once it is merged.
+
 With old inverse a and new inverse b, a distance Δ = S − V is a claim of Δ / a bytes of the
 slice's own service, a lead when Δ is positive and a lag when it is negative. Kept unchanged, Δ
 becomes a claim of Δ / b bytes, which is the old claim times a / b. Converted to Δ × b / a, the
 claim stays Δ / a bytes, and the hold within Cw then limits it to 9,216 bytes in either
 direction. Cw is at most 9,216 × (2^22 − 1), below C, so a held S lies within [V − C, V + C] and its
 F within V + 2C, inside the Ranges of the interface specification. A pending slice without a head
-has the same cap on its claim, 9,216 bytes of its own service, before and after the switch. A
-relative error ε of the ratio changes a claim by at most 9,216 × ε bytes, which is 4.5 bytes at
-ε = 2^-11.
+has the same cap on its claim, 9,216 bytes of its own service, before and after the switch. Δ
+reaches 4C for the winner of the decision that ends in w, and 4C × 2^22 needs 60 bits, so the
+conversion must be confined to Δ within ±9,216 × a. In cycle w the leaf already reads the new
+INV_WEIGHT, loaded into the set in force in cycle w − 1, while S is still in old units, so the
+conversion must take precedence over ``claim_cap`` and the retire to V in that cycle.
+
+``scale`` meets these points. A distance beyond 9,216 × old INV_WEIGHT takes V ± Cw by compares
+that run beside the product, so a wrapped product is never selected. The scale is at most the
+exact ratio and within (1 − 2^-7)(1 − 2^-12) of it, which changes a claim by at most 75 bytes, and
+the scaled S and F override ``claim_cap`` and the other outcomes of cycle w. The winner of the
+decision that ends in w is scaled from its old F, or from its S when it keeps a raised S or won a
+committed decision. ``hold_range_a``, ``hold_side_a``, ``scale_set_a`` and ``scale_at_switch_a``
+check the range, the side of V, the scale and its write before the switch, and the unit bench
+checks every scaled S against its range. The flops come to 2,378 at the default build (13 per
+slice for the scale, 22 per leaf for ``inv_old_q`` and 138 in the walk), as the design notes
+give. In cycle w each leaf runs a subtract, a 5-level shifter, an 8-row multiply and an add in
+series from its registers, twice, before the late win selects. That path was not synthesized,
+and gk_sched has no default-build timing figure on the present RTL, so its slack at 400 MHz is
+not known.
 
 Neither mend changes a term of the lag sum under Decided work. The terms rest on the limit of 32
-cells and on a rule 2 win, and the hold only withholds rule 3 decisions, so a hold at 31 cells, or
-none, leaves every term as it is. The sum covers a join and has no term for a switch (AB3). P and
-the decided lead count different packets. The join error counts work that starts before the
-joining slice competes, and the decided lead and P count work that has not started when P is
-decided. The two overlap only when P was decided before the slice joined the reference, while
-decisions wait at the limit. The work of the join window is then part of the decided lead and P,
-so the sum overstates the lag in that case and no packet is counted twice where decisions go on
-up to the join. The bound of 18,432 bytes stays as it is.
+cells and on a rule 2 win, and the hold only withheld rule 3 decisions, so removing it leaves
+every term as it is. The sum covers a join and has no term for a switch (AB3). P and the decided
+lead count different packets. The join error counts work that starts before the joining slice
+competes, and the decided lead and P count work that has not started when P is decided. The two
+overlap only when P was decided before the slice joined the reference, while decisions wait at
+the limit. The work of the join window is then part of the decided lead and P, so the sum
+overstates the lag in that case and no packet is counted twice where decisions go on up to the
+join. The bound of 18,432 bytes stays as it is.
 
 .. list-table::
    :header-rows: 1
@@ -1209,55 +1234,64 @@ up to the join. The bound of 18,432 bytes stays as it is.
      - Covered by
    * - AB1
      - The V updates of the decisions that started in cycles w − 3 and w − 1 land in w + 1 and
-       w + 3, after S was held or converted around V of cycle w. They move V by link costs of the
-       old set, while the reference shares that work by the old weights, so each update of dV
-       changes the claim of a reweighed slice by dV × (1 / b − 1 / a) bytes. With a share
-       E_old / W_x, a packet of L bytes in flight changes it by L × (E_new − E_old) / W_x bytes.
-       On main at the small build, slice 0 alone at weight 1 sends 64-byte packets back to back
-       and is committed to INV_WEIGHT 1,024. In cycle w its S equals V, and it wins the decision
-       that ends in w, so S takes the old F, one old cost above V, and is held to V + Cw. The
-       update of that decision in w + 3 then moves V by the old cost, 268,435,392 units, which
-       leaves S 258,867,136 units below V, a claim of about 253 kB at the new weight. Slice 1 of
-       weight 4,095 with 64-byte packets joins 3,000 cycles later. Slice 0 wins 1,962 of the next
-       2,000 decisions and 11,976 of 20,000, and the fluid reference of the unit bench gives a
-       worst distance of 126,464 bytes. The conversion does not remove this, because it keeps
-       the old cost as one new cost and the same update follows. At the last commit of
+       w + 3, after S was held or scaled around V of cycle w. They move V by link costs of the old
+       set, while the reference shares that work by the old weights, so each update of dV changes
+       the claim of a reweighed slice by dV × (1 / b − 1 / a) bytes. With a share E_old / W_x, a
+       packet of L bytes in flight changes it by L × (E_new − E_old) / W_x bytes. Their min S is
+       also taken from S before the switch. On main at the small build, slice 0 alone at weight 1
+       sends 64-byte packets back to back and is committed to INV_WEIGHT 1,024. In cycle w its S
+       equals V, and it wins the decision that ends in w, so S takes the old F, one old cost above
+       V, and is held to V + Cw. The update of that decision in w + 3 then moves V by the old
+       cost, 268,435,392 units, which leaves S 258,867,136 units below V, a claim of about
+       253 kB at the new weight. Slice 1 of weight 4,095 with 64-byte packets joins 3,000 cycles
+       later. Slice 0 wins 1,962 of the next 2,000 decisions and 11,976 of 20,000, and the fluid
+       reference of the unit bench gives a worst distance of 126,464 bytes. On ``scale`` the lead
+       is scaled to 65,025 units, the same update leaves S 268,304,831 units below V, slice 0
+       again wins 1,962 of 2,000, and the worst distance is 131,072 bytes. At the last commit of
        ``tb-gps_switch4`` (weight 4,095 to 836 beside 32, 18 and 2) two packets of 9,216 bytes in
        flight would leave slice 0 up to 14,485 bytes behind, which is the direction of its known
        failure. That failure was not traced.
      - Serious
-     - Open. No V update of the old set may land after the switch. The simplest form holds the
-       excess decisions of the two slots that start in w − 3 and w − 1, as a held decision is
-       held, so that V in cycle w is final for the old set. Committed decisions can still be made
-       there, because they do not move V. This costs at most two decision slots per switch and
-       changes the rule that decisions never stop for a commit. Without a hold, every reweighed
-       slice would instead add dV × (1 − b / a) to S and F at those two updates, which needs a
-       product per leaf in the update cycle.
+     - Open. No V update of the old set may land after the switch. The simplest form makes no
+       excess decision in the two slots that start in w − 3 and w − 1, with no winner and no pop,
+       so that V in cycle w is final for the old set. Committed decisions can still be made there,
+       because they do not move V. This costs at most two decision slots per switch and changes
+       the rule that decisions never stop for a commit. Without that, every reweighed slice would
+       add dV × (1 − b / a) to S and F at those two updates, which needs a product per leaf in
+       the update cycle.
      - None yet. A ``make unit-sched`` case of the input above with the fluid check over the
        join, and the same with slice 0 beside a second light slice
    * - AB2
-     - The conversion rule leaves four things open. Δ reaches 4C for the winner of the decision
-       that ends in w, and 4C × 2^22 needs 60 bits, so a product taken before the hold wraps in
-       40 bits. The precision and the rounding direction are not stated, and rounding a lead
-       down or a lag up favours the slice. In cycle w the leaf already reads the new INV_WEIGHT,
-       loaded into the set in force in cycle w − 1, while S is still in old units, so
-       ``claim_cap`` compares an old-unit S with a new-unit bound. The min S of the two updates
-       in flight is taken from S before the conversion, so the clamp of V to at least min S can
-       pass a converted S (part of AB1).
+     - On ``scale`` the interface specification (Changes at a commit) says that the kept claim
+       is never larger than the old one. ``scale_shift`` in gk_sched_pkg shifts the distance
+       right arithmetically, which rounds a negative distance toward minus infinity, so a lag
+       can grow. With INV_WEIGHT 1,024 changed to 2,048 the scale has mantissa 255 and shift 12,
+       so a lag of 1 unit becomes (−32 >>> 12) × 255, a lag of 255 units, where the exact scale
+       gives 2. The error stays below
+       256 units, 0.25 bytes at INV_WEIGHT 1,024, and the unit bench already allows 256 units
+       below its range. It is a wrong statement, not a share fault.
      - Minor
-     - Open. The rule should hold Δ within 9,216 × old INV_WEIGHT first, then multiply by
-       new / old with a stated precision and rounding toward zero. The conversion of cycle w
-       must take precedence over ``claim_cap`` and the retire to V, for the winner of the
-       decision that ends in w as well.
-     - None yet. A ``make unit-sched`` case with a pending slice without a head reweighed from
-       weight 1 to 4,095 and back, and one whose S leads V by more than one new maximum cost
+     - Open. Either state that a lag can grow by less than 256 units, or round the shift toward
+       zero for a negative distance.
+     - The range check of the unit bench, which allows the 256 units
    * - AB3
      - The lag sum under Decided work has no term for a switch, although the fluid reference is
        checked across weight commits and the README gives 18,432 bytes as the bound across
        them. AB1 shows that the term is not bounded on the present rules. With AB1 fixed, a
-       switch still adds the conversion error of up to 9,216 × ε bytes for each reweighed slice
-       and the part of any claim above one maximum packet that the hold cuts off.
+       switch still adds the scale error of up to 75 bytes for each reweighed slice and the part
+       of any claim above one maximum packet that the hold cuts off.
      - Minor
      - Open. Once AB1 is fixed, a row for the switch should be added to the sum, or the switch
        error shown to fall inside an existing term. The bound is not eased.
      - None yet
+   * - AB4
+     - On ``hold`` the design notes (Selection loop) still describe ``hold_pick_q``,
+       ``HOLD_CELLS`` (8) and a ``decision_rate_a`` that allows held slots, and the README's
+       known issue on the scheduler revision still says that a rule 3 decision is held from 8
+       cells. gk_sched_leaf still forms ``absent_o``, which gk_sched leaves unconnected behind a
+       lint waiver, and ``enter_leave`` in the unit bench counts slots at 8 or more cells, a
+       threshold that no longer exists.
+     - Minor
+     - Open. Remove the hold from the design notes and the README, drop ``absent_o`` from the
+       leaf, and name the count that ``enter_leave`` requires or drop it.
+     - None needed

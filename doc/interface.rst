@@ -1122,8 +1122,9 @@ The switch changes the slice state as follows:
   w + 1. The rule applies with or without a head packet and in every tier, and to the S that a
   winner of that decision takes from its old F. A slice set to V in cycle w stays at V. The
   scale q lies within [(1 − 2^-7)(1 − 2^-12), 1] of new INV_WEIGHT / old INV_WEIGHT, and the
-  product q × (S − V) is rounded down by less than 256 units. The kept claim is therefore never
-  larger than the old one and is at most 0.81% and 0.25 bytes smaller, and S stays within Cw of V.
+  product q × (S − V) is rounded down by less than 256 units. A kept lead is therefore at most
+  0.81% and 0.25 bytes smaller than the old one, a kept lag at most 0.81% smaller and 0.25 bytes
+  larger, and S stays within Cw of V.
 * Every slice, the winner included, takes F = S + weight cost of its head packet from the new
   costs, exactly as after a decision. A slice whose S was scaled by the rule above forms F from
   the scaled S in the same cycle w. D, and so the committed key, and V are not changed by the switch

@@ -1034,11 +1034,9 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        joiner keeps its S. The joiner is credited 1.3 to 1.6 MB for 320 to 384 bytes of fluid
        share, and the second joiner falls 659,490 bytes behind in the model with AA1 fixed.
      - Serious
-     - Addressed by two rules. A pending slice without a head keeps its S no further below V
-       than one maximum cost under its own weight, so a clamp leaves it at most that claim. A
-       decision that only rule 3 could make is held while such a slice waits and at least 8
-       cells are decided. In this input the count stays near 6 cells, so the bound alone limits
-       the claim. The reviewer's proposal, to raise such a slice by the amount that the clamp
+     - Addressed. A pending slice without a head keeps its S no further below V than one
+       maximum cost under its own weight, so a clamp leaves it at most that claim. A hold of rule
+       3 decisions that came with this rule was removed again (AA4). The reviewer's proposal, to raise such a slice by the amount that the clamp
        lifts V above V + link cost, was not adopted. With it and AA1 fixed the model stays within
        4,553 bytes.
      - None yet. A ``make unit-sched`` case with a lone weight-1 slice of 64-byte packets on a
@@ -1069,21 +1067,18 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        and 264 with H = 48 beats. A slice held by an empty class 0 cap is pending without a head
        for as long as the cap holds it.
      - Serious
-     - Open. The design holds from 8 cells of the cell count. The proposal holds only at or
-       above the count that Decided work needs for the returns it covers, 90 beats, with the
-       limit above H. The model then gives 0 idle beats. The interface specification lists a
-       return during a hold among the returns that Decided work does not cover.
-     - None yet. ``make tb-mac_jumbo_short`` with the second slice added, and a run with a class 0
-       cap on a third slice
+     - Fixed. The hold is removed, and ``decision_rate_a`` and the unit bench require a decision
+       in every slot that starts with room and a ready slice. A hold at 31 cells was tried first
+       and gave the same weighted-share figures within their spread across seeds.
+     - ``make tb-pending_share_idle`` and ``make tb-capped_pending_idle`` (both inputs, small
+       and default builds), ``decision_rate_a`` in every bench
    * - AA5
      - The hold threshold is given in cells of the earlier count, and the rule does not say
        whether it reads the count before or after the beats that leave in the decision's first
        cycle.
      - Minor
-     - Not applicable, because the beat count was not taken. The interface specification
-       (Selection) gives H as 8 cells of the count that the start condition reads, after the
-       cells that leave in the decision's first cycle, and the design compares that count.
-     - None yet. A ``make unit-sched`` case that holds at H cells and decides at H − 1
+     - Not applicable. The beat count was not taken, and the hold is removed (AA4).
+     - None needed
    * - AA6
      - The lag sum took P as the WF2Q+ term. A weight-1 slice with 95 beats of 256-byte packets
        waiting has just won P, a 9,216-byte packet, when a weight-4,095 slice joins. The joiner
@@ -1146,16 +1141,16 @@ Review of the hold and scale mends
 ----------------------------------
 
 Two mends of the scheduler were reviewed against the interface specification, the design notes
-and the scheduler RTL. The first removes the hold of rule 3 decisions (branch ``hold``), after a
-first form that held only at 31 decided cells. The second scales S − V by the ratio of the inverse
-weights at a switch (branch ``scale``). Both start from main with HOLD_CELLS set to 31. The
-reviewer had no part in either. The RTL of main was read in full for gk_sched, gk_sched_leaf,
+and the scheduler RTL. The first removes the hold of rule 3 decisions, after a first form that held
+only at 31 decided cells. The second scales S − V by the ratio of the inverse weights at a switch.
+Both were written on top of the hold at 31 cells, and each was read as a diff against it. The RTL
+before the mends was read in full for gk_sched, gk_sched_leaf,
 gk_sched_link, gk_sched_sweep, gk_sched_pkg and gk_egress_read, and in part for gk_sched_req,
 gk_sched_class, gk_shaper_bucket and gk_egress. gk_sched_head, gk_sched_front, gk_sched_weight
-and the splice path of gk_bufmgr were not read. The diffs of both branches were read in full. The
+and the splice path of gk_bufmgr were not read. The diffs of both mends were read in full. The
 cases were worked by hand. AB1 was also run as a temporary case of the unit bench at the small
-build, on main and on ``scale``, and that case is not kept in the tree. ``make unit-sched
-BUILD=small`` passes on ``scale`` and on the merge of both branches (33 passed, 0 failed, 0.500
+build, before the mends and with the scale, and that case was not kept. ``make unit-sched
+BUILD=small`` passed with the scale alone and with both mends (33 passed, 0 failed, 0.500
 decisions per cycle in the rate cases). No synthesis was run.
 
 Apart from the hold, no rule of the RTL keeps the count of decided cells below 31 while credits
@@ -1182,7 +1177,7 @@ already lists. The checks were these:
   rises. Its causes in gk_bufmgr were not examined.
 
 With HOLD_CELLS at 31 the hold could act only at a count of exactly 31, because no decision starts
-at 32 or more. Removing it leaves every case above as it is, and ``decision_rate_a`` on ``hold``
+at 32 or more. Removing it leaves every case above as it is, and ``decision_rate_a`` after the removal
 again requires a decision in every slot that starts with room and a ready slice. The claim of a
 pending slice without a head then rests on ``claim_cap`` alone, as AA2 already found for its
 input. AA4 is settled by the removal once it is merged.
@@ -1199,7 +1194,7 @@ conversion must be confined to Δ within ±9,216 × a. In cycle w the leaf alrea
 INV_WEIGHT, loaded into the set in force in cycle w − 1, while S is still in old units, so the
 conversion must take precedence over ``claim_cap`` and the retire to V in that cycle.
 
-``scale`` meets these points. A distance beyond 9,216 × old INV_WEIGHT takes V ± Cw by compares
+The scale meets these points. A distance beyond 9,216 × old INV_WEIGHT takes V ± Cw by compares
 that run beside the product, so a wrapped product is never selected. The scale is at most the
 exact ratio and within (1 − 2^-7)(1 − 2^-12) of it, which changes a claim by at most 75 bytes, and
 the scaled S and F override ``claim_cap`` and the other outcomes of cycle w. The winner of the
@@ -1238,14 +1233,14 @@ join. The bound of 18,432 bytes stays as it is.
        set, while the reference shares that work by the old weights, so each update of dV changes
        the claim of a reweighed slice by dV × (1 / b − 1 / a) bytes. With a share E_old / W_x, a
        packet of L bytes in flight changes it by L × (E_new − E_old) / W_x bytes. Their min S is
-       also taken from S before the switch. On main at the small build, slice 0 alone at weight 1
+       also taken from S before the switch. Before the mends, at the small build, slice 0 alone at weight 1
        sends 64-byte packets back to back and is committed to INV_WEIGHT 1,024. In cycle w its S
        equals V, and it wins the decision that ends in w, so S takes the old F, one old cost above
        V, and is held to V + Cw. The update of that decision in w + 3 then moves V by the old
        cost, 268,435,392 units, which leaves S 258,867,136 units below V, a claim of about
        253 kB at the new weight. Slice 1 of weight 4,095 with 64-byte packets joins 3,000 cycles
        later. Slice 0 wins 1,962 of the next 2,000 decisions and 11,976 of 20,000, and the fluid
-       reference of the unit bench gives a worst distance of 126,464 bytes. On ``scale`` the lead
+       reference of the unit bench gives a worst distance of 126,464 bytes. With the scale the lead
        is scaled to 65,025 units, the same update leaves S 268,304,831 units below V, slice 0
        again wins 1,962 of 2,000, and the worst distance is 131,072 bytes. At the last commit of
        ``tb-gps_switch4`` (weight 4,095 to 836 beside 32, 18 and 2) two packets of 9,216 bytes in
@@ -1262,7 +1257,7 @@ join. The bound of 18,432 bytes stays as it is.
      - None yet. A ``make unit-sched`` case of the input above with the fluid check over the
        join, and the same with slice 0 beside a second light slice
    * - AB2
-     - On ``scale`` the interface specification (Changes at a commit) says that the kept claim
+     - With the scale, the interface specification (Changes at a commit) said that the kept claim
        is never larger than the old one. ``scale_shift`` in gk_sched_pkg shifts the distance
        right arithmetically, which rounds a negative distance toward minus infinity, so a lag
        can grow. With INV_WEIGHT 1,024 changed to 2,048 the scale has mantissa 255 and shift 12,
@@ -1271,8 +1266,8 @@ join. The bound of 18,432 bytes stays as it is.
        256 units, 0.25 bytes at INV_WEIGHT 1,024, and the unit bench already allows 256 units
        below its range. It is a wrong statement, not a share fault.
      - Minor
-     - Open. Either state that a lag can grow by less than 256 units, or round the shift toward
-       zero for a negative distance.
+     - Fixed in the specification, which now states that a kept lag can be up to 0.25 bytes
+       larger.
      - The range check of the unit bench, which allows the 256 units
    * - AB3
      - The lag sum under Decided work has no term for a switch, although the fluid reference is
@@ -1285,13 +1280,15 @@ join. The bound of 18,432 bytes stays as it is.
        error shown to fall inside an existing term. The bound is not eased.
      - None yet
    * - AB4
-     - On ``hold`` the design notes (Selection loop) still describe ``hold_pick_q``,
-       ``HOLD_CELLS`` (8) and a ``decision_rate_a`` that allows held slots, and the README's
-       known issue on the scheduler revision still says that a rule 3 decision is held from 8
-       cells. gk_sched_leaf still forms ``absent_o``, which gk_sched leaves unconnected behind a
-       lint waiver, and ``enter_leave`` in the unit bench counts slots at 8 or more cells, a
-       threshold that no longer exists.
+     - After the removal of the hold, the design notes (Selection loop) still described
+       ``hold_pick_q``, ``HOLD_CELLS`` (8) and a ``decision_rate_a`` that allowed held slots, and
+       the README's known issue on the scheduler revision still said that a rule 3 decision is
+       held from 8 cells. gk_sched_leaf still formed ``absent_o``, which gk_sched left unconnected
+       behind a lint waiver, and ``enter_leave`` in the unit bench counts slots at 8 or more
+       cells, a threshold that no longer exists.
      - Minor
-     - Open. Remove the hold from the design notes and the README, drop ``absent_o`` from the
-       leaf, and name the count that ``enter_leave`` requires or drop it.
+     - Fixed. The design notes and the README no longer describe a hold, and the leaf no longer
+       forms ``absent_o``. ``enter_leave`` keeps its count at 8 cells as a check that rule 3
+       decisions are made beside a pending slice without a head once 8 cells are decided, which
+       the hold used to stop.
      - None needed

@@ -402,6 +402,10 @@ module gk_sched
         .cand_o      (cand[s]),
         .live_o      (live[s]),
         .share_o     (share[s]),
+        // No rule reads the absent flag
+        /* verilator lint_off PINCONNECTEMPTY */
+        .absent_o    (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .s_o         (leaf_s[s]),
         .f_o         (leaf_f[s]),
         .d_o         (leaf_d[s])

@@ -27,6 +27,7 @@ module gk_sched_leaf
     output gk_cand_t               cand_o,
     output logic                   live_o,
     output logic                   share_o,
+    output logic                   absent_o,
     output logic      [  VT_W-1:0] s_o,
     output logic      [  VT_W-1:0] f_o,
     output logic      [TIME_W-1:0] d_o
@@ -357,6 +358,7 @@ module gk_sched_leaf
   // packet went out ahead of its share until V reaches that packet's finish.
   assign live_o = live;
   assign share_o = live || (in_excess && (pending_i || above_q));
+  assign absent_o = in_excess && pending_i && !head_valid_i;
   assign s_o = s_q;
   assign f_o = f_q;
   assign d_o = d_q;

@@ -824,7 +824,7 @@ guarantee is given only for that pair.
 Otherwise it is not served.
 
 A slice without a head packet that competes is placed in a tier by its buckets under the same
-rule. That tier is read only by W_x (see Selection).
+rule. That tier is read only by W_x and by the hold (see Selection).
 
 A decision sees every bucket with the debits of all earlier decisions taken. For a decision whose
 second cycle is b, the bucket contents are those at the start of cycle b − 2, so they include
@@ -844,17 +844,17 @@ The winner of a decision is:
 Ties left after these rules go to the lower slice number. Eligibility (S ≤ V) uses V as it is in
 the decision's first cycle, before an update made in that cycle. With decisions back to back that
 is V after decision k − 3 for decision k, because V of the two decisions before is still being
-computed when decision k starts. Rule 3 keeps the scheduler busy when that lag leaves no slice
-eligible, and also while a pending slice waits for its next head packet.
+computed when decision k starts. Rule 3 keeps the scheduler busy when that lag leaves no slice eligible.
 
 A slice is pending while it holds a packet that the scheduler has been told of and that has not
 started on ``m_axis`` (see Fluid reference for the cycle in which a packet starts). Such a packet
 is counted in one of the slice's classes, is being fetched, waits in its head FIFO, or has been
 decided and has not started. A pending slice can be without a head packet that competes, when its
 released packets are all decided or its next head is still being fetched. The fluid reference
-counts it as backlogged all that time, so W_x counts it. A slice becomes pending in the second
-cycle after the cycle in which the enqueue note of a packet reaches the scheduler. It stops being
-pending in the third cycle after the first beat of the last packet that kept it pending.
+counts it as backlogged all that time, so W_x counts it and a decision can be held for it, as
+given below. A slice becomes pending in the second cycle after the cycle in which the enqueue
+note of a packet reaches the scheduler. It stops being pending in the third cycle after the
+first beat of the last packet that kept it pending.
 
 The key D is the deadline of the last packet that the slice sent on a committed decision, which
 is the time at which its head packet starts when the slice is served at exactly its committed
@@ -931,6 +931,24 @@ its own weight. In the second cycle of every decision slot its S is set to V −
 when it lies below that. A rule 3 update takes V to the least S of the
 slices compared, which can pass the S of a slice whose head is still on its way, and without
 this bound the slice would keep the whole distance as a claim on the excess.
+
+A decision is held when all of these are true in its first cycle:
+
+* the count of decided cells, as the start condition of Decided work reads it, is at least
+  H = 8 cells,
+* no committed slice competes and no excess slice is eligible, so the winner would come from
+  rule 3,
+* some pending slice in the excess tier has no head packet.
+
+A held decision has no winner, sends nothing and makes no win update of S, F or D. V is not updated
+for it, and the next decision slot tries again. Without the hold, rule 3 would give the link to a
+slice that leads V while a slice that the fluid reference counts as backlogged waits for its next
+head. A hold ends when the count falls below H, when a head of the pending slice arrives or when
+that slice stops being pending. When a hold ends because the count fell below H, up to H − 1 = 7
+cells still wait ahead of the link. For packets of two beats or more, sending them takes at least
+14 cycles, more than the loop latency L of Decided work, so the link stays busy until a decision
+made after the hold can reach it. One-beat packets can leave a few idle beats after a hold, but the
+decision rate already limits them to half a beat per cycle.
 
 Committed slices that all hold tokens share the link by key. Because D is not cut back to now
 while it lags, the deadlines of a slice are spaced by its own committed cost and follow the bytes
@@ -1338,6 +1356,8 @@ The following returns are not covered, and can leave idle beats while credits al
 * A MAC that holds back its returns and gives more than 144 units at once, for the same reason.
 * One-beat packets (64 bytes or less), which the decision rate of one packet every two cycles
   limits to half a beat per cycle with any count.
+* A return that comes while a hold (see Selection) keeps the count near H, below the 31 cells
+  that the burst needs.
 
 The fluid reference counts the work of a packet at its first beat, and a packet arrives at the
 reference before the scheduler can serve it (see Fluid reference). A joining slice therefore

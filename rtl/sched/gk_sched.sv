@@ -62,7 +62,7 @@ module gk_sched
   logic [LEN_W-1:0] debit_len;
 
   // Head FIFOs and leaves
-  logic [NUM_SLICES-1:0] head_valid, next_valid, leaf_win, live, share;
+  logic [NUM_SLICES-1:0] head_valid, next_valid, leaf_win, live, share, absent;
   gk_head_t [NUM_SLICES-1:0] head;
   gk_cost_t [NUM_SLICES-1:0] next_cost;
   gk_pkt_t [NUM_SLICES-1:0] popped;
@@ -141,6 +141,9 @@ module gk_sched
   logic [SLICE_W-1:0] wait_slice;
   logic [NUM_SLICES-1:0][WAIT_CNT_W-1:0] waiting_q;
   logic [NUM_SLICES-1:0] pending_q;
+
+  // Decision held for a pending slice that has no head competing
+  logic hold_pick, hold_pick_q, any_key, any_absent;
 
   // Output FIFO
   gk_pkt_t out_q[OUT_DEPTH];
@@ -402,10 +405,7 @@ module gk_sched
         .cand_o      (cand[s]),
         .live_o      (live[s]),
         .share_o     (share[s]),
-        // No rule reads the absent flag
-        /* verilator lint_off PINCONNECTEMPTY */
-        .absent_o    (),
-        /* verilator lint_on PINCONNECTEMPTY */
+        .absent_o    (absent[s]),
         .s_o         (leaf_s[s]),
         .f_o         (leaf_f[s]),
         .d_o         (leaf_d[s])
@@ -489,6 +489,27 @@ module gk_sched
     end
   end
 
+  // Hold a decision that only rule 3 could make while a pending excess slice has no head
+  // competing and enough cells are decided to keep the link busy. The next slot tries again.
+  always_comb begin
+    any_key = 1'b0;
+    any_absent = 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      any_key |= cand[s].key_valid;
+      any_absent |= absent[s];
+    end
+  end
+
+  assign hold_pick = !any_key && any_absent && (ahead_d >= AHEAD_W'(HOLD_CELLS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_pick_q <= 1'b0;
+    end else if (!phase_b_q) begin
+      hold_pick_q <= hold_pick;
+    end
+  end
+
   // Second cycle: compare group winners and fall back to the minimum start
   gk_sched_argmin #(
       .N       (NUM_GROUPS),
@@ -521,7 +542,7 @@ module gk_sched
   end
 
   assign winner = use_key ? final_key : final_fb;
-  assign decide = phase_b_q && go_q && (use_key || use_fb);
+  assign decide = phase_b_q && go_q && !hold_pick_q && (use_key || use_fb);
 
   always_comb begin
     leaf_win  = '0;
@@ -800,7 +821,7 @@ module gk_sched
     end
   end
 
-  `GK_ASSERT(decision_rate_a, phase_b_q && go_q && work_q |-> decide)
+  `GK_ASSERT(decision_rate_a, phase_b_q && go_q && !hold_pick_q && work_q |-> decide)
   `GK_ASSERT(one_winner_a, $onehot0(leaf_win))
   `GK_ASSERT_NEVER(ahead_underflow_a,
                    sent_valid_i && ((32'(ahead_q) + 32'(ahead_made)) < 32'(sent_cells_i)))

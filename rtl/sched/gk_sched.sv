@@ -143,7 +143,7 @@ module gk_sched
   logic [NUM_SLICES-1:0] pending_q;
 
   // Decision held for a pending slice that has no head competing
-  logic hold_pick, hold_pick_q, any_key, any_absent;
+  logic hold_pick, hold_pick_q, any_key, any_absent, deep_q;
 
   // Output FIFO
   gk_pkt_t out_q[OUT_DEPTH];
@@ -490,7 +490,7 @@ module gk_sched
   end
 
   // Hold a decision that only rule 3 could make while a pending excess slice has no head
-  // competing and enough cells are decided to keep the link busy. The next slot tries again.
+  // competing and decided work is one cell short of the limit. The next slot tries again.
   always_comb begin
     any_key = 1'b0;
     any_absent = 1'b0;
@@ -505,8 +505,10 @@ module gk_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_pick_q <= 1'b0;
+      deep_q      <= 1'b0;
     end else if (!phase_b_q) begin
       hold_pick_q <= hold_pick;
+      deep_q      <= ahead_d >= AHEAD_W'(HOLD_CELLS);
     end
   end
 
@@ -821,7 +823,8 @@ module gk_sched
     end
   end
 
-  `GK_ASSERT(decision_rate_a, phase_b_q && go_q && !hold_pick_q && work_q |-> decide)
+  `GK_ASSERT(decision_rate_a, phase_b_q && go_q && !deep_q && work_q |-> decide)
+  `GK_ASSERT(hold_deep_a, hold_pick_q |-> deep_q)
   `GK_ASSERT(one_winner_a, $onehot0(leaf_win))
   `GK_ASSERT_NEVER(ahead_underflow_a,
                    sent_valid_i && ((32'(ahead_q) + 32'(ahead_made)) < 32'(sent_cells_i)))

@@ -82,8 +82,9 @@ package gk_sched_pkg;
   localparam int unsigned WAIT_CNT_W = $clog2(WAIT_DEPTH + 1);
 
   // Cells decided at or above which a decision that only rule 3 could make waits for a pending
-  // slice. The link stays busy on those cells meanwhile.
-  localparam int unsigned HOLD_CELLS = 31;
+  // slice. Below it every slot decides, because a credit return needs the full count of decided
+  // work behind it.
+  localparam int unsigned HOLD_CELLS = AHEAD_LIMIT_CELLS - 1;
 
   // Depth floor of a committed bucket in maximum packets. A committed slice that holds tokens can
   // wait behind up to 143 cells of link time (71 below the limit above, the decision that passes

@@ -1744,7 +1744,8 @@ module tb_sched;
   endtask
 
   // Measure decision slots served per cycle over a window. A slot that the model holds for a
-  // pending slice counts as served, because the rule makes no decision in it.
+  // pending slice counts as served. The model holds only at HOLD_CELLS or more decided cells, so
+  // below that every slot must decide.
   task automatic measure(string what, longint count, output real rate);
     longint start, held;
     start = decisions;

@@ -663,13 +663,19 @@ while it is in the excess tier and either pending or holding S above V. ``gk_sch
 over it. The leaf registers S > V in every cycle (``above_q``), so that part of the flag is one
 cycle late. Counting such a slice keeps V from running ahead of the fluid reference, which goes on
 serving a slice whose last packet left ahead of its share until V reaches that packet's finish.
+``absent_o`` is high while the slice is pending in the excess tier and has no head.
 
 A pending leaf neither retires S to V nor takes the rejoin raise of the update. A pending leaf
 without a head raises S to V less one maximum cost under its own INV_WEIGHT (``claim_cap``) when it
 lies below that, because a rule 3 update can take V past it to the least S of the compared slices.
-No decision waits for a pending slice. ``decision_rate_a`` requires a decision in every slot that
-starts with room for it and a slice ready in a tier, so decided work fills to the limit of Decided
-work while credits stall the link. ``wait_underflow_a`` and ``wait_overflow_a`` check the queue,
+In the first cycle of a decision gk_sched registers the hold (``hold_pick_q``) when no leaf offers
+a key, so no slice is committed or eligible, some leaf is absent, and ``ahead_d`` is at least the
+hold threshold H of the interface specification (Selection), ``HOLD_CELLS``, one cell below the
+limit (31). The second cycle then makes no decision, and the next decision slot starts as usual.
+``decision_rate_a`` requires a decision in every slot that starts with room, a slice ready in a
+tier and fewer than ``HOLD_CELLS`` cells decided (``deep_q``), so a hold never keeps decided work
+below what a credit return needs, and ``hold_deep_a`` checks that a held slot had that many.
+``wait_underflow_a`` and ``wait_overflow_a`` check the queue,
 ``waiting_underflow_a`` the counts, and ``waiting_pending_a`` that a slice with a waiting packet is
 pending.
 

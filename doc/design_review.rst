@@ -1035,8 +1035,8 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        share, and the second joiner falls 659,490 bytes behind in the model with AA1 fixed.
      - Serious
      - Addressed. A pending slice without a head keeps its S no further below V than one
-       maximum cost under its own weight, so a clamp leaves it at most that claim. A hold of rule
-       3 decisions that came with this rule was removed again (AA4). The reviewer's proposal, to raise such a slice by the amount that the clamp
+       maximum cost under its own weight, so a clamp leaves it at most that claim. The hold of rule 3
+       decisions that came with this rule now acts only at 31 decided cells (AA4). The reviewer's proposal, to raise such a slice by the amount that the clamp
        lifts V above V + link cost, was not adopted. With it and AA1 fixed the model stays within
        4,553 bytes.
      - None yet. A ``make unit-sched`` case with a lone weight-1 slice of 64-byte packets on a
@@ -1067,9 +1067,10 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        and 264 with H = 48 beats. A slice held by an empty class 0 cap is pending without a head
        for as long as the cap holds it.
      - Serious
-     - Fixed. The hold is removed, and ``decision_rate_a`` and the unit bench require a decision
-       in every slot that starts with room and a ready slice. A hold at 31 cells was tried first
-       and gave the same weighted-share figures within their spread across seeds.
+     - Fixed. The hold acts only at 31 decided cells, one below the limit, which is the count
+       that Decided work needs. ``decision_rate_a`` requires a decision in every slot below it. A
+       design without the hold was also run and left ``tb-gps_switch4_half`` (43,894 bytes) and
+       ``tb-weight_random16`` over the bound at seed 1 of the default build.
      - ``make tb-pending_share_idle`` and ``make tb-capped_pending_idle`` (both inputs, small
        and default builds), ``decision_rate_a`` in every bench
    * - AA5
@@ -1077,7 +1078,8 @@ a newly noted packet first competes, and the three weighted-share inputs of the 
        whether it reads the count before or after the beats that leave in the decision's first
        cycle.
      - Minor
-     - Not applicable. The beat count was not taken, and the hold is removed (AA4).
+     - Not applicable. The beat count was not taken. H is 31 cells of the count that the start
+       condition reads (interface specification, Selection).
      - None needed
    * - AA6
      - The lag sum took P as the WF2Q+ term. A weight-1 slice with 95 beats of 256-byte packets
@@ -1142,7 +1144,8 @@ Review of the hold and scale mends
 
 Two mends of the scheduler were reviewed against the interface specification, the design notes
 and the scheduler RTL. The first removes the hold of rule 3 decisions, after a first form that held
-only at 31 decided cells. The second scales S − V by the ratio of the inverse weights at a switch.
+only at 31 decided cells. The design keeps that first form (AA4), so the removal was reviewed but
+is not in the RTL. The second scales S − V by the ratio of the inverse weights at a switch.
 Both were written on top of the hold at 31 cells, and each was read as a diff against it. The RTL
 before the mends was read in full for gk_sched, gk_sched_leaf,
 gk_sched_link, gk_sched_sweep, gk_sched_pkg and gk_egress_read, and in part for gk_sched_req,
@@ -1180,7 +1183,7 @@ With HOLD_CELLS at 31 the hold could act only at a count of exactly 31, because 
 at 32 or more. Removing it leaves every case above as it is, and ``decision_rate_a`` after the removal
 again requires a decision in every slot that starts with room and a ready slice. The claim of a
 pending slice without a head then rests on ``claim_cap`` alone, as AA2 already found for its
-input. AA4 is settled by the removal once it is merged.
+input. AA4 is settled by either form, and the design keeps the hold at 31 cells.
 
 With old inverse a and new inverse b, a distance Δ = S − V is a claim of Δ / a bytes of the
 slice's own service, a lead when Δ is positive and a lag when it is negative. Kept unchanged, Δ
@@ -1284,11 +1287,8 @@ join. The bound of 18,432 bytes stays as it is.
        ``hold_pick_q``, ``HOLD_CELLS`` (8) and a ``decision_rate_a`` that allowed held slots, and
        the README's known issue on the scheduler revision still said that a rule 3 decision is
        held from 8 cells. gk_sched_leaf still formed ``absent_o``, which gk_sched left unconnected
-       behind a lint waiver, and ``enter_leave`` in the unit bench counts slots at 8 or more
-       cells, a threshold that no longer exists.
+       behind a lint waiver.
      - Minor
-     - Fixed. The design notes and the README no longer describe a hold, and the leaf no longer
-       forms ``absent_o``. ``enter_leave`` keeps its count at 8 cells as a check that rule 3
-       decisions are made beside a pending slice without a head once 8 cells are decided, which
-       the hold used to stop.
+     - Not applicable. The removal was not taken. The design notes, the README and the leaf
+       describe the hold at 31 cells that the RTL has.
      - None needed

@@ -920,7 +920,7 @@ takes part in the next decision like any other slice.
 A slice leaves the excess set when it has no head packet that competes or its tier changes.
 While a slice is not pending, its S is set to V whenever V has reached it, so a slice joins at
 S = max(S, V) in the cycle in which it becomes pending. A pending slice keeps its S apart from the
-raise to V − C and the hold at a switch (see Changes at a commit). It keeps it also while it has
+raise to V − C and the scale at a switch (see Changes at a commit). It keeps it also while it has
 no head packet, while it holds a head packet outside the excess set (in the committed tier or
 without peak tokens) and when a newly fetched head first appears, so a committed visit neither
 earns nor loses excess share beyond C. A newly fetched head at an empty slice competes from the
@@ -935,7 +935,7 @@ this bound the slice would keep the whole distance as a claim on the excess.
 A decision is held when all of these are true in its first cycle:
 
 * the count of decided cells, as the start condition of Decided work reads it, is at least
-  H = 8 cells,
+  H = 31 cells, one below the limit,
 * no committed slice competes and no excess slice is eligible, so the winner would come from
   rule 3,
 * some pending slice in the excess tier has no head packet.
@@ -944,11 +944,9 @@ A held decision has no winner, sends nothing and makes no win update of S, F or 
 for it, and the next decision slot tries again. Without the hold, rule 3 would give the link to a
 slice that leads V while a slice that the fluid reference counts as backlogged waits for its next
 head. A hold ends when the count falls below H, when a head of the pending slice arrives or when
-that slice stops being pending. When a hold ends because the count fell below H, up to H − 1 = 7
-cells still wait ahead of the link. For packets of two beats or more, sending them takes at least
-14 cycles, more than the loop latency L of Decided work, so the link stays busy until a decision
-made after the hold can reach it. One-beat packets can leave a few idle beats after a hold, but the
-decision rate already limits them to half a beat per cycle.
+that slice stops being pending. Because H is the count that Decided work needs to carry the credit
+returns it covers, a hold never keeps decided work below that count, and every decision slot
+below H that has a slice ready in a tier makes a decision.
 
 Committed slices that all hold tokens share the link by key. Because D is not cut back to now
 while it lags, the deadlines of a slice are spaced by its own committed cost and follow the bytes
@@ -1356,8 +1354,6 @@ The following returns are not covered, and can leave idle beats while credits al
 * A MAC that holds back its returns and gives more than 144 units at once, for the same reason.
 * One-beat packets (64 bytes or less), which the decision rate of one packet every two cycles
   limits to half a beat per cycle with any count.
-* A return that comes while a hold (see Selection) keeps the count near H, below the 31 cells
-  that the burst needs.
 
 The fluid reference counts the work of a packet at its first beat, and a packet arrives at the
 reference before the scheduler can serve it (see Fluid reference). A joining slice therefore

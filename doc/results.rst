@@ -1394,67 +1394,62 @@ peak_held_behind passes with every assertion on.
 Excess set and the fluid backlog
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The scheduler now counts a slice as pending while a packet of it that it knows of has not started
-on ``m_axis``, and W_x adds the pending slices and the slices whose S is above V, as the
-interface specification describes under Selection. The table gives the worst lag from fluid GPS
-(A ahead, B behind) at seed 1 on the rules before this change (RTL of commit 3785d8f, figures from
-the known-issue list and the run of each new test on that RTL) and on the present RTL, each run by
-its make target through ``dv/scripts/run_tests.py``.
+The scheduler counts a slice as pending while a packet of it that it knows of has not started on
+``m_axis``, W_x adds the pending slices and the slices whose S is above V, a decision that only rule
+3 could make is held for a pending slice without a head only at 31 decided cells, and a weight
+switch scales S − V of a reweighed slice by the ratio of the inverse weights (interface
+specification, Selection and Changes at a commit). The table gives the worst lag from fluid GPS in
+bytes, with the hold from 8 cells and no scale (commit 159e3d1) and on the present RTL, each run by
+its make target through ``dv/scripts/run_tests.py``. A star marks a run over 18,432 bytes.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Test and build
-     - Earlier rules
+   * - Test, build and seeds
+     - Hold from 8 cells, no scale
      - Present rules
-   * - ``gps_mix8``, default and small
-     - 20,515 A, 22,016 A (fail)
-     - 17,187 B, 17,530 A
-   * - ``gps_switch4``, default and small
-     - 19,766 B (fail), 17,668 A
-     - 10,425 A, 19,861 B (fail)
-   * - ``gps_onoff8``, default and small
-     - 18,530 (fail), 18,350
-     - 13,888 B, 12,634 B
-   * - ``gps_switch4_half``, default and small
-     - 21,978 (fail), 17,895
-     - 16,816 A, 11,203 A
-   * - ``gps_light63_reserved``, default, seeds 1 to 4
-     - 30,881, 34,157, 25,197, 25,967 (fail)
-     - 9,121, 9,109, 9,120, 9,120
-   * - ``gps_light63_open`` and ``gps_light63``, default
-     - 9,327 and 18,285
-     - 9,121 and 18,285
-   * - ``uc3_share``, small, first phase
-     - 19,372 B (fail)
-     - 15,452 B
-   * - ``weight_raise``, small
-     - 22,969 A (fail, outside CI)
-     - 13,756 A
-   * - ``weight_random16``, mid and default
-     - 22,069 B and 24,011 B (fail)
-     - 17,588 B and 19,721 B (fail)
+   * - ``gps_switch4``, small, seeds 1 to 6
+     - 19,861*, 13,732, 13,216, 14,324, 14,334, 25,395*
+     - 6,661, 7,873, 9,992, 6,270, 7,460, 8,868
+   * - ``gps_switch4_half``, small, seeds 1 to 6
+     - 11,203, 22,991*, 25,666*, 15,999, 14,882, 14,066
+     - 8,986, 17,276, 9,106, 14,655, 9,132, 8,932
+   * - ``gps_switch4`` and ``gps_switch4_half``, default, seed 1
+     - 10,425 and 16,816
+     - 8,665 and 12,318
+   * - ``gps_switch_claim``, small and default, seeds 1 to 6
+     - 22,229 to 41,842*, every seed over
+     - 8,387 to 15,538 (small), 8,815 to 14,519 (default, seeds 1 to 4)
+   * - ``gps_mix8``, small, seeds 1 to 6
+     - 17,530, 17,355, 16,110, 14,684, 14,441, 15,370
+     - 16,502, 19,691*, 15,985 to 17,038 at seeds 3 to 6 (hold at 31 cells with the scale of commit a0c290e, and at seeds 1 and 2 on the present RTL)
+   * - ``gps_onoff8``, small, seeds 1 to 6
+     - 12,634 to 17,103
+     - 16,902 at seed 1, 10,481 to 15,462 at seeds 2 to 6
+   * - ``weight_random16``, mid, seeds 1 to 6
+     - 17,588, 19,743*, 22,172*, 17,728, 19,257*, 16,091
+     - 15,708, 15,830, 22,958*, 17,161, 20,902*, 25,755*
+   * - ``pending_share_idle``, small, seeds 1 to 4, idle beats while credits allow
+     - 143, 143, 0, 0
+     - 0, 0, 0, 0
 
-At other seeds ``gps_switch4_half`` fails at seeds 2 and 3 of the small build (22,991 B and 25,666 A,
-where seed 3 passed with 14,071 bytes before) and seed 4 of the default build (18,783 A), and
-``weight_random16`` at mid seeds 2, 3 and 5. ``gps_mix8`` passes at seeds 2 to 4 of the small build
-and ``gps_switch4`` at seeds 2 to 4 of the small build and seed 2 of the default build. The line-rate tests (``uc1_78``, ``long_short``,
-``mac_jumbo_short``, ``backpressure``, ``credit_single``) keep 0 idle beats while credits allow,
-``guarantee_fit_2`` passes at seeds 1 to 6 and ``guarantee_fit_8`` at seeds 1 to 4 and 6 as before,
-and ``make unit-sched BUILD=small`` passes its 33 cases, with 2 of 2,000 decision slots held in
-``all_backlogged``.
+The figures of the present rules at seeds other than 1 and 2 were run with the hold at 31 cells
+and the scale before the last changes to the switch's F path and lint, which change no decision in
+``make unit-sched``. ``capped_pending_idle`` gives 0 idle beats before and after: at the small
+build slice A's jumbo packets are dropped at admission after the fill, so the large credit return
+that shows the fault does not occur. A design without the hold was run as well. It gave
+0 idle beats in the same tests but left ``gps_switch4_half`` at 43,894 bytes and
+``weight_random16`` over the bound at seed 1 of the default build, so the hold stays at 31 cells.
+A credit for decided work at a join (S = V − B × 2^22 / W_x, review case AA6) was built and run
+without the scale. It lowered ``weight_raise`` and ``gps_switch4_half`` at most seeds but raised
+``gps_switch4_half`` at default seed 3 from 13,796 to 37,925 bytes, so it is not in the design.
 
-The rules were chosen on the replay of the reference model's rules (``+AHEAD_RULES`` of the
-weighted-share tests): the hold from 8 decided cells missed fewer inputs than from 16 or 24, and the
-share of slices whose S is above V brought ``gps_light63_reserved`` from about 47,000 bytes to about
-6,000 in the replay. Tried and not taken: a count of decided work in beats with a limit of 96 beats
-and 32 packets, which passed ``gps_mix8`` and ``uc3_share`` but made ``guarantee_fit_2`` fail at
-seeds 3 and 5, ``guarantee_fit_8`` at seeds 2 and 6 and ``gps_switch4`` at the small build; a cap
-of V at the least S of the pending slices, which broke the S range in the unit case
-``min_s_update``; giving up a rising slice's lag at a switch, which made ``gps_switch4`` fail at the
-default build; and a hold only while a pending slice has an undecided packet, which let V run away
-in the replay of ``weight_join``.
+The rule replay of the reference model (``+AHEAD_RULES`` tokens X and Y) gives the same
+judgement on the rules alone: the scale brings every switch run within 9.7 kB with the hold from 8
+cells, and with the hold at 31 cells one run (``gps_switch4_half``, small, seed 1) reaches 56.8 kB
+unless the V updates in flight at the switch are converted as well (token Y), which the design
+does not do (review case AB1).
 
 ``tb-guarantee_full_2`` and ``tb-guarantee_full_8`` fail
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -104,7 +104,8 @@ The last `.ci/run` before this tree, on a clean clone of commit baa9e2c with an 
 passed in 2,585 s (43 minutes) on the 8-core machine with nothing else running: lint and elab at
 the three builds, the 5 proofs, every unit testbench, 99 top-level runs with 92 passed and 7
 listed known failures, 29 mutants killed, 1 waived and 3 rows gone, and coverage of 99.1% of lines
-and 99.3% of branches with 36 of 36 cover points. The commits after it change README.md only.
+and 99.3% of branches with 36 of 36 cover points. This tree adds five top-level runs and one
+scheduler rule, and its own run is not yet recorded here.
 A run writes about 6 GB under build/, and `.ci/run` stops at the start when less than 10 GB are
 free. The schedule and build times of earlier runs are in [Results](doc/results.rst), section CI
 run time.
@@ -134,13 +135,15 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Least bytes of eight 12.34 Gb/s committed slices at the smallest depth, outside the guarantee's conditions | 243,456 | see Known issues | `make tb-guarantee_fit_8` |
 | Least window margin over committed bytes less one packet, at the edge of the guarantee's conditions with 2, 8 and 64 committed slices and a deep-bucket slice beside two high-rate ones | 0 or more | +3,725, +8,371, +7,549 and +4,950 bytes (0 short windows) | `make tb-guarantee_edge_2`, `_8`, `_64`, `_deep` |
 | Worst lag from fluid GPS in the three phases of uc3_share | 18,432 bytes | 15,452, 9,105 and 14,795 bytes at the small build (seed 1), and passing at the default build | `make tb-uc3_share` |
-| Worst lag from fluid GPS with a MAC that returns each packet's units as it leaves the wire: eight mixed slices of which six switch, four slices across six weight commits, and a weight-63 slice of 78-byte packets beside 63 weight-1 slices of 9,216-byte packets | 18,432 bytes | 17,187, 10,425 and 18,285 bytes, and 17,530 and 19,861 bytes (known issue) at the small build (seed 1) | `make tb-gps_mix8`, `make tb-gps_switch4`, `make tb-gps_light63` |
-| Worst lag from fluid GPS on the three inputs of the customer's report (eight slices switching on and off, four slices at half the line rate across six commits, a weight-63 slice beside 63 weight-1 slices) under a MAC pool of 144 to 300 units | 18,432 bytes | 13,888, 16,816, 9,121 and 9,120 bytes (with one 9,216-byte packet per weight-1 slice), and 12,634 and 11,203 bytes at the small build (seed 1). Seeds 2 to 4 are in Known issues | `make tb-gps_onoff8`, `make tb-gps_switch4_half`, `make tb-gps_light63_open`, `make tb-gps_light63_reserved` |
+| Worst lag from fluid GPS with a MAC that returns each packet's units as it leaves the wire: eight mixed slices of which six switch, four slices across six weight commits, and a weight-63 slice of 78-byte packets beside 63 weight-1 slices of 9,216-byte packets | 18,432 bytes | 15,294, 8,665 and 18,285 bytes, and 16,502 and 6,661 bytes at the small build (seed 1) | `make tb-gps_mix8`, `make tb-gps_switch4`, `make tb-gps_light63` |
+| Worst lag from fluid GPS on the three inputs of the customer's report (eight slices switching on and off, four slices at half the line rate across six commits, a weight-63 slice beside 63 weight-1 slices) under a MAC pool of 144 to 300 units | 18,432 bytes | 13,500, 12,318, 9,122 and 9,121 bytes (with one 9,216-byte packet per weight-1 slice), and 16,902 and 8,986 bytes at the small build (seed 1). Other seeds are in Known issues | `make tb-gps_onoff8`, `make tb-gps_switch4_half`, `make tb-gps_light63_open`, `make tb-gps_light63_reserved` |
+| Worst lag from fluid GPS across 20 weight commits that swap a slice between weights 1 and 4,095 beside slices of random weights | 18,432 bytes | 8,815 bytes, and 9,233 bytes at the small build (seed 1) | `make tb-gps_switch_claim` |
+| Idle egress beats while credits allow, a slice of jumbo and 150-byte packets at 120% beside a slice that is pending without a head (one 150-byte packet every 150 cycles, or class 0 packets under a cap) | 0 | 0 at both builds (seed 1) | `make tb-pending_share_idle`, `make tb-capped_pending_idle` |
 | Worst lag from fluid GPS when a weight-4,095 slice joins a lone weight-1 slice of 9,216-byte packets | 18,432 bytes | 12,654 bytes, and 15,141 bytes at the small build (at most 18,404 over seeds 1 to 3 at both builds) | `make tb-weight_join` |
 | Worst lag from fluid GPS across weight, rate and threshold commits | 18,432 bytes | 5,294 bytes | `make tb-uc5_reconfig` |
 | In-order latency gain of a reordering context over one with reordering off | 4 cycles | 0 cycles | `make tb-uc4_reorder` |
 | Packets lost, duplicated or reordered within a flow over 17 commits under traffic | 0 | 0 | `make tb-uc5_reconfig` |
-| Least bytes of a 23.5 B/cycle committed slice in a 65,536-cycle window with commits every 640, 100 and 40 cycles | 1,530,880 | 1,554,176, 1,540,032 and 1,539,904, and 1,530,752 in the 78-byte overload phases (known issue) | `make tb-uc5_commit_spacing` |
+| Least bytes of a 23.5 B/cycle committed slice in a 65,536-cycle window with commits every 640, 100 and 40 cycles | 1,530,880 | 1,554,368, 1,539,776 and 1,539,712, with no short window in the 78-byte overload phases | `make tb-uc5_commit_spacing` |
 | Longest wait from a COMMIT access to the switch to its set, with commits every 640 to 40 cycles and under 78-byte overload | 2 × NUM_SLICES + 9 = 137 cycles | 134 cycles (70 and 134 under 78-byte overload) | `make tb-uc5_commit_spacing` |
 | Decisions against the smaller committed key, two committed slices across commits | all | all (5,434 decisions checked) | `make tb-cost_order` |
 | Clock of each unit at the WC corner, before placement, with port budgets that add up to the cycle at every unit boundary | 400 MHz | met at the default build by gk_admit, gk_bufmgr, gk_qmgr, gk_egress, gk_csr, gk_ingress and gk_reorder with gk_rtimer (+76.9 to +368.7 ps, no net over a slew or capacitance limit). gk_sched has only its figure on the earlier 750 ps budgets, with gk_shaper as one unit, which missed by 573.4 ps from `commit_i` before the pulse was registered, and gk_shaper alone has no figure (known issue). At the small build, gk_ingress (+302.0 ps) and gk_rtimer (+492.1 ps) meet on their present RTL | `make synth UNIT=<unit> BUILD=default`, `make synth UNIT=<unit> BUILD=small SYN_ABC_AREA=1` |
@@ -160,7 +163,7 @@ These stand open. Each failing top-level test stays in the suite and is listed i
 `dv/tests/known_issues.txt` with the figure checks it misses. A listed test is reported as a known
 failure only when those named checks are its sole misses, and it fails `make test` on any other
 missed check, scoreboard error, watchdog stop or design assertion. Of the review
-findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, Z1 to Z9 and AA1, AA3, AA4, AA6 and AA7 stay open, W2 and W5 are addressed with no proved bound, and X1 to X3 are fixed.
+findings in [doc/design_review.rst](doc/design_review.rst), V1 to V3, S5, Z1 to Z9, AA1, AA3, AA6, AA7, AB1 and AB3 stay open, W2 and W5 are addressed with no proved bound, and X1 to X3 are fixed.
 Rows that name a section of Results are given in full there.
 
 | Item | What misses and its best figure | Make target |
@@ -170,13 +173,12 @@ Rows that name a section of Results are given in full there.
 | Timing not closed for every unit | gk_sched with gk_shaper missed 400 MHz at the default build by 573.4 ps, on 439 endpoints all reached from `commit_i` through its fan-out to 2.2 million cells (commit f4ea369). gk_sched now registers `commit_i` and keeps its front costs in fixed places, and `make synth UNIT=gk_sched` synthesizes it without the shaper, which is its own unit (`make synth UNIT=gk_shaper`). Neither has a default-build figure on the new RTL. A run of `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1` was stopped in ABC after 73 minutes, and `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1` on commit bd95803 built 1,688,758 cells with 92,982 flip-flops and was stopped in its timing step before a report, and gk_shaper was not run. gk_shaper still takes `commit_i` straight to its refill hold. See Results, section Timing not closed for every unit. | `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`, `make synth UNIT=gk_shaper BUILD=default` |
 | Layouts not finished for every unit | Hold is timed with 50 ps of clock uncertainty, which covers variation between clock branches, and every unit port has a budget that adds up to the cycle with the port it faces (syn/constraints.sdc). On these constraints gk_admit, gk_qmgr, gk_ingress and gk_rtimer pass `make pnr` at the small build on their present RTL, with every net routed, no router DRC violation and no negative slack at WC and BC. gk_qmgr, gk_ingress and gk_rtimer need ASAP7's hold buffers HB1xp67 to HB4xp67 (`PNR_HOLD_BUFFER_UNITS` in syn/syn.mk). gk_qmgr passes at its second attempt, because its register files take their inputs straight from rising-edge flip-flops. gk_ingress passes at its third: its row staging register files now take addresses and data from the falling edge, and its stream open mark leaves a flip-flop. gk_csr passed global routing in two runs and finished detailed routing in neither; the second was killed for want of memory on the shared machine in its first detailed-routing iteration. gk_bufmgr now launches every packet-buffer macro input on the falling edge from 27 fakeram7_2048x39 macros (review case Y5), and its layout has not been rerun on this RTL. gk_reorder is 135,782 cells at the small build with gk_rtimer (commit 0c93a4e) and stays far above what the flow routes in this machine's memory alone, so it has no layout until its window logic is made smaller. gk_egress, gk_shaper and gk_sched have no layout. See Results, sections Layout and Layouts not finished for every unit. | `make pnr UNIT=<unit>` |
 | Flat gate-level copy not proved equivalent | The synthesized gk_tm small netlist of commit 32b4048 passes the `jumbo` and `regress` top-level tests with every unit at gate level, and the Icarus reset check on the netlist and on its flat copy. Verilator runs a flat copy written module by module, which is not proved equivalent to the netlist as one design. See Results, section Flat gate-level copy not proved equivalent. | `make gate-flat`, `make gate-test` |
-| Open findings of the scheduler revision | The excess set now follows the backlog of the fluid reference (review findings W2 and W5): a slice stays pending while a packet of it that the scheduler knows of has not started on `m_axis`, pending slices and slices whose S is above V count in W_x, a pending slice keeps its S (no further than one own maximum cost below V), and a decision that only rule 3 could make is held while a pending slice of the excess tier has no head and at least 8 cells are decided. The weighted-share tests pass at seed 1 except `tb-gps_switch4` at the small build, which passed on the earlier rules (17,668 bytes) and now falls 19,861 bytes behind fluid GPS after its last weight commit. The likely cause, traced on a first form of these rules, is the hold of S at a switch, which bounds a claim in units of V, not in bytes. At other seeds `tb-gps_switch4_half` fails at seeds 2 and 3 of the small build (22,991 and 25,666 bytes, seed 3 passed before) and seed 4 of the default build (18,783), and `tb-weight_random16` at mid seeds 2, 3 and 5 (up to 22,172 bytes) and default seed 1 (19,721). The lag sum derived in the interface specification (Decided work) is above 18,432 bytes, so the bound is measured, not proved. Review findings AA1, AA3, AA4, AA6 and AA7 stay open: among them a credit return during a hold can leave idle beats (AA4), and the reference's join error is larger than the specification assumed (AA7). A count of decided work in beats was tried with these rules and made `tb-guarantee_fit_2` (seeds 3 and 5) and `tb-guarantee_fit_8` (seeds 2 and 6) fail, so it is not in the design. See Results, section Excess set and the fluid backlog. | `make tb-gps_switch4 BUILD=small`, `make tb-gps_switch4_half BUILD=small TB_SEED=3`, `make tb-weight_random16 BUILD=mid TB_SEED=3` |
+| Open findings of the scheduler revision | The excess set follows the backlog of the fluid reference (review findings W2 and W5): a slice stays pending while a packet of it that the scheduler knows of has not started on `m_axis`, pending slices and slices whose S is above V count in W_x, and a pending slice keeps its S (no further than one own maximum cost below V). A decision that only rule 3 could make is held for a pending slice without a head only at 31 decided cells, the count that a credit return needs, so the hold no longer leaves idle beats (AA4, `tb-pending_share_idle`). At a weight switch S − V is scaled by the ratio of the inverse weights, so a slice keeps its claim in bytes, and the weighted-share tests pass at seed 1 at every build. At other seeds, `tb-gps_mix8` small seed 2 (19,691 bytes) and `tb-weight_random16` mid seeds 3, 5 and 6 (up to 25,755) are over the bound, and seeds 2 and 6 of these passed with the hold from 8 cells. `tb-weight_join` seed 3 (147,761 bytes, the second joiner served far below its share), `tb-uc3_share` seed 3 (30,704) and `tb-gps_light63` seed 4 (21,419) fail at the default build with the earlier rules too. The two V updates still in flight at a switch move V by costs of the old set after S was scaled (AB1), which in a unit case leaves a slice a claim of about 253 kB. No test in the tree has that input. The lag sum derived in the interface specification (Decided work) is above 18,432 bytes and has no term for a switch (AB3), so the bound is measured, not proved. AA1, AA3, AA6 and AA7 stay open. See Results, section Excess set and the fluid backlog. | `make tb-gps_mix8 BUILD=small TB_SEED=2`, `make tb-weight_random16 BUILD=mid TB_SEED=6`, `make tb-weight_join TB_SEED=3` |
 | Scheduler unit cases at the default build | modular_wrap now passes at the small and mid builds (18,425 bytes against 18,432), and commit_fit_2 was moved to the edge of condition 2 and passes at the small and mid builds (491,617 and 491,589 bytes against 486,102). Neither list change has been run at the default build, where the unit bench did not finish on the loaded machine. See Results, section Scheduler unit cases at the default build. | `make unit-sched BUILD=default` |
 | Scheduler flip-flops above the target | 102,976 flip-flops at the default build against a target of about 85,000 (101,549 flip-flop cells after synthesis, before the fixed cost places). The fixed places keep as many flip-flops as the slots did (13,163 flip-flop bits against 13,080 at the small build). See Results, section Scheduler flip-flops above the target. | none, counted by hand with Yosys |
 | Formal proofs are bounded | Only the release queue is proved for every depth. Cell conservation holds to 23 steps, release order to 18, classification to 8 and the cell count to 17, and `make -j2 formal` took 1,215 s, above the 15-minute aim. See Results, section Formal proofs are bounded. | `make formal`, `make formal-long` |
 | Counter wraps reached from a preloaded count | Drop counter high words and the CREDIT_OVERFLOWS wrap at 2^32 are reached only from a preloaded count. See Results, section Counter wraps reached from a preloaded count. | `make unit-csr` |
 | Reference model's hole timeout window | The model judges each timer event by the 8 + 8n cycles of the interface specification (Hole timeout, Timing) from a wheel it keeps. Where it cannot know whether an entry was placed ahead of another (a classification and a timer event for the same tick, or an earlier tick's event that was allowed to wait past the tick start), it counts the entry, so n can be larger than the design's and a late event between the two bounds is accepted. A fill whose descriptor arrives up to 69 cycles before a due edge is still applied ahead of the timeout, although the design may classify it after the timer event, which the specification allows; no test has met that case. | `make unit-model`, `make tb-timer_rearm BUILD=mid` |
 | Held-cell cap per context | A context counts held cells for one slice. A packet of another slice on a context that holds packets advances the context and is released. See Results, section Held-cell cap per context. | none |
-| `tb-uc5_commit_spacing` short in its 78-byte overload phases | In the overload phases added for review case Y1, 24 of 107,623 windows of the 23.5 bytes-per-cycle committed slice fall short, the least 1,530,752 bytes against 1,530,880 (default build, seed 1, 6 windows on the rules before the pending slices). The slice lies outside condition 2 of the committed guarantee. The COMMIT wait stays within its limit (at most 134 cycles against 137), and the three phases without overload pass. The entry excuses only the short windows (`guarantee_overload`); a COMMIT wait over 2 × NUM_SLICES + 9 cycles still fails `make test`. | `make tb-uc5_commit_spacing` |
 | Credit returns that the 32-cell count does not cover | The count of decided work covers a returned maximum packet (144 units) while the MAC sends 150-byte packets. After a returned jumbo, 3-beat packets below 141 bytes can leave about 10 idle beats while credits allow (129-byte packets), as can a MAC that returns more than 144 units at once. One-beat packets are limited by the decision rate whatever the count. These come from the derivation in the interface specification (Decided work) and no test runs them. | none |
 | Gate-level model of the falling-edge flip-flops | The packet buffer now uses DFFLQx4 falling-edge flip-flops, which the flat Verilator gate-level copy has no model for, so `make gate-test` on a new gk_tm netlist needs that model first. The gate-level checks were not run on the RTL of this tree. | `make gate-test` |

@@ -1411,22 +1411,22 @@ its make target through ``dv/scripts/run_tests.py``. A star marks a run over 18,
      - Present rules
    * - ``gps_switch4``, small, seeds 1 to 6
      - 19,861*, 13,732, 13,216, 14,324, 14,334, 25,395*
-     - 6,661, 7,873, 9,992, 6,270, 7,460, 8,868
+     - 6,661, 7,873, 10,924, 6,270, 7,460, 8,868
    * - ``gps_switch4_half``, small, seeds 1 to 6
      - 11,203, 22,991*, 25,666*, 15,999, 14,882, 14,066
-     - 8,986, 17,276, 9,106, 14,655, 9,132, 8,932
+     - 8,986, 17,276, 9,209, 14,655, 9,132, 8,970
    * - ``gps_switch4`` and ``gps_switch4_half``, default, seed 1
      - 10,425 and 16,816
      - 8,665 and 12,318
    * - ``gps_switch_claim``, small and default, seeds 1 to 6
-     - 22,229 to 41,842*, every seed over
-     - 8,387 to 15,538 (small), 8,815 to 14,519 (default, seeds 1 to 4)
+     - 22,229 to 41,842* (small), 26,087 to 41,040* (default), every seed over
+     - 8,377 to 15,385 (small), 8,815 to 13,828 (default)
    * - ``gps_mix8``, small, seeds 1 to 6
      - 17,530, 17,355, 16,110, 14,684, 14,441, 15,370
-     - 16,502, 19,691*, 15,985 to 17,038 at seeds 3 to 6 (hold at 31 cells with the scale of commit a0c290e, and at seeds 1 and 2 on the present RTL)
+     - 16,502 and 19,691* at seeds 1 and 2, seeds 3 and 4 pass, seeds 5 and 6 not run with the scale
    * - ``gps_onoff8``, small, seeds 1 to 6
-     - 12,634 to 17,103
-     - 16,902 at seed 1, 10,481 to 15,462 at seeds 2 to 6
+     - 10,760 to 17,103
+     - 16,902 at seed 1, 10,481 to 15,462 at seeds 2 to 6 (hold at 31 cells, run without the scale)
    * - ``weight_random16``, mid, seeds 1 to 6
      - 17,588, 19,743*, 22,172*, 17,728, 19,257*, 16,091
      - 15,708, 15,830, 22,958*, 17,161, 20,902*, 25,755*

@@ -100,12 +100,11 @@ Select a build with `BUILD=small`, `BUILD=mid` or `BUILD=default` (the default).
 
 ### CI run time
 
-The last `.ci/run` before this tree, on a clean clone of commit baa9e2c with an empty HOME,
-passed in 2,585 s (43 minutes) on the 8-core machine with nothing else running: lint and elab at
-the three builds, the 5 proofs, every unit testbench, 99 top-level runs with 92 passed and 7
-listed known failures, 29 mutants killed, 1 waived and 3 rows gone, and coverage of 99.1% of lines
-and 99.3% of branches with 36 of 36 cover points. This tree adds five top-level runs and one
-scheduler rule, and its own run is not yet recorded here.
+The last `.ci/run`, on a clean clone of commit 8e93458 with an empty HOME, passed in 1,902 s
+(32 minutes) on the 8-core machine with nothing else running: lint and elab at the three builds,
+the 5 proofs, every unit testbench, 105 top-level runs with 101 passed and 4 listed known failures,
+29 mutants killed, 1 waived and 3 rows gone, and coverage of 99.1% of lines and 99.3% of branches
+with 36 of 36 cover points. The commits after it change README.md only.
 A run writes about 6 GB under build/, and `.ci/run` stops at the start when less than 10 GB are
 free. The schedule and build times of earlier runs are in [Results](doc/results.rst), section CI
 run time.

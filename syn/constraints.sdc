@@ -79,8 +79,8 @@ set port_class {
     ing_splice_ready_o handshake ro_splice_ready_o handshake eg_splice_ready_o handshake
     buf_wr_valid_i half buf_wr_row_i half buf_wr_data_i half buf_rd_valid_i half buf_rd_row_i half
   }
-  gk_reorder_block {
-    splice_ready_i handshake
+  gk_reorder {
+    splice_ready_i handshake timer_due_pop_o handshake
   }
   gk_rtimer {
     due_pop_i handshake

@@ -23,11 +23,7 @@ syn_folder = $(if $(filter gk_tm,$(1)),top/tm,$(if $(filter gk_shaper,$(1)),sche
 SYN_LISTS = $(if $(filter gk_tm,$(UNIT)),,$(SYN_ROOT)/rtl/common/common.f) \
             $(SYN_ROOT)/rtl/$(call syn_folder,$(UNIT)).f
 
-# The reorder engine is timed together with the timer wheel that the top level gives it. The
-# scheduler and its shaper are separate units, each timed with the port delays of the constraints.
-SYN_BLOCKS := gk_reorder
-SYN_TOP = $(if $(filter $(SYN_BLOCKS),$(UNIT)),$(UNIT)_block,$(UNIT))
-SYN_EXTRA = $(if $(filter $(SYN_BLOCKS),$(UNIT)),$(SYN_HOME)/$(UNIT)_block.sv)
+SYN_TOP = $(UNIT)
 
 SYN_DEFINES = $(subst +define+,-D,$(BUILD_DEFS_$(BUILD)))
 
@@ -41,7 +37,7 @@ syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
   make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_HOME)/config.mk \
   WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(1) NUM_CORES=$(SYN_CORES)
 
-syn_sources = files="$$(python3 $(SYN_HOME)/flist.py files $(SYN_LISTS)) $(SYN_EXTRA)"; \
+syn_sources = files="$$(python3 $(SYN_HOME)/flist.py files $(SYN_LISTS))"; \
   incdirs="$$(python3 $(SYN_HOME)/flist.py incdirs $(SYN_LISTS))"
 
 syn_nick = $(UNIT)_$(BUILD)

@@ -3,14 +3,23 @@
 SYN_HOME := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
 SYN_ROOT := $(patsubst %/,%,$(dir $(SYN_HOME)))
 
-UNIT ?= gk_tm
+# Without UNIT, make synth and make pnr take every unit in turn. gk_tm holds only the unit
+# instances, and at either build it is far beyond what the flow finishes in this machine's memory.
+UNIT ?= all
 BUILD ?= default
 SYN_CORES ?= 2
-SYN_HIERARCHICAL ?= 0
-# ABC's area script maps in one pass; the flow's default speed script iterates five times and
-# took 25 to 80 minutes on the larger blocks here. Layout runs use the area script and rely on
-# the flow's timing repair after placement.
-SYN_ABC_AREA ?= 0
+SYN_ALL_UNITS := gk_ingress gk_admit gk_bufmgr gk_reorder gk_rtimer gk_qmgr gk_sched gk_shaper \
+                 gk_egress gk_csr
+
+# Per-unit synthesis options
+# ABC's area script maps in one pass. The flow's default speed script iterates five times and
+# spent 45 to 80 minutes in ABC on flat runs of gk_qmgr, gk_reorder and gk_ingress. gk_reorder and
+# gk_sched keep their hierarchy, so that ABC maps one module at a time. Layout runs use the area
+# script and rely on the flow's timing repair after placement.
+SYN_ABC_AREA_UNITS := gk_qmgr gk_reorder gk_ingress
+SYN_HIERARCHICAL_UNITS := gk_reorder gk_sched
+SYN_ABC_AREA ?= $(if $(filter $(UNIT),$(SYN_ABC_AREA_UNITS)),1,0)
+SYN_HIERARCHICAL ?= $(if $(filter $(UNIT),$(SYN_HIERARCHICAL_UNITS)),1,0)
 PNR_MOCK_MEMORIES ?= 0
 SYN_WORK = $(abspath $(or $(OUT),build))/syn
 SYN_UNITS := gk_ingress gk_admit gk_bufmgr gk_reorder gk_rtimer gk_qmgr gk_sched gk_shaper gk_egress \
@@ -49,13 +58,27 @@ PNR_LOGS = $(SYN_WORK)/logs/asap7/$(syn_nick)/pnr
 .PHONY: synth synth-check synth-timing pnr
 
 synth-check:
+	@test "$(UNIT)" != all || { echo "synth: name a unit with UNIT=<unit>"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || \
 	  { echo "synth: unknown unit '$(UNIT)', expected one of $(SYN_UNITS)"; exit 1; }
 	@test -n "$(filter $(BUILD),$(BUILDS))" || \
 	  { echo "synth: unknown build '$(BUILD)', expected one of $(BUILDS)"; exit 1; }
 
+# Run a target on every unit
+# Each unit runs to its end even when an earlier one failed, and the run fails if any unit did.
+syn_every = failed=; for unit in $(SYN_ALL_UNITS); do \
+    echo "$(1): unit $$unit"; \
+    $(MAKE) --no-print-directory $(1) UNIT=$$unit || failed="$$failed $$unit"; \
+  done; \
+  if [ -n "$$failed" ]; then echo "$(1): FAIL in$$failed"; exit 1; fi; \
+  echo "$(1): PASS on every unit ($(SYN_ALL_UNITS))"
+
 # Logic synthesis and pre-placement timing
+ifeq ($(UNIT),all)
+synth:
+	@$(call syn_every,synth)
+else
 synth: synth-check
 	@echo "synth: $(UNIT) ($(SYN_TOP)) at build $(BUILD) on $(SYN_CORES) cores, ABC_AREA=$(SYN_ABC_AREA) hierarchical=$(SYN_HIERARCHICAL)"
 	@set -eo pipefail; $(syn_sources); \
@@ -72,6 +95,7 @@ synth: synth-check
 	  > $(SYN_LOGS)/timing.log 2>&1 || \
 	  { tail -30 $(SYN_LOGS)/timing.log; echo "synth: FAIL in the timing run"; exit 1; }; \
 	python3 $(SYN_HOME)/summary.py $(SYN_REPORTS)
+endif
 
 # Timing run alone, on the netlist of the last synth of this unit and build
 synth-timing: synth-check
@@ -121,7 +145,15 @@ pnr_dont_use = $(if $(filter $(UNIT),$(PNR_HOLD_BUFFER_UNITS)),DONT_USE_CELLS="$
 .PHONY: pnr-report
 pnr pnr-report: BUILD = small
 pnr: SYN_ABC_AREA = 1
+pnr: SYN_HIERARCHICAL = 0
 
+ifeq ($(UNIT),all)
+pnr:
+	@$(call syn_every,pnr)
+
+pnr-report:
+	@$(call syn_every,pnr-report)
+else
 pnr: synth-check
 	@echo "pnr: $(UNIT) ($(SYN_TOP)) at build $(BUILD) on $(SYN_CORES) cores, ABC_AREA=$(SYN_ABC_AREA) hierarchical=$(SYN_HIERARCHICAL), to step $(PNR_STEP)"
 	@set -eo pipefail; $(syn_sources); mkdir -p $(PNR_LOGS); \
@@ -132,12 +164,18 @@ pnr: synth-check
 	@$(if $(filter finish,$(PNR_STEP)),python3 $(SYN_HOME)/pnr_summary.py $(PNR_REPORTS) $(PNR_LOGS),\
 	  echo "pnr: stopped after step $(PNR_STEP) as asked, so there are no layout figures")
 
+# Figures of a finished layout
+pnr-report:
+	@python3 $(SYN_HOME)/pnr_summary.py $(PNR_REPORTS) $(PNR_LOGS)
+endif
+
 # Synthesis step of the layout alone, whose netlist the gate-level checks can take
 PNR_NETLIST = $(SYN_WORK)/results/asap7/$(syn_nick)/pnr/1_2_yosys.v
 
 .PHONY: pnr-synth
 pnr-synth: BUILD = small
 pnr-synth: SYN_ABC_AREA = 1
+pnr-synth: SYN_HIERARCHICAL = 0
 
 pnr-synth: synth-check
 	@echo "pnr-synth: $(UNIT) ($(SYN_TOP)) at build $(BUILD) on $(SYN_CORES) cores, ABC_AREA=$(SYN_ABC_AREA) hierarchical=$(SYN_HIERARCHICAL)"
@@ -147,10 +185,6 @@ pnr-synth: synth-check
 	  { tail -30 $(PNR_LOGS)/synth.log; echo "pnr-synth: FAIL in the flow"; exit 1; }
 	@grep "Peak memory" $(PNR_LOGS)/1_*.log
 	@echo "pnr-synth: netlist in $(PNR_NETLIST)"
-
-# Figures of a finished layout
-pnr-report:
-	@python3 $(SYN_HOME)/pnr_summary.py $(PNR_REPORTS) $(PNR_LOGS)
 
 # Gate-level checks of the layout netlist
 -include $(SYN_ROOT)/dv/gate/gate.mk

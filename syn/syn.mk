@@ -126,19 +126,21 @@ pnr_commit = git -C $(SYN_ROOT) rev-parse --short HEAD | tr -d '\n'; \
 # can wait for free memory. A later make pnr goes on from the results already on disk.
 PNR_STEP ?= finish
 
-# Let hold repair use the hold buffers in gk_qmgr, gk_rtimer and gk_ingress
+# Let hold repair use the hold buffers in every unit but gk_admit
 # With 50 ps of hold uncertainty gk_qmgr and gk_rtimer need more BUFx2 than the flow's repair
 # limit: gk_qmgr at the write pins of its register files, which take them straight from rising-edge
 # flip-flops, and gk_rtimer on the short paths between the flip-flops of its queue of due lists.
 # gk_ingress ended its last finished layout at 10 ps of uncertainty with 21.9 ps of BC hold slack,
-# so it needs about 18 ps more repair at 50 ps, and is given the same cells. Only HB1xp67 to
-# HB4xp67, about 2.5 times the delay of a BUFx2 each, come off the platform's list of barred
-# fractional-size cells, and only in these layouts. The list is passed on the command line because
-# the platform's config.mk sets it after the design's.
+# so it needs about 18 ps more repair at 50 ps. The other units that take register file inputs
+# from rising-edge flip-flops (gk_egress, gk_csr, gk_reorder, gk_sched) are given the same cells,
+# as are gk_bufmgr and gk_shaper. gk_admit passed with BUFx2 alone. Only HB1xp67 to HB4xp67, about
+# 2.5 times the delay of a BUFx2 each, come off the platform's list of barred fractional-size
+# cells. The list is passed on the command line because the platform's config.mk sets it after
+# the design's.
 PNR_XP_CELLS := $(shell grep -o '^MACRO [A-Za-z0-9_]*xp[A-Za-z0-9_]*' \
   $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef 2>/dev/null | cut -d' ' -f2 | \
   grep -v '^HB')
-PNR_HOLD_BUFFER_UNITS = gk_qmgr gk_rtimer gk_ingress
+PNR_HOLD_BUFFER_UNITS = $(filter-out gk_admit,$(SYN_ALL_UNITS))
 PNR_DONT_USE = *x1p*_ASAP7* $(PNR_XP_CELLS) SDF* ICG*
 pnr_dont_use = $(if $(filter $(UNIT),$(PNR_HOLD_BUFFER_UNITS)),DONT_USE_CELLS="$(PNR_DONT_USE)")
 

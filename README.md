@@ -90,9 +90,11 @@ The first top-level test installs scapy from PyPI into `build/venv`.
 | `make mutants` | Every row of the mutant table against its unit testbench, with the equivalence proof of each proved waiver |
 | `make mutant-eqy ID=<id>` | The eqy equivalence proof of one row |
 | `make model` | The Murphi models (needs the Debian package rumur), outside CI |
-| `make synth UNIT=<unit>` | Logic synthesis and pre-placement timing of one unit with the OpenROAD flow on ASAP7 (`SYN_ABC_AREA=1` maps with ABC's area script, `SYN_HIERARCHICAL=1` keeps the hierarchy) |
+| `make synth` | Logic synthesis and pre-placement timing of the full-size design at the default build, unit by unit (gk_ingress, gk_admit, gk_bufmgr, gk_reorder, gk_rtimer, gk_qmgr, gk_sched, gk_shaper, gk_egress and gk_csr), with the OpenROAD flow on ASAP7. Every unit runs to its end, and the target fails if any unit misses 400 MHz, leaves a net over a slew or capacitance limit or stops in the flow. gk_tm holds nothing but the unit instances and is not synthesized whole, because at the default build it is far beyond what the flow finishes in this machine's memory |
+| `make synth UNIT=<unit>` | The same for one unit. gk_qmgr, gk_reorder and gk_ingress map with ABC's area script and gk_reorder and gk_sched keep their hierarchy, unless `SYN_ABC_AREA` or `SYN_HIERARCHICAL` is given |
 | `make synth-timing UNIT=<unit>` | The pre-placement timing step alone, on the netlist of the last `make synth` of that unit and build |
-| `make pnr UNIT=<unit>` | Layout of one unit at the small build, timed at WC and BC, ending with its figures (`make pnr-report UNIT=<unit>` prints them again). gk_tm, about 800,000 cells at the small build, is laid out unit by unit. `PNR_STEP=grt` stops after global routing, and a later run goes on from there |
+| `make pnr` | Layout of every unit in turn at the small build (8 slices, 1,024 flows, 64 contexts, 1,024 cells), each to a routed design timed at WC and BC and judged by `syn/pnr_summary.py`. The target fails if any unit leaves an unrouted net, a router DRC violation or negative setup or hold slack at either corner, or stops in the flow. gk_tm is about 525,000 cells at the small build, 13 times the 40,000 cells past which the requirements allow a layout unit by unit, so it is laid out unit by unit. `make pnr-report` prints every unit's figures again. A whole run takes many hours (see Results, section Layout) |
+| `make pnr UNIT=<unit>` | The layout of one unit. `PNR_STEP=grt` stops after global routing, and a later run goes on from there |
 | `make pnr-synth UNIT=<unit>` | The synthesis step of `make pnr` alone, writing the `1_2_yosys.v` netlist for the gate-level checks (`SYN_HIERARCHICAL=1` keeps the hierarchy) |
 | `make gate` | The gate-level checks of the gk_tm netlist, outside CI: the cell model proof (`make gate-cells`), the `regress` test on a flat copy (`make gate-test`), and a reset from unknown state on the netlist and on its flat copy (`make gate-reset`, `make gate-reset-flat`). `GATE_NETLIST=<file>` names another netlist |
 

@@ -48,8 +48,8 @@ module gk_shaper
 
   assign fill = fill_q != 2'(FILL_CYCLES);
 
-  // Hold a refill for three cycles after a commit, until the depth and threshold registers hold
-  // the new set, so that every refill sees one consistent set
+  // Hold a refill due in the commit cycle or the two after it until the third. The pulse is taken
+  // straight from the port, because a refill due in the commit cycle itself must already wait.
   assign due = period_q == '0;
   assign settling = commit_i || (settle_q != '0);
   assign refill = (due || pending_q) && !settling;
@@ -68,19 +68,36 @@ module gk_shaper
     end
   end
 
+  // Form the cap debits once for all slices. A pick takes a maximum packet and its length fix
+  // returns the rest, and each tags one bucket, so a bucket only selects among them.
+  take_t cap_return, cap_pick, cap_both;
+
+  assign cap_pick = take_t'(MAX_PKT_BYTES);
+  assign cap_return = take_t'(0) - (take_t'(MAX_PKT_BYTES) - take_t'(cap_fix_len_i));
+  assign cap_both = cap_pick + cap_return;
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     take_t deq_take, cap_take[NUM_CAPS];
     logic signed [LEVEL_W-1:0] commit_level, peak_level;
 
     assign deq_take = (deq_valid_i && (deq_slice_i == SLICE_W'(s))) ? take_t'(deq_len_i) : '0;
 
-    // Take a maximum packet at the pick and return the rest with the length
     for (genvar c = 0; c < NUM_CAPS; c++) begin : g_cap_take
-      assign cap_take[c] =
-          ((cap_take_valid_i && (cap_take_i.slice == SLICE_W'(s)) && (cap_take_i.cls == CLASS_W'(c)))
-          ? take_t'(MAX_PKT_BYTES) : take_t'(0))
-          - ((cap_fix_valid_i && (cap_fix_i.slice == SLICE_W'(s)) && (cap_fix_i.cls == CLASS_W'(c)))
-          ? take_t'(MAX_PKT_BYTES) - take_t'(cap_fix_len_i) : take_t'(0));
+      logic picked, fixed;
+
+      assign picked = cap_take_valid_i && (cap_take_i.slice == SLICE_W'(s))
+          && (cap_take_i.cls == CLASS_W'(c));
+      assign fixed = cap_fix_valid_i && (cap_fix_i.slice == SLICE_W'(s))
+          && (cap_fix_i.cls == CLASS_W'(c));
+
+      always_comb begin
+        case ({picked, fixed})
+          2'b11: cap_take[c] = cap_both;
+          2'b10: cap_take[c] = cap_pick;
+          2'b01: cap_take[c] = cap_return;
+          default: cap_take[c] = '0;
+        endcase
+      end
     end
 
     // The tiers read levels and the caps read the sign only

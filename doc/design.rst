@@ -1031,12 +1031,27 @@ The committed bucket has a depth floor of rate + 4 × 9,216 bytes (``COMMIT_FLOO
 the peak and cap buckets rate + 9,216 bytes. The interface specification derives the committed
 floor from the 72-cell limit on decisions ahead of the link.
 
-A bucket keeps only its tokens. The raised depth, the clip test and the refilled tokens are
-formed from the active settings in the refill cycle itself. The clip test (tokens + rate above
-the raised depth) is split into tokens + rate above the configured depth and tokens above the
-floor, so that no path holds more than one three-input add and two selects. A commit holds the
-refill for three cycles, as the interface specification states, and assertion
-``refill_stable_a`` checks that the settings do not change in the cycle before a refill.
+A bucket keeps its tokens, as 22 signed whole bits and 12 fraction bits, and the raise of its
+depth in the cycle before (``raised_q``). The whole bits hold twice the largest depth, because a
+cap bucket passes its depth when length fixes return the rest of the picks in flight after a
+refill has filled it, by at most one packet for each of the 10 head packets of a slice. The clip
+test (tokens + rate above the raised depth) is formed from the active settings in the refill
+cycle. It is split into tokens + rate above the configured depth and tokens above the floor, so
+that no path holds more than one three-input add and two selects. A clipped refill takes the depth
+that ``raised_q`` selects and subtracts the debit from it, which needs one subtraction instead of
+one per depth. The registered raise is the current one, because assertion ``refill_stable_a``
+checks that the settings do not change in the cycle before a refill. A fill at reset and a bucket
+held full by UNLIMITED use the raise of the current cycle.
+
+The cap debits are formed once for all slices. A pick takes 9,216 bytes and its length fix gives
+back 9,216 minus the length. Each tags one bucket, so a cap bucket only selects the pick, the
+return, their sum or nothing.
+
+A commit holds the refill for three cycles, as the interface specification states (section
+Changes at a commit). The hold takes ``commit_i`` straight from the port through two gates to the
+refill select of every bucket. A registered pulse would come a cycle too late for a refill due in
+the commit cycle itself, which the specification moves to the third cycle after it, and gk_shaper
+has no earlier sign of a commit.
 
 The tiers do not follow the active set directly. ``tier_o`` masks the committed level with
 COMMIT_RATE zero or not in force, and the peak bucket is held full by PEAK_RATE.UNLIMITED in

@@ -1167,6 +1167,7 @@ package gk_tests_pkg;
   `include "gk_timer_tests.svh"
   `include "gk_credit_tests.svh"
   `include "gk_queue_tests.svh"
+  `include "gk_shaper_tests.svh"
 
   // Test selection and result
   class gk_test_runner;
@@ -1279,6 +1280,7 @@ package gk_tests_pkg;
           if (t == null) t = timer_test(name);
           if (t == null) t = credit_test(name);
           if (t == null) t = queue_test(name);
+          if (t == null) t = shaper_test(name);
           return t;
         end
       endcase

@@ -69,11 +69,7 @@ export MACRO_PLACE_HALO = $(or $(GK_HALO_$(GK_UNIT)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Timing repair
-# Hold repair aims 20 ps past zero, because routing takes some of the margin that it leaves after
-# global routing (8 to 10 ps in the finished layouts). In gk_csr a register file read enable lost
-# 24.5 ps and ended at -4.5 ps at BC, so its repair aims 40 ps past zero.
-GK_HOLD_MARGIN_gk_csr = 40
-export HOLD_SLACK_MARGIN = $(or $(GK_HOLD_MARGIN_$(GK_UNIT)),20)
+export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
 
 # Keep cells out of the design

@@ -23,7 +23,7 @@ proc module_form {text} {
 # pickers were each mapped 64 times, and a run that grouped them reached 10 GB in techmap, most of
 # it in the fronts. A copy is replaced by the first module of its family only
 # if both read the same once source positions and private name numbers are set aside.
-set families {gk_sched_front gk_sched_leaf gk_sched_class gk_sched_argmin}
+set families {gk_sched_front gk_sched_leaf gk_sched_class gk_sched_argmin gk_sched_scale}
 set dump [file join $::env(OBJECTS_DIR) gk_sched_modules.rtlil]
 yosys write_rtlil $dump
 set input [open $dump r]

@@ -89,6 +89,8 @@ module gk_sched
   logic [NUM_SLICES-1:0] reweigh_q;
   logic [NUM_SLICES-1:0][COST_W-1:0] hold_span_q;
   gk_scale_t [NUM_SLICES-1:0] scale_q;
+  logic [NUM_SLICES-1:0][VT_W-1:0] span_old;
+  gk_f_scale_t [NUM_GROUPS-1:0] group_f_scale;
 
   // Effective weights in force and the link cost of the decision in its V update cycle
   logic scan;
@@ -401,6 +403,7 @@ module gk_sched
         .hold_i      (switch_set && reweigh_q[s]),
         .hold_span_i (hold_span_q[s]),
         .scale_i     (scale_q[s]),
+        .f_scale_i   (group_f_scale[s/GROUP_SIZE]),
         .raise_i     (raise),
         .cand_o      (cand[s]),
         .live_o      (live[s]),
@@ -408,7 +411,8 @@ module gk_sched
         .absent_o    (absent[s]),
         .s_o         (leaf_s[s]),
         .f_o         (leaf_f[s]),
-        .d_o         (leaf_d[s])
+        .d_o         (leaf_d[s]),
+        .span_old_o  (span_old[s])
     );
   end
 
@@ -474,6 +478,49 @@ module gk_sched
         local_fb_q[g]  <= fb_onehot;
       end
     end
+
+    // Scale the F of both group winners for a switch in the second cycle, and give the leaves of
+    // the group the one of the tier that decides
+    gk_scale_t key_scale, fb_scale;
+    logic [VT_W-1:0] key_span, fb_span, key_span_old, fb_span_old;
+    gk_f_scale_t key_f_scale, fb_f_scale;
+
+    always_comb begin
+      key_scale    = '0;
+      fb_scale     = '0;
+      key_span     = '0;
+      fb_span      = '0;
+      key_span_old = '0;
+      fb_span_old  = '0;
+      for (int i = 0; i < GROUP_SIZE; i++) begin
+        key_scale    |= local_key_q[g][i] ? scale_q[g*GROUP_SIZE+i] : '0;
+        fb_scale     |= local_fb_q[g][i] ? scale_q[g*GROUP_SIZE+i] : '0;
+        key_span     |= local_key_q[g][i] ? cost_ext(hold_span_q[g*GROUP_SIZE+i]) : '0;
+        fb_span      |= local_fb_q[g][i] ? cost_ext(hold_span_q[g*GROUP_SIZE+i]) : '0;
+        key_span_old |= local_key_q[g][i] ? span_old[g*GROUP_SIZE+i] : '0;
+        fb_span_old  |= local_fb_q[g][i] ? span_old[g*GROUP_SIZE+i] : '0;
+      end
+    end
+
+    gk_sched_scale u_key_scale (
+        .f_i       (group_key_q[g].f),
+        .vtime_i   (vtime_q),
+        .span_i    (key_span),
+        .span_old_i(key_span_old),
+        .scale_i   (key_scale),
+        .scaled_o  (key_f_scale)
+    );
+
+    gk_sched_scale u_fb_scale (
+        .f_i       (group_fb_q[g].f),
+        .vtime_i   (vtime_q),
+        .span_i    (fb_span),
+        .span_old_i(fb_span_old),
+        .scale_i   (fb_scale),
+        .scaled_o  (fb_f_scale)
+    );
+
+    assign group_f_scale[g] = use_key ? key_f_scale : fb_f_scale;
   end
 
   // Leave room in the output FIFO for the decision in flight. After reset no decision starts

@@ -23,6 +23,7 @@ module gk_sched_leaf
     input  logic                   hold_i,
     input  logic      [COST_W-1:0] hold_span_i,
     input  gk_scale_t              scale_i,
+    input  gk_f_scale_t            f_scale_i,
     input  gk_raise_t              raise_i,
     output gk_cand_t               cand_o,
     output logic                   live_o,
@@ -30,7 +31,8 @@ module gk_sched_leaf
     output logic                   absent_o,
     output logic      [  VT_W-1:0] s_o,
     output logic      [  VT_W-1:0] f_o,
-    output logic      [TIME_W-1:0] d_o
+    output logic      [TIME_W-1:0] d_o,
+    output logic      [  VT_W-1:0] span_old_o
 );
 
   `include "gk_assert.svh"
@@ -59,11 +61,10 @@ module gk_sched_leaf
 
   // Scale of S - V at a change of weight, held within one new maximum cost of V
   logic [INV_W-1:0] inv_old_q;
-  logic [VT_W-1:0] span, span_old, hold_high, hold_low;
-  logic [VT_W-1:0] hold_high_next, hold_low_next, hold_high_head, hold_low_head;
-  logic [VT_W-1:0] f_dist, s_dist, f_move, s_move, vtime_next, vtime_head;
+  logic [VT_W-1:0] span, span_old, s_offset, vtime_next, vtime_head;
+  logic [SCALED_W-1:0] s_dist;
   logic [VT_W-1:0] f_held, s_held, f_held_next, s_held_next, s_held_head;
-  logic f_above, f_below, s_above, s_below, f_not_after, s_not_after;
+  logic s_above, s_below, s_not_after;
   logic from_f, hold;
 
   // Select by AND and OR, not by a multiplexer. Synthesis merges two adders or compares that
@@ -203,40 +204,28 @@ module gk_sched_leaf
 
   // Scale S - V by the new over the old inverse weight when the weight changes at the switch, so
   // that the claim of the slice in bytes is kept. A distance beyond one old maximum cost is held
-  // at one new maximum cost. Both the old F and the old S are scaled, because the win that picks
-  // one arrives late. F is formed beside each by adding the product to V plus the cost, so that
-  // no add follows another.
+  // at one new maximum cost. The old F of a winner is scaled by its group (f_scale_i). Each held
+  // value is V, V plus the next cost or V plus the head cost, plus the offset, and the sums of V
+  // are formed while the multiply runs.
   assign span = cost_ext(hold_span_i);
   assign span_old = cost_ext(hold_span(inv_old_q));
-  assign hold_high = vtime_i + span;
-  assign hold_low = vtime_i - span;
-  assign hold_high_next = vtime_i + span + next_w;
-  assign hold_low_next = vtime_i - span + next_w;
-  assign hold_high_head = vtime_i + span + head_w;
-  assign hold_low_head = vtime_i - span + head_w;
   assign vtime_next = vtime_i + next_w;
   assign vtime_head = vtime_i + head_w;
 
-  assign f_above = vt_sum_lt(vtime_i, span_old, f_q);
-  assign f_below = vt_sum_lt(f_q, span_old, vtime_i);
   assign s_above = vt_sum_lt(vtime_i, span_old, s_q);
   assign s_below = vt_sum_lt(s_q, span_old, vtime_i);
+  assign s_dist = SCALED_W'(scale_shift(s_q - vtime_i, scale_i.shift));
+  assign s_offset = hold_offset(s_above, s_below, span, scale_mul_short(s_dist, scale_i.mant));
 
-  assign f_dist = scale_shift(f_q - vtime_i, scale_i.shift);
-  assign s_dist = scale_shift(s_q - vtime_i, scale_i.shift);
-  assign f_move = scale_mul(f_dist, scale_i.mant);
-  assign s_move = scale_mul(s_dist, scale_i.mant);
-
-  assign f_held = f_above ? hold_high : f_below ? hold_low : vtime_i + f_move;
-  assign s_held = s_above ? hold_high : s_below ? hold_low : vtime_i + s_move;
-  assign f_held_next = f_above ? hold_high_next : f_below ? hold_low_next : vtime_next + f_move;
-  assign s_held_next = s_above ? hold_high_next : s_below ? hold_low_next : vtime_next + s_move;
-  assign s_held_head = s_above ? hold_high_head : s_below ? hold_low_head : vtime_head + s_move;
+  assign f_held = vtime_i + f_scale_i.offset;
+  assign s_held = vtime_i + s_offset;
+  assign f_held_next = vtime_next + f_scale_i.offset;
+  assign s_held_next = vtime_next + s_offset;
+  assign s_held_head = vtime_head + s_offset;
 
   // The mantissa is at least one, so the held S is at or below V exactly when the shifted
   // distance is
-  assign f_not_after = f_below || (!f_above && (f_dist[VT_W-1] || f_dist == '0));
-  assign s_not_after = s_below || (!s_above && (s_dist[VT_W-1] || s_dist == '0));
+  assign s_not_after = s_below || (!s_above && (s_dist[SCALED_W-1] || s_dist == '0));
 
   // A slice retired to V stays there
   assign from_f = win_i && !win_commit_i && !keep_raised;
@@ -313,7 +302,7 @@ module gk_sched_leaf
       if (hold) begin
         s_d    = vt_pick(from_f, f_held, s_held);
         f_d    = vt_pick(from_f, f_held_next, vt_pick(win_i, s_held_next, s_held_head));
-        elig_d = from_f ? f_not_after : s_not_after;
+        elig_d = from_f ? f_scale_i.not_after : s_not_after;
       end
     end
   end
@@ -362,6 +351,7 @@ module gk_sched_leaf
   assign s_o = s_q;
   assign f_o = f_q;
   assign d_o = d_q;
+  assign span_old_o = span_old;
 
   // A leaf only wins with a ready head
   `GK_ASSERT(win_needs_head_a, win_i |-> phase_b_i && head_valid_i)
@@ -377,5 +367,29 @@ module gk_sched_leaf
   `GK_ASSERT(hold_side_a,
              $past(hold && !from_f && vt_le(s_q, vtime_i)) |-> vt_le(s_q, vtime_i))
   `GK_ASSERT(scale_set_a, hold_i |-> scale_i.mant[SCALE_MANT_W-1])
+
+`ifndef SYNTHESIS
+  // The group scales the F of this leaf, and both scales multiply in SCALED_W bits, exactly as a
+  // full-width multiply would
+  logic [VT_W-1:0] f_dist_full, s_dist_full;
+  logic f_above_full, f_below_full;
+  gk_f_scale_t f_scale_full;
+
+  assign f_dist_full = scale_shift(f_q - vtime_i, scale_i.shift);
+  assign f_above_full = vt_sum_lt(vtime_i, span_old, f_q);
+  assign f_below_full = vt_sum_lt(f_q, span_old, vtime_i);
+  assign f_scale_full.offset = hold_offset(f_above_full, f_below_full, span,
+                                           scale_mul(f_dist_full, scale_i.mant));
+  assign f_scale_full.not_after = f_below_full
+      || (!f_above_full && (f_dist_full[VT_W-1] || f_dist_full == '0));
+  assign s_dist_full = scale_shift(s_q - vtime_i, scale_i.shift);
+
+  `GK_ASSERT(f_scale_agree_a, hold && from_f |-> f_scale_i == f_scale_full)
+  `GK_ASSERT(s_scale_agree_a,
+             hold_i |-> s_offset == hold_offset(s_above, s_below, span,
+                                                scale_mul(s_dist_full, scale_i.mant))
+                 && s_not_after == (s_below
+                 || (!s_above && (s_dist_full[VT_W-1] || s_dist_full == '0))))
+`endif
 
 endmodule

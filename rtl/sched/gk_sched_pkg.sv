@@ -312,6 +312,13 @@ package gk_sched_pkg;
     logic [SCALE_SHIFT_W-1:0] shift;
   } gk_scale_t;
 
+  // Scaled F of a group winner at a switch, as its offset from V. Only a winner takes its old F as
+  // S, so each group scales the F of its two winners and no leaf scales its own.
+  typedef struct packed {
+    logic [VT_W-1:0] offset;
+    logic            not_after;
+  } gk_f_scale_t;
+
   // Round a trimmed ratio down to the scale
   function automatic gk_scale_t scale_of(logic [RATIO_W-1:0] ratio);
     gk_scale_t scale;
@@ -344,6 +351,24 @@ package gk_sched_pkg;
   function automatic logic [VT_W-1:0] scale_mul(logic [VT_W-1:0] distance,
                                                logic [SCALE_MANT_W-1:0] mant);
     return distance * VT_W'(mant);
+  endfunction
+
+  // The shifted distance is multiplied in SCALED_W bits. Where it is used, the distance lies within
+  // one old maximum cost (below 2^35.2), and the scale, at most the ratio of the inverses and with a
+  // mantissa of at least 128, leaves the shifted distance below 2^28.3 in magnitude.
+  localparam int unsigned SCALED_W = 32;
+
+  function automatic logic [VT_W-1:0] scale_mul_short(logic [SCALED_W-1:0] distance,
+                                                     logic [SCALE_MANT_W-1:0] mant);
+    logic signed [VT_W-1:0] product;
+    product = $signed(distance) * $signed({1'b0, mant});
+    return product;
+  endfunction
+
+  // Offset of a held S or F from V: one new maximum cost beyond one old one, else the product
+  function automatic logic [VT_W-1:0] hold_offset(logic above, logic below, logic [VT_W-1:0] span,
+                                                 logic [VT_W-1:0] move);
+    return above ? span : below ? '0 - span : move;
   endfunction
 
   // Keys and finish times go in the top bits of a tree key, so that the modular order on tree

@@ -8,6 +8,7 @@ gk_sched_sweep.sv
 gk_sched_weight.sv
 gk_sched_link.sv
 gk_sched_front.sv
+gk_sched_scale.sv
 gk_sched_head.sv
 gk_sched_leaf.sv
 gk_sched.sv

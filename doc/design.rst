@@ -1131,21 +1131,33 @@ the trim keeps the scale at or below the exact ratio, and a scaled S can never p
 bound V ± Cw. The scale of the last slice is written in the cycle after its sum, which is the
 earliest ``soon``, one cycle before the earliest switch.
 
-In the switch cycle each leaf forms the scaled S from both its old S and its old F, because the
-win that picks one arrives late. The distance from V is sign-extended, shifted left by 5 and
-right by the stored shift, multiplied by the mantissa (8 partial products) and added to V. Bits
-shifted out on the right lose less than one mantissa, 256 units, of the result. A distance
-beyond one old maximum cost (9,216 × old INV_WEIGHT) is set to V ± Cw instead, by compares that
-run beside the multiply. The old INV_WEIGHT is kept for this in ``inv_old_q``, because the set in
-force already holds the new one in the switch cycle. F is formed beside each held S by adding the
-product to V + next cost or V + head cost, which are summed while the multiply runs, so the path
-from the registers holds a subtract, a shift, the multiply and one add. The late win only
-selects among finished sums, as before.
+In the switch cycle each leaf scales its old S, and the F of a winner is scaled once per group.
+The distance from V is sign-extended, shifted left by 5 and right by the stored shift,
+multiplied by the mantissa (8 partial products) and added to V. Bits shifted out on the right lose
+less than one mantissa, 256 units, of the result. A distance beyond one old maximum cost
+(9,216 × old INV_WEIGHT) is set to V ± Cw instead, by compares that run beside the multiply. The
+old INV_WEIGHT is kept for this in ``inv_old_q``, because the set in force already holds the new
+one in the switch cycle.
+
+The multiply takes only the low 32 bits of the shifted distance (``SCALED_W``). Where the product is
+used, the distance lies within one old maximum cost, below 2^35.2, and the scale is at most the
+ratio of the inverses with a mantissa of at least 128, so the shifted distance stays below 2^28.3
+in magnitude and the product is the same as a 40-bit one. Assertions ``s_scale_agree_a`` and
+``f_scale_agree_a`` compare both scales with the 40-bit form in simulation.
+
+Only a slice that wins the switch decision in the excess tier takes its old F as S, and that slice
+is the key winner or the fallback winner of its group, both registered in the first cycle. Each
+group therefore scales the F of both of its winners (``gk_sched_scale``), with the scale, the new
+span and the old span of each selected through the registered one-hot of the group minimum, and
+gives its leaves the result of the tier that decides. A leaf forms every held value as V,
+V + next cost or V + head cost, summed while the multiply runs, plus one offset (the product or
+± Cw), so the path from the registers holds a subtract, a shift, the multiply, a select and one
+add. The late win only selects among finished sums, as before.
 
 The scale adds 13 flops per slice in ``gk_sched_sweep`` and 22 flops per leaf, and 138 flops of
-walk pipeline, 2,378 flops at the default build. Each leaf adds two subtracts for the distances,
-two shifters, two 40 × 8-bit multiplies, the add of the old span and seven adds of V and a
-product. Its four three-input compares use the old span in place of the new one.
+walk pipeline, 2,378 flops at the default build. Each leaf adds one subtract, one shifter, one
+32 × 8-bit multiply, the add of the old span, two three-input compares and five adds of a sum of
+V and an offset, and each group adds two of the subtract, shifter, multiply and compares.
 
 Measured decision rate in ``make unit-sched``, with responses after 6 or 8 cycles at every build:
 

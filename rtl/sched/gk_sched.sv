@@ -480,12 +480,15 @@ module gk_sched
     end
 
     // Scale the F of both group winners for a switch in the second cycle, and give the leaves of
-    // the group the one of the tier that decides
+    // the group the one of the tier that decides. F does not change in the first cycle, so the key
+    // winner's F is taken from its leaf rather than registered with the group minimum, which would
+    // keep 40 flops per group that nothing else reads.
     gk_scale_t key_scale, fb_scale;
-    logic [VT_W-1:0] key_span, fb_span, key_span_old, fb_span_old;
+    logic [VT_W-1:0] key_f, key_span, fb_span, key_span_old, fb_span_old;
     gk_f_scale_t key_f_scale, fb_f_scale;
 
     always_comb begin
+      key_f        = '0;
       key_scale    = '0;
       fb_scale     = '0;
       key_span     = '0;
@@ -493,6 +496,7 @@ module gk_sched
       key_span_old = '0;
       fb_span_old  = '0;
       for (int i = 0; i < GROUP_SIZE; i++) begin
+        key_f        |= local_key_q[g][i] ? leaf_f[g*GROUP_SIZE+i] : '0;
         key_scale    |= local_key_q[g][i] ? scale_q[g*GROUP_SIZE+i] : '0;
         fb_scale     |= local_fb_q[g][i] ? scale_q[g*GROUP_SIZE+i] : '0;
         key_span     |= local_key_q[g][i] ? cost_ext(hold_span_q[g*GROUP_SIZE+i]) : '0;
@@ -503,7 +507,7 @@ module gk_sched
     end
 
     gk_sched_scale u_key_scale (
-        .f_i       (group_key_q[g].f),
+        .f_i       (key_f),
         .vtime_i   (vtime_q),
         .span_i    (key_span),
         .span_old_i(key_span_old),

@@ -48,8 +48,11 @@ module gk_reorder_decide
   logic flush;
   logic pkt_job;
   logic [WIN_W-1:0] pkt_index;
-  logic [WINDOW-1:0][WIN_W-1:0] distance;
+  logic [WINDOW-1:0] below_base;
   logic [NUM_ADV-1:0][SEQ_W-1:0] adv_option;
+  logic [NUM_ADV-1:0][SEQ_W-1:0] limit_option;
+  logic [NUM_ADV-1:0][POS_W-1:0] count_option;
+  logic [NUM_ADV-1:0][WINDOW-1:0] range_option;
   logic [NUM_ADV-1:0][SEQ_W-1:0] expected_option;
   logic [NUM_ADV-1:0][POS_W-1:0] span_option;
   logic [NUM_ADV-1:0][WINDOW-1:0] passed_option;
@@ -141,41 +144,49 @@ module gk_reorder_decide
   assign pkt_job = in_order || forward || flush || (act_o == ACT_SYNC) || (act_o == ACT_PASS);
 
   // Work out every advance and what it passes while the action is picked, so that only a
-  // select follows the action. The maps are compared in slot order, which avoids rotating
-  // them back.
-  always_comb begin
-    for (int s = 0; s < WINDOW; s++) begin
-      distance[s] = WIN_W'(s) - base;
-    end
-  end
-
+  // select follows the action. An advance below the window end passes one cyclic range of
+  // slots from E, which is formed from two thermometer masks instead of per-slot compares.
   assign adv_option[ADV_ZERO] = SEQ_W'(scan_i.adv_zero);
   assign adv_option[ADV_CAP] = SEQ_W'(scan_i.adv_cap);
   assign adv_option[ADV_TIMEOUT] = SEQ_W'(scan_i.adv_timeout);
   assign adv_option[ADV_SEQ] = scan_i.offset + SEQ_W'(1);
   assign adv_option[ADV_JUMP] = scan_i.adv_jump;
 
-  // Take E past the packet from its own number, so no add sits in front of the compares
+  // Take E past the packet from its own number, so no add sits in front of the masks
   assign expected_option[ADV_ZERO] = expected + adv_option[ADV_ZERO];
   assign expected_option[ADV_CAP] = expected + adv_option[ADV_CAP];
   assign expected_option[ADV_TIMEOUT] = expected + adv_option[ADV_TIMEOUT];
   assign expected_option[ADV_SEQ] = op_i.desc.seq + SEQ_W'(1);
   assign expected_option[ADV_JUMP] = expected + adv_option[ADV_JUMP];
 
+  // Compare against the packet's own distance for a jump past it, which cannot wrap
+  assign limit_option[ADV_ZERO] = SEQ_W'(scan_i.adv_zero);
+  assign limit_option[ADV_CAP] = SEQ_W'(scan_i.adv_cap);
+  assign limit_option[ADV_TIMEOUT] = SEQ_W'(scan_i.adv_timeout);
+  assign limit_option[ADV_SEQ] = scan_i.offset;
+  assign limit_option[ADV_JUMP] = scan_i.adv_jump;
+
+  assign below_base = below_count(POS_W'(base));
+
   // Mark the slots each advance passes
   always_comb begin
     for (int a = 0; a < NUM_ADV; a++) begin
       span_option[a] = (adv_option[a] >= SEQ_W'(WINDOW)) ? POS_W'(WINDOW) : POS_W'(adv_option[a]);
-      for (int s = 0; s < WINDOW; s++) begin
-        if (a == ADV_SEQ) begin
-          passed_option[a][s] = SEQ_W'(distance[s]) <= scan_i.offset;
-          passed_rot_option[a][s] = SEQ_W'(s) <= scan_i.offset;
-          low_option[a][s] = SEQ_W'(distance[s]) + SEQ_W'(WINDOW) <= scan_i.offset;
-        end else begin
-          passed_option[a][s] = SEQ_W'(distance[s]) < adv_option[a];
-          passed_rot_option[a][s] = SEQ_W'(s) < adv_option[a];
-          low_option[a][s] = SEQ_W'(distance[s]) + SEQ_W'(WINDOW) < adv_option[a];
-        end
+      count_option[a] = POS_W'(limit_option[a][WIN_W-1:0]) + POS_W'(a == ADV_SEQ);
+      range_option[a] = window_range(below_base, base, count_option[a]);
+      if (limit_option[a][SEQ_W-1:WIN_W] != '0) begin
+        passed_option[a] = '1;
+        passed_rot_option[a] = '1;
+      end else begin
+        passed_option[a] = range_option[a];
+        passed_rot_option[a] = below_count(count_option[a]);
+      end
+      if (limit_option[a][SEQ_W-1:WIN_W+1] != '0) begin
+        low_option[a] = '1;
+      end else if (limit_option[a][WIN_W]) begin
+        low_option[a] = range_option[a];
+      end else begin
+        low_option[a] = '0;
       end
       held_left_option[a] = |(row_i.held & ~passed_option[a]);
     end

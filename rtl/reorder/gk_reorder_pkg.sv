@@ -141,6 +141,27 @@ package gk_reorder_pkg;
     return mask;
   endfunction
 
+  // Bits below a window position count of 0 to WINDOW
+  function automatic logic [WINDOW-1:0] below_count(logic [POS_W-1:0] count);
+    logic [WINDOW-1:0] mask;
+    for (int i = 0; i < WINDOW; i++) begin
+      mask[i] = POS_W'(i) < count;
+    end
+    return mask;
+  endfunction
+
+  // Slots of the count window positions from base on, in slot order. The range wraps when it
+  // ends past the last slot, and below_base is below_count(base), shared by every caller.
+  function automatic logic [WINDOW-1:0] window_range(logic [WINDOW-1:0] below_base,
+                                                     logic [WIN_W-1:0] base,
+                                                     logic [POS_W-1:0] count);
+    logic [POS_W-1:0] range_end;
+    logic [WINDOW-1:0] below_end;
+    range_end = POS_W'(base) + count;
+    below_end = below_count(POS_W'(range_end[WIN_W-1:0]));
+    return range_end[WIN_W] ? (~below_base | below_end) : (~below_base & below_end);
+  endfunction
+
   // Bits i for which i + WINDOW is below a count, as below(count - WINDOW) without the subtraction
   function automatic logic [WINDOW-1:0] below_beyond_window(logic [SEQ_W-1:0] count);
     logic [WINDOW-1:0] mask;

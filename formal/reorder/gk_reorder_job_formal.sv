@@ -338,7 +338,7 @@ module gk_reorder_job_formal
   gk_ro_scan_t scan_expected;
 
   gk_reorder_scan u_scan_check (
-      .row_i (u_dut.scan_row_q),
+      .row_i (u_dut.scan_row),
       .op_i  (u_dut.scan_op_q),
       .scan_o(scan_expected)
   );
@@ -348,7 +348,7 @@ module gk_reorder_job_formal
   `GK_ASSERT(ScanResult, !u_dut.scan_op_q.valid || !u_dut.scan_op_q.touch
              || (u_dut.scan_q == scan_expected))
   `GK_ASSERT(ScanRowCurrent, !u_dut.scan_op_q.valid || !u_dut.scan_op_q.touch
-             || (u_dut.scan_row_q == stored_rows[u_dut.scan_op_q.desc.ctx]))
+             || (u_dut.scan_row == stored_rows[u_dut.scan_op_q.desc.ctx]))
   `GK_ASSERT(DecideRowKept, !u_dut.decide_op_q.valid || !u_dut.decide_op_q.touch
              || u_dut.decide_write_q || (u_dut.decide_row_q == stored_rows[u_dut.decide_op_q.desc.ctx]))
 

@@ -164,13 +164,16 @@ module gk_reorder
   gk_ctx_row_t row_wr_data;
   gk_ctx_row_t row_rd_data;
 
+  logic row_rd_en;
+  logic [CTX_W-1:0] row_rd_addr;
+
   gk_ram_1r1w #(
       .DEPTH(NUM_CONTEXTS),
       .WIDTH(CTX_ROW_W)
   ) u_rows (
       .clk_i    (clk_i),
-      .rd_en_i  (issue_op.valid && issue_op.touch),
-      .rd_addr_i(issue_op.desc.ctx),
+      .rd_en_i  (row_rd_en),
+      .rd_addr_i(row_rd_addr),
       .rd_data_o(row_rd_data),
       .wr_en_i  (row_wr_en),
       .wr_addr_i(row_wr_addr),
@@ -190,10 +193,11 @@ module gk_reorder
 
   // Scan stage, with the row of the op one slot ahead forwarded
   gk_ro_op_t scan_op_q;
-  gk_ctx_row_t scan_row_q;
+  gk_ctx_row_t scan_row;
   gk_ro_scan_t scan_q;
   gk_ctx_row_t read_row;
   gk_ro_scan_t scan;
+  logic forward_held_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The slice-enable bit is used before this stage
@@ -213,26 +217,31 @@ module gk_reorder
     end
   end
 
-  assign read_row = forward_q ? decide_row_q : row_rd_data;
+  // Read the row again in the scan cycle, which has no issue, so that the RAM output and the
+  // forwarded row both still hold it in the decision cycle and the decision stage needs no copy
+  // of its own. The read is skipped when the row is forwarded, as the write of that row would
+  // meet it.
+  assign row_rd_en = (issue_op.valid && issue_op.touch) ||
+                     (read_op_q.valid && read_op_q.touch && !forward_q);
+  assign row_rd_addr = read_op_q.valid ? read_op_q.desc.ctx : issue_op.desc.ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_held_q <= 1'b0;
+    end else begin
+      forward_held_q <= forward_q;
+    end
+  end
+
+  // Forward in the scan cycle and again in the decision cycle, which never overlap
+  assign read_row = (forward_q || forward_held_q) ? decide_row_q : row_rd_data;
+  assign scan_row = read_row;
 
   gk_reorder_scan u_scan (
       .row_i (read_row),
       .op_i  (read_op_q),
       .scan_o(scan)
   );
-
-  // Put the held cells in window order for their prefix sums
-  gk_cells_t cells_rot;
-  gk_cell_sums_t held_cells;
-  gk_cell_sums_t scan_sums_q;
-
-  assign cells_rot = rot_cells_down(read_row.cells, read_row.expected[WIN_W-1:0]);
-
-  always_comb begin
-    for (int i = 0; i < WINDOW; i++) begin
-      held_cells[i] = scan.held_rot[i] ? HELD_SUM_W'(cells_rot[i]) : '0;
-    end
-  end
 
   // Held cells the op will see, with the pending update of the op in the write stage forwarded
   logic [NUM_SLICES-1:0][CELL_CNT_W-1:0] held_count_q;
@@ -249,16 +258,12 @@ module gk_reorder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_op_q <= '0;
-      scan_row_q <= '0;
       scan_q <= '0;
-      scan_sums_q <= '0;
       scan_held_need_q <= '0;
     end else begin
       scan_op_q <= read_op_q;
       if (read_op_q.valid) begin
-        scan_row_q <= read_op_q.touch ? read_row : '0;
         scan_q <= scan;
-        scan_sums_q <= read_op_q.touch ? sum_levels(held_cells, 0, HELD_SPLIT) : '0;
         scan_held_need_q <= {1'b0, held_seen} + (CELL_CNT_W + 1)'(read_op_q.desc.ncells);
       end
     end
@@ -271,7 +276,10 @@ module gk_reorder
   logic next_write;
   gk_ro_job_t job;
   logic [WINDOW-1:0] released_held;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The released cells are added up from the released map instead
   logic [POS_W-1:0] released_span;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SLICE_W-1:0] count_slice;
   logic [PKT_CELLS_W-1:0] count_add;
   logic insert_valid;
@@ -280,11 +288,11 @@ module gk_reorder
   logic [TIMEOUT_W-1:0] timeout_ticks;
 
   // Take the timeout of the arming packet, or the one the context keeps for a timer event
-  assign timeout_ticks = scan_op_q.timer ? scan_row_q.timeout_ticks :
+  assign timeout_ticks = scan_op_q.timer ? scan_row.timeout_ticks :
                          scan_op_q.desc.ro_cfg.timeout_ticks;
 
   gk_reorder_decide u_decide (
-      .row_i          (scan_row_q),
+      .row_i          (scan_row),
       .op_i           (scan_op_q),
       .scan_i         (scan_q),
       .held_need_i    (scan_held_need_q),
@@ -310,9 +318,7 @@ module gk_reorder
   logic [WINDOW-1:0] decide_old_held_q;
   logic [SEQ_W-1:0] decide_old_expected_q;
   logic decide_old_synced_q;
-  gk_cell_sums_t decide_sums_q;
-  logic decide_span_any_q;
-  logic [WIN_W-1:0] decide_span_last_q;
+  logic [PKT_CELLS_W-1:0] decide_displaced_q;
   logic [PKT_CELLS_W-1:0] decide_add_q;
   logic decide_insert_q;
   logic [BUCKET_W-1:0] decide_bucket_q;
@@ -329,9 +335,7 @@ module gk_reorder
       decide_old_held_q <= '0;
       decide_old_expected_q <= '0;
       decide_old_synced_q <= 1'b0;
-      decide_sums_q <= '0;
-      decide_span_any_q <= 1'b0;
-      decide_span_last_q <= '0;
+      decide_displaced_q <= '0;
       decide_slice_q <= '0;
       decide_add_q <= '0;
       decide_insert_q <= 1'b0;
@@ -350,12 +354,10 @@ module gk_reorder
         decide_act_q <= act;
         decide_job_q <= job;
         decide_released_q <= released_held;
-        decide_old_held_q <= scan_row_q.held;
-        decide_old_expected_q <= scan_row_q.expected;
-        decide_old_synced_q <= scan_row_q.synced;
-        decide_sums_q <= sum_levels(scan_sums_q, HELD_SPLIT, WIN_W);
-        decide_span_any_q <= released_span != '0;
-        decide_span_last_q <= WIN_W'(released_span - POS_W'(1));
+        decide_old_held_q <= scan_row.held;
+        decide_old_expected_q <= scan_row.expected;
+        decide_old_synced_q <= scan_row.synced;
+        decide_displaced_q <= scan_row.cells[scan_op_q.desc.seq[WIN_W-1:0]];
         decide_slice_q <= count_slice;
         decide_add_q <= count_add;
         decide_insert_q <= insert_valid;
@@ -370,10 +372,23 @@ module gk_reorder
   assign row_wr_addr = init_done_q ? decide_op_q.desc.ctx : CTX_W'(sweep_q);
   assign row_wr_data = init_done_q ? decide_row_q : '0;
 
-  // Held-cell counters fall by the cells released from holds, read from the prefix sums
+  // Held-cell counters fall by the cells released from holds. A hold can take the slot of a
+  // packet it releases, so that slot's cells come from the copy taken before the write.
   logic [HELD_SUM_W-1:0] released_cells;
+  gk_cell_sums_t released_slot_cells;
 
-  assign released_cells = decide_span_any_q ? decide_sums_q[decide_span_last_q] : '0;
+  always_comb begin
+    for (int s = 0; s < WINDOW; s++) begin
+      released_slot_cells[s] = '0;
+      if (decide_released_q[s]) begin
+        released_slot_cells[s] = (WIN_W'(s) == decide_op_q.desc.seq[WIN_W-1:0]) ?
+                                 HELD_SUM_W'(decide_displaced_q) :
+                                 HELD_SUM_W'(decide_row_q.cells[s]);
+      end
+    end
+  end
+
+  assign released_cells = sum_tree(released_slot_cells);
   assign held_next = held_count_q[decide_slice_q] + CELL_CNT_W'(decide_add_q) -
                      CELL_CNT_W'(released_cells);
 
@@ -548,7 +563,7 @@ module gk_reorder
                  (TICK_W'(decide_row_q.deadline - $past(now_tick_i) - TICK_W'(1)) <
                   TICK_W'(NUM_BUCKETS)))
   `GK_ASSERT(timer_insert_deadline,
-             timer_insert_valid_o && (decide_row_q.deadline != $past(scan_row_q.deadline)) |->
+             timer_insert_valid_o && (decide_row_q.deadline != $past(scan_row.deadline)) |->
                  decide_row_q.deadline == $past(now_tick_i + TICK_W'(timeout_ticks) + TICK_W'(1)))
   `GK_ASSERT_KNOWN(enq_known, enq_valid_o)
   `GK_ASSERT_KNOWN(rel_known, rel_valid_o)
@@ -563,7 +578,7 @@ module gk_reorder
 
   always_ff @(posedge clk_i) begin
     if (scan_op_q.valid) begin
-      decide_old_cells_q <= scan_row_q.cells[scan_op_q.desc.seq[WIN_W-1:0]];
+      decide_old_cells_q <= scan_row.cells[scan_op_q.desc.seq[WIN_W-1:0]];
     end
   end
 

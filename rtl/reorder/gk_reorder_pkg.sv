@@ -10,8 +10,6 @@ package gk_reorder_pkg;
   localparam int unsigned STAMP_W = 8;
   localparam int unsigned HELD_SUM_W = PKT_CELLS_W + WIN_W;
   localparam int unsigned PREFIX_SPLIT = WIN_W / 2;
-  // The scan stage also reads and rotates the row, so it takes fewer levels of the held-cell sums
-  localparam int unsigned HELD_SPLIT = WIN_W / 2 - 1;
 
   // Release queue banks, each row holding consecutive handles side by side. A window of fewer
   // than 16 numbers, as in the proofs, keeps two banks.
@@ -171,32 +169,16 @@ package gk_reorder_pkg;
     return mask;
   endfunction
 
-  // Rotate cell counts so that entry i of the result is entry (i + amount) of the input
-  function automatic gk_cells_t rot_cells_down(gk_cells_t value, logic [WIN_W-1:0] amount);
-    gk_cells_t result;
-    result = value;
+  // Sum of every entry, added in pairs level by level
+  function automatic logic [HELD_SUM_W-1:0] sum_tree(gk_cell_sums_t value);
+    gk_cell_sums_t level_sum;
+    level_sum = value;
     for (int level = 0; level < WIN_W; level++) begin
-      if (amount[level]) begin
-        result = gk_cells_t'({result, result} >> ((1 << level) * PKT_CELLS_W));
+      for (int i = 0; i < (WINDOW >> (level + 1)); i++) begin
+        level_sum[i] = level_sum[2*i] + level_sum[2*i+1];
       end
     end
-    return result;
-  endfunction
-
-  // Levels first to last - 1 of a Kogge-Stone prefix sum; after level k, entry i holds the sum of
-  // entries i - 2^(k+1) + 1 to i, and after the last, the sum of entries 0 to i. Every entry feeds
-  // at most two adds of the next level, which keeps the fanout of the sums low.
-  function automatic gk_cell_sums_t sum_levels(gk_cell_sums_t value, int first, int last);
-    gk_cell_sums_t result;
-    result = value;
-    for (int level = 0; level < WIN_W; level++) begin
-      if ((level >= first) && (level < last)) begin
-        for (int i = WINDOW - 1; i >= (1 << level); i--) begin
-          result[i] = result[i] + result[i-(1<<level)];
-        end
-      end
-    end
-    return result;
+    return level_sum[0];
   endfunction
 
   // The same prefix levels on counts of empty slots

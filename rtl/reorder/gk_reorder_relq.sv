@@ -20,6 +20,18 @@ module gk_reorder_relq
   typedef logic [WINDOW-1:0][CELL_W-1:0] handle_vec_t;
   typedef logic [WINDOW-1:0][WIN_W-1:0] shift_vec_t;
 
+  // Rotate handles so that entry i of the result is entry (i + amount) of the input
+  function automatic handle_vec_t rot_handles_down(handle_vec_t value, logic [WIN_W-1:0] amount);
+    handle_vec_t result;
+    result = value;
+    for (int level = 0; level < WIN_W; level++) begin
+      if (amount[level]) begin
+        result = handle_vec_t'({result, result} >> ((1 << level) * CELL_W));
+      end
+    end
+    return result;
+  endfunction
+
   // Serial-order stage
   logic order_valid_q;
   logic [WINDOW-1:0] order_mask_q;
@@ -36,8 +48,8 @@ module gk_reorder_relq
   end
 
   always_comb begin
+    order_handle_d = rot_handles_down(job_i.handle, job_i.start);
     for (int j = 0; j < WINDOW; j++) begin
-      order_handle_d[j] = job_i.handle[WIN_W'(job_i.start+WIN_W'(j))];
       if (job_i.pkt_valid && (job_i.pkt_index == WIN_W'(j))) begin
         order_handle_d[j] = job_i.pkt_handle;
       end
@@ -178,12 +190,11 @@ module gk_reorder_relq
   assign next_bank = next_write_ptr[WIN_W-1:RELQ_LANE_W];
 
   // Rotate the packed entries to the write pointer
+  assign lane_data = rot_handles_down(pack_handle_q, -write_lane);
+
   always_comb begin
     for (int p = 0; p < WINDOW; p++) begin
-      logic [WIN_W-1:0] offset;
-      offset = WIN_W'(p) - write_lane;
-      lane_valid[p] = POS_W'(offset) < pack_total_q;
-      lane_data[p] = pack_handle_q[offset];
+      lane_valid[p] = POS_W'(WIN_W'(WIN_W'(p) - write_lane)) < pack_total_q;
     end
   end
 

@@ -219,23 +219,32 @@ event uses the timeout kept in the row.
 
 The row is read in the issue cycle and written three cycles later. Two operations issued two
 cycles apart would otherwise read the same old row, so the row of the operation issued two cycles
-earlier is forwarded in place of the RAM data (``gk_reorder_decide``). Because the row loops
-through the scan and decision stages in two cycles, the decision stage works out every advance
-that E can take while it picks the action: the end of the held run after E, the end of the run
-after the packet, the end of the first held run for a timeout, the number after a jumping packet
-and the held run at a jump target. For each it forms the passed slots, the next E and the span,
-so the action only selects among them. The held, released and forward maps are updated in slot
-order from the distance of each slot to E, so no map is rotated back. The per-slice held-cell
-counter is written in the cycle after the decision stage. The cells that a classification releases
-are not added slot by slot there. The held cells of the row are rotated into window order in the
-scan stage and added by a Kogge-Stone prefix network, with two of its six levels in the scan stage,
-which also reads and rotates the row, and four in the decision stage. The write stage then only
-selects the prefix sum at the number of window positions that E passed (``released_span_o``). The next operation would read the counter in the
-cycle of that write, so its held count plus its own cells is formed in its scan stage instead,
+earlier is forwarded in place of the RAM data. The row is read again in the scan cycle, which has
+no issue, because the macros do not hold their output. The RAM output or the forwarded row then
+still holds it in the decision cycle, and the decision stage reads it from there rather than from
+a copy in flip-flops. That second read is skipped when the row is forwarded, so it never meets the
+write of that row.
+
+Because the row loops through the scan and decision stages in two cycles, the decision stage
+works out every advance that E can take while it picks the action: the end of the held run after
+E, the end of the run after the packet, the end of the first held run for a timeout, the number
+after a jumping packet and the held run at a jump target. For each it forms the passed slots, the
+next E and the span, so the action only selects among them (``gk_reorder_decide``). An advance
+below 64 passes one cyclic range of slots that starts at slot E. The range is formed from two
+thermometer masks, the slots below E and the slots below E plus the advance, so the maps are
+updated in slot order with no per-slot compare and no rotate. A larger advance passes every slot,
+and only the released map needs its low range again, to drop numbers that E has left a window
+behind.
+
+The per-slice held-cell counter is written in the cycle after the decision stage. The cells that
+a classification releases are added there by a tree of adders over the released map. A hold can
+take the slot of a packet that it releases, at a jump, so the cell count of the packet's slot is
+kept from before the write and used for that slot. The next operation would read the counter in
+the cycle of that write, so its held count plus its own cells is formed in its scan stage instead,
 with the pending update forwarded when both operations name the same slice. The cap check
 therefore sees exactly the count that the counter holds after the previous classification
-(assertion ``held_need_forwarded``), and the serial sum is kept as a simulation check of the
-prefix sums (``released_sum_matches``).
+(assertion ``held_need_forwarded``), and a serial sum is kept as a simulation check of the tree
+(``released_sum_matches``).
 
 DUPLICATE and LATE packets are delayed to exactly 80 cycles after their descriptor arrived, so
 their admission release has a fixed time whatever the input backlog. The latest classification of
@@ -250,7 +259,7 @@ Release queue
 Each classification that frees packets writes one job carrying copies of the handles, so a later
 write to the row cannot change it. A job passes three register stages (ordering from E, counting
 the gaps, compaction), and is then rotated to the write pointer and written in one cycle
-(``gk_reorder_relq``). The gaps below every entry are counted by the same kind of prefix
+(``gk_reorder_relq``). Both rotations are shifters of six levels. The gaps below every entry are counted by the same kind of prefix
 network over the empty slots, with its first three levels in the ordering stage. The queue holds one
 handle per cell of the build, so it cannot overflow and jobs never wait. The output gives one
 handle per ``enq_ready_i`` handshake, in job order.

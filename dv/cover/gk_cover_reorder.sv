@@ -87,6 +87,9 @@ module gk_cover_reorder
 
 endmodule
 
-bind gk_reorder gk_cover_reorder u_cover_reorder (.*);
+bind gk_reorder gk_cover_reorder u_cover_reorder (
+    .scan_row_q(scan_row),
+    .*
+);
 
 `endif

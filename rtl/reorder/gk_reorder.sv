@@ -225,6 +225,9 @@ module gk_reorder
                      (read_op_q.valid && read_op_q.touch && !forward_q);
   assign row_rd_addr = read_op_q.valid ? read_op_q.desc.ctx : issue_op.desc.ctx;
 
+  // The second read takes the port only in the cycle after an issue, which never issues
+  `GK_ASSERT_NEVER(reread_meets_issue, read_op_q.valid && issue_op.valid)
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       forward_held_q <= 1'b0;

@@ -1591,8 +1591,8 @@ sets ``FALLING_EDGE_ENABLES`` (the counters of gk_csr). Otherwise the enables ke
 because a user's write enable can be a long path. An enable launched from a rising-edge flip-flop
 keeps almost no hold margin at a macro whose clock comes late: in the gk_csr layout hold repair
 left a counter's read enable 20 ps past zero after global routing, and routing took 24.5 ps of
-it. The counter inputs must then arrive by the falling edge, from registers and from the APB and
-transmit ports. The cell-link RAM of gk_bufmgr and the register files of gk_qmgr,
+it. The counter inputs come from registers and from the APB and transmit ports within about 300 ps,
+so they meet the falling edge. The cell-link RAM of gk_bufmgr and the register files of gk_qmgr,
 gk_egress and gk_reorder still take their inputs from rising-edge logic, so their pins can still
 take hold buffers.
 

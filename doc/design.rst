@@ -1566,7 +1566,7 @@ every corner. A flip-flop that drives a macro's write data without logic in betw
 needs up to 90 ps of hold buffering at BC (gk_ingress, where the flip-flop was clocked at
 254 ps and the macro at 304 ps). ``syn/config.mk`` keeps the platform's list of barred cells, so
 hold repair inserts BUFx2 and not the PDK's hold buffers (HB1xp67 to HB4xp67), apart from the
-layouts of every unit but gk_admit (``PNR_HOLD_BUFFER_UNITS`` in ``syn/syn.mk``).
+layouts of gk_qmgr and gk_rtimer.
 
 The packet buffer launches every macro input from a flip-flop on the falling edge. A rising-edge
 flip-flop next to the macro is not enough, because a DFFHQNx1 drives a 5 fF macro pin in about
@@ -1585,16 +1585,9 @@ launch register. At the sending end, gk_ingress gives +565 ps on ``buf_wr_data_o
 path starts at the register that selects the half of the write row, and gk_egress gives +196.5 ps
 on ``buf_rd_row_o``, through 18 levels from the read pointer of its descriptor FIFO.
 
-``gk_ram_1r1w`` launches the addresses and write data on the falling edge where the user sets
-``FALLING_EDGE_DATA`` (the row staging of gk_ingress), and the tile enables as well where it also
-sets ``FALLING_EDGE_ENABLES`` (the counters of gk_csr). Otherwise the enables keep the whole cycle,
-because a user's write enable can be a long path. An enable launched from a rising-edge flip-flop
-keeps almost no hold margin at a macro whose clock comes late: in the gk_csr layout hold repair
-left a counter's read enable 20 ps past zero after global routing, and routing took 24.5 ps of
-it. The counter inputs come from registers and from the APB and transmit ports within about 300 ps,
-so they meet the falling edge. The cell-link RAM of gk_bufmgr and the register files of gk_qmgr,
-gk_egress and gk_reorder still take their inputs from rising-edge logic, so their pins can still
-take hold buffers.
+The cell-link RAM of gk_bufmgr (8 fakeregfile_128x64 at the small build) sits behind
+``gk_ram_1r1w``, whose inputs come from rising-edge logic, so its pins can still take hold
+buffers.
 
 Hold repair on gk_ingress inserted 7,992 buffers after the clock tree step and ended at
 +20.0 ps. That is close to the flow's buffer limit, which the earlier run reached at 8,224

@@ -5,8 +5,6 @@ module gk_ram_1r1w #(
     // Size of the whole array that this instance is a part of, which decides flops or macros
     parameter int unsigned ARRAY_BITS = DEPTH * WIDTH,
     parameter bit FALLING_EDGE_DATA = 1'b0,
-    // Launch the tile enables on the falling edge too, for users whose enables are early
-    parameter bit FALLING_EDGE_ENABLES = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -17,8 +15,6 @@ module gk_ram_1r1w #(
     input  logic [ADDR_W-1:0] wr_addr_i,
     input  logic [ WIDTH-1:0] wr_data_i
 );
-
-  `include "gk_assert.svh"
 
   if (ARRAY_BITS <= gk_ram_pkg::FLOP_MAX_BITS) begin : g_array
     logic [WIDTH-1:0] mem_q[DEPTH];
@@ -73,10 +69,7 @@ module gk_ram_1r1w #(
     logic [TILE_ADDR_W-1:0] macro_wr_offset;
     logic [      PAD_W-1:0] macro_wr_data;
     logic [      ROW_W-1:0] macro_rd_row;
-    // The write row is decoded before its launch where the enables are launched too
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [      ROW_W-1:0] macro_wr_row;
-    /* verilator lint_on UNUSEDSIGNAL */
     // The padding columns of the last tile are never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [      PAD_W-1:0] row_data    [ROWS];
@@ -141,22 +134,10 @@ module gk_ram_1r1w #(
     end
 
     // Decode the tile row enables
-    if (FALLING_EDGE_ENABLES) begin : g_enables
-      // Launch the enables with the addresses. A rising-edge enable reaches a macro whose clock
-      // comes late with almost no hold margin, and routing can take the rest. The enables have
-      // no reset, so the user must hold rd_en_i and wr_en_i low in reset.
-      always_ff @(negedge clk_i) begin
-        for (int unsigned r = 0; r < ROWS; r++) begin
-          row_rd_en[r] <= rd_en_i && (rd_row == ROW_W'(r));
-          row_wr_en[r] <= wr_en_i && (wr_row == ROW_W'(r));
-        end
-      end
-    end else begin : g_enables
-      always_comb begin
-        for (int unsigned r = 0; r < ROWS; r++) begin
-          row_rd_en[r] = rd_en_i && (macro_rd_row == ROW_W'(r));
-          row_wr_en[r] = wr_en_i && (macro_wr_row == ROW_W'(r));
-        end
+    always_comb begin
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        row_rd_en[r] = rd_en_i && (macro_rd_row == ROW_W'(r));
+        row_wr_en[r] = wr_en_i && (macro_wr_row == ROW_W'(r));
       end
     end
 
@@ -220,7 +201,5 @@ module gk_ram_1r1w #(
     end
   end
 `endif
-
-  `GK_ASSERT_STATIC(EnablesAfterData, !FALLING_EDGE_ENABLES || FALLING_EDGE_DATA)
 
 endmodule

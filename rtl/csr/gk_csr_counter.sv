@@ -48,13 +48,9 @@ module gk_csr_counter
   logic [ADDR_W-1:0] ram_waddr;
   logic [WORD_W-1:0] ram_wdata;
 
-  // Launch every macro input on the falling edge, enables included. From rising-edge flops the
-  // read enable missed hold after routing at a macro whose clock comes late.
   gk_ram_1r1w #(
-      .DEPTH               (DEPTH),
-      .WIDTH               (WORD_W),
-      .FALLING_EDGE_DATA   (1'b1),
-      .FALLING_EDGE_ENABLES(1'b1)
+      .DEPTH(DEPTH),
+      .WIDTH(WORD_W)
   ) u_ram (
       .clk_i    (clk_i),
       .rd_en_i  (op_valid_i),

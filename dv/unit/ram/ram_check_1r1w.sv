@@ -7,7 +7,6 @@ module ram_check_1r1w #(
   parameter int unsigned OPS = 4000,
   parameter int unsigned ARRAY_BITS = DEPTH * WIDTH,
   parameter bit FALLING_EDGE_DATA = 1'b0,
-  parameter bit FALLING_EDGE_ENABLES = 1'b0,
   localparam int unsigned LOADS = 16,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -33,8 +32,7 @@ module ram_check_1r1w #(
       .DEPTH     (DEPTH),
       .WIDTH     (WIDTH),
       .ARRAY_BITS         (ARRAY_BITS),
-      .FALLING_EDGE_DATA(FALLING_EDGE_DATA),
-      .FALLING_EDGE_ENABLES(FALLING_EDGE_ENABLES)
+      .FALLING_EDGE_DATA(FALLING_EDGE_DATA)
   ) u_ram (
       .clk_i    (clk_i),
       .rd_en_i  (ram_rd_en),
@@ -72,11 +70,6 @@ module ram_check_1r1w #(
       end
       ram_rd_addr = ADDR_W'(scramble[63:32] % DEPTH);
       ram_wr_addr = ADDR_W'(scramble[31:0] % DEPTH);
-      // Scramble the enables too where the wrapper launches them on the falling edge
-      if (FALLING_EDGE_ENABLES) begin
-        ram_rd_en = scramble[5];
-        ram_wr_en = scramble[9];
-      end
     end
   end else begin : g_apply
     assign ram_rd_en   = rd_en;

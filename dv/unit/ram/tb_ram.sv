@@ -3,7 +3,7 @@
 
 module tb_ram;
 
-  localparam int unsigned NUM_CHECKS = 17;
+  localparam int unsigned NUM_CHECKS = 16;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
 
   logic                         clk;
@@ -195,19 +195,6 @@ module tb_ram;
       .errors_o(errors[15])
   );
 
-  // Falling-edge enables as well, as the counters of gk_csr use them
-  ram_check_1r1w #(
-      .DEPTH               (64),
-      .WIDTH               (128),
-      .FALLING_EDGE_DATA   (1'b1),
-      .FALLING_EDGE_ENABLES(1'b1)
-  ) u_regfile_falling_enables (
-      .clk_i   (clk),
-      .start_i (start),
-      .done_o  (done[16]),
-      .errors_o(errors[16])
-  );
-
   // Name the checks
   initial begin
     names = '{
@@ -226,8 +213,7 @@ module tb_ram;
         "fakeram 2048x1024, deep tiles, falling-edge inputs",
         "fakeram 5000x80, deep tiles, falling-edge inputs",
         "regfile 16x512, falling-edge data",
-        "regfile 1000x59, falling-edge data",
-        "regfile 64x128, falling-edge data and enables"
+        "regfile 1000x59, falling-edge data"
     };
   end
 

@@ -43,6 +43,9 @@ TB_MID_TESTS := weight_random16 timer_rearm
 # Weighted-share and pending-slice tests that also run on the eight slices of the small build
 TB_SMALL_TESTS := gps_mix8 gps_switch4 gps_onoff8 gps_switch4_half gps_switch_claim \
                   pending_share_idle capped_pending_idle
+# Reorder window edges, at the small and mid builds, where the eight contexts fit in the buffer
+TB_WINDOW_TESTS := reorder_wrap_positions reorder_ahead_63_65 reorder_dup_late_ends \
+                   reorder_timeout_runs reorder_cap_edge
 TB_LOOP_TESTS := gen_check loop_traffic loop_corpora loop_reset loop_meter loop_meter_stall
 TB_RUN := $(TB_PY) dv/scripts/run_tests.py --out $(TB_OUT) --seed $(TB_SEED) -j $(TB_JOBS)
 
@@ -108,8 +111,9 @@ tb-verdict: $(TB_PY)
 
 # Full suite at the default build and the short regression at the reduced builds
 tb-test: tb-verdict $(TB_PY) $(TB_OUT)/default/Vtb_top $(TB_OUT)/small/Vtb_top $(TB_OUT)/mid/Vtb_top
-	$(TB_RUN) $(addprefix default:,$(TB_ORDERED)) $(addprefix small:,$(TB_REDUCED_TESTS) $(TB_SMALL_TESTS)) \
-	  $(addprefix mid:,$(TB_REDUCED_TESTS) $(TB_MID_TESTS))
+	$(TB_RUN) $(addprefix default:,$(TB_ORDERED)) \
+	  $(addprefix small:,$(TB_REDUCED_TESTS) $(TB_SMALL_TESTS) $(TB_WINDOW_TESTS)) \
+	  $(addprefix mid:,$(TB_REDUCED_TESTS) $(TB_MID_TESTS) $(TB_WINDOW_TESTS))
 
 # Line-rate runs of 100,000 packets of 78 to 1,518 bytes, too long for the CI test target
 tb-long: $(TB_PY) $(TB_OUT)/default/Vtb_top

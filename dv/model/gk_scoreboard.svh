@@ -34,6 +34,12 @@ class gk_scoreboard;
   int unsigned open_taken;
   int unsigned timer_overtaken;
 
+  // Reorder outcomes that the design did not match, and the model's fate of every packet by id
+  // where a test asks for it
+  int unsigned outcome_errors;
+  bit keep_outcomes;
+  gk_model_pkt outcome[int unsigned];
+
   function new(gk_ref_model model);
     this.model = model;
     gps = new(NUM_SLICES);
@@ -227,6 +233,7 @@ class gk_scoreboard;
     while (model.out.size() > 0) begin
       gk_model_pkt mp;
       mp = model.out.pop_front();
+      if (keep_outcomes) outcome[mp.id] = mp;
       if (mp.fate == FATE_DROPPED) begin
         drop_count[mp.drop]++;
         dropped.push_back(mp);
@@ -308,6 +315,7 @@ class gk_scoreboard;
           if (flow_queue[p.flow][i].release_latest < mp.release_cycle) timer_window = 1'b0;
         if (timer_window) timer_overtaken++;
         else begin
+          outcome_errors++;
           error($sformatf("flow %0d out of order: %s left ahead of %0d earlier packets", p.flow,
                           mp.sprint(), found));
           reconfig.flow_failed(p.flow);
@@ -324,6 +332,7 @@ class gk_scoreboard;
           taken_open = 1'b1;
           open_taken++;
         end else begin
+          outcome_errors++;
           if (found >= 0) begin
             error($sformatf("packet the model dropped as %s was sent: %s",
                             dropped[found].drop.name(), dropped[found].sprint()));
@@ -503,6 +512,7 @@ class gk_scoreboard;
       foreach (flow_queue[f][i]) begin
         if (flow_queue[f][i].open) continue;
         missing++;
+        outcome_errors++;
         reconfig.flow_failed(f);
         if (missing <= 20) error($sformatf("packet never left: %s", flow_queue[f][i].sprint()));
       end

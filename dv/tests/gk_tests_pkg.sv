@@ -1162,6 +1162,7 @@ package gk_tests_pkg;
   `include "gk_usecase_tests.svh"
   `include "gk_sched_tests.svh"
   `include "gk_reorder_tests.svh"
+  `include "gk_window_tests.svh"
   `include "gk_arrival_tests.svh"
   `include "gk_class_tests.svh"
   `include "gk_timer_tests.svh"
@@ -1274,6 +1275,7 @@ package gk_tests_pkg;
           t = usecase_test(name);
           if (t == null) t = sched_test(name);
           if (t == null) t = reorder_test(name);
+          if (t == null) t = window_test(name);
           if (t == null) t = arrival_test(name);
           if (t == null) t = class_test(name);
           if (t == null) t = timer_test(name);

@@ -227,6 +227,10 @@ Top-level tests
      - 0
      - 0, across 1,645 commits and 42 requests that meet a release after a late decision slot
      - ``make tb-commit_release``
+   * - Packet outcomes and DUPLICATE and LATE counters that differ from the model at the edges of the reorder window: the sequence wrap at each of 65 window places, arrivals 63, 64 and 65 ahead, jumps up to 32,767 ahead and 32,768 ahead, duplicates and late numbers at both ends, holes skipped by the hole timeout, and the held-cell cap reached at the window end
+     - 0
+     - 0 at the small build for seeds 1 to 3 and at the mid build for seed 1 (10,906 packets at mid seed 1, every one of them aimed at an outcome that the model confirms)
+     - ``make tb-reorder_wrap_positions``, ``make tb-reorder_ahead_63_65``, ``make tb-reorder_dup_late_ends``, ``make tb-reorder_timeout_runs``, ``make tb-reorder_cap_edge``, each with ``BUILD=small`` and ``BUILD=mid``
    * - Worst lag from fluid GPS with a MAC that returns each packet's units as it leaves the wire
      - 18,432 bytes
      - 20,515 bytes (``tb-gps_mix8``, known issue), 19,766 bytes (``tb-gps_switch4``, known issue) and 18,285 bytes (``tb-gps_light63``), and at the small build 22,016 bytes (``tb-gps_mix8``, known issue) and 17,668 bytes (``tb-gps_switch4``)

@@ -379,225 +379,158 @@ been run on that RTL.
 Synthesis
 ---------
 
-Each unit is synthesized on its own with ``make synth UNIT=<unit> BUILD=default``, which runs Yosys
-and OpenROAD on ASAP7 at 400 MHz (2,500 ps) and times the data pins at the WC corner before
-placement. RAM arrays over 4,096 bits are tiled from the PDK's macros by the RAM wrappers, as in the
-layout, so the macro timing is part of every figure. Any memory that Yosys infers above 4,096 bits
-would be mocked as one row, and the table gives the bits of such memories before they were shrunk
-(none in these runs). Unit ports take the budgets of the design notes (section Port constraints),
-in which the two parts of a path between units add up to the cycle less the setup uncertainty, and
-the chip ports take 750 ps.
+``make synth`` synthesizes every unit on its own at the default build and times it at the WC
+corner before placement, one unit after another, and ``make synth UNIT=<unit>`` runs one unit. Each
+run is Yosys and OpenROAD on ASAP7 at 400 MHz (2,500 ps), timing data pins. RAM arrays over 4,096
+bits are tiled from the PDK's macros by the RAM wrappers, as in the layout, so the macro timing is
+part of every figure. Any memory that Yosys infers above 4,096 bits would be mocked as one row, and
+the table gives the bits of such memories (none in these runs). Unit ports take the budgets of the
+design notes (section Port constraints), in which the two parts of a path between units add up to
+the cycle less the setup uncertainty, and the chip ports take 750 ps.
 
 Before timing, every loaded input port except the clock gets one buffer (``buffer_ports -inputs``,
 as in the layout's global placement). Nets over the library's capacitance or slew limits are then
 buffered with ``repair_design -pre_placement``, because an address or data net of a tiled RAM
-drives many macros and is far outside the library's range unbuffered. Without the port buffers,
-repair_design leaves a net driven by a port alone. Neither step restructures the logic, and the
-table gives the buffers they added. Both steps use the platform's list of barred cells, as the
-layout does. The timing step then counts the nets still over a slew or capacitance limit, and
-``make synth`` fails if there is one, because slack computed outside the library's range is not a
-reliable figure. ``make synth-timing UNIT=<unit>`` repeats the timing step alone on the last
-netlist.
+drives many macros and is far outside the library's range unbuffered. Neither step restructures the
+logic. Both use the platform's list of barred cells, as the layout does. The timing step then
+counts the nets still over a slew or capacitance limit, and the unit fails if there is one, because
+slack computed outside the library's range is not a reliable figure. A unit also fails on negative
+setup slack or when the flow stops. ``make synth-timing UNIT=<unit>`` repeats the timing step alone
+on the last netlist.
 
-gk_tm holds no logic beyond the unit instances and is given here unit by unit, because the whole
-design at the default build is far beyond what the flow finishes in an hour on this machine. The
-smaller units are mapped with the flow's default ABC speed script. gk_qmgr, gk_reorder and
-gk_ingress are run with ABC's area script (``SYN_ABC_AREA=1``), because flat runs of those units
-with the speed script spent 45 to 80 minutes in ABC without finishing. gk_reorder with gk_rtimer is
-also synthesized with its hierarchy kept (``SYN_HIERARCHICAL=1``), because its flat netlist hands
-ABC about 334,000 gates and needs 16 GB, which this machine cannot give beside the other work. With
-the hierarchy kept, ABC maps each module on its own, and no logic is optimized across a module
-boundary, so that figure is conservative.
+gk_tm holds no logic beyond the unit instances and is not synthesized whole, because at the default
+build it is far beyond what the flow finishes in this machine's memory. gk_qmgr, gk_reorder and
+gk_ingress map with ABC's area script, because flat runs with the speed script spent 45 to 80
+minutes in ABC, and gk_reorder and gk_sched keep their hierarchy, so that ABC maps one module at a
+time and no logic is optimized across a module boundary. These are the unit defaults of
+``syn/syn.mk``.
 
-The rows of gk_admit, gk_bufmgr, gk_qmgr, gk_egress, gk_csr and gk_ingress were measured on commit
-6195193, and the gk_reorder row on commit ebf24cd, which adds the due-list queue of the hole timer
-(review finding X2). The runs were made one at a time with ``SYN_CORES=2``, beside a layout of
-gk_ingress. Run time is the wall time of ``make synth`` and peak memory the largest resident set of
-one process, both taken with ``/usr/bin/time -v``. Every run buffered the input ports and passed the
-slew and capacitance check with no net over a limit.
-
-On commit 6195193 gk_csr missed 400 MHz by 179.6 ps at 12 endpoints (total −1,162.0 ps), all in
-the 32-bit credit overflow counter. The path started at ``credit_overflow_i``, which arrives at
-1,700 ps in the chained class, and ran through the counter's carry chain (21 levels), while at the
-small build it met with +156.3 ps (see Port budgets). gk_csr now registers the overflow event and
-adds it to the counter a cycle later, and a read adds the waiting event, so the read still sees the
-event from the cycle after it. The gk_ingress row is from commit e149690, with the falling-edge row staging
-and the registered stream open mark, where its register-to-register figure is the half cycle from a
-falling-edge launch to a register file. The gk_csr row is from commit 251f11e with that change, run with
-``SYN_CORES=4`` and without the time measurement. Every unit run here meets 400 MHz with no failing
-endpoint.
-
-The gk_sched row is from the earlier budget of 750 ps of input and output delay on every port, which
-does not cover the paths between units. It was synthesized with gk_shaper as one unit on commit
-6e88411 and timed with ``make synth-timing`` on commit f4ea369, and it fails by 573.4 ps on paths
-from ``commit_i``. ``make synth UNIT=gk_sched`` now synthesizes gk_sched alone, and gk_shaper is its
-own unit (see Timing not closed for every unit). On the present budgets, ``make synth UNIT=gk_sched
-BUILD=default SYN_HIERARCHICAL=1`` on commit bd95803 built the netlist of gk_sched alone in 10
-minutes (Yosys at 1.25 GB), with 1,688,758 cells and 92,982 flip-flops. That run could start only
-once the layout beside it had freed its memory, and it was stopped 32 minutes after its start, after
-the net repair (197,909 buffers, no net over a limit) and before the path search of the timing step
-had written a report. The row therefore keeps the earlier figure, and gk_shaper was not run.
+Every row below was run with ``SYN_CORES=2``, one or two runs at a time beside a layout. Run time is
+the wall time of ``make synth`` and peak memory the largest resident set of one process, both from
+``/usr/bin/time -v``. Every run buffered the input ports and passed the slew and capacitance check.
+Cells include the RAM macros.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Make target
      - Commit
      - Cells
      - Flops
-     - Buffers added
-     - Of them on ports
-     - Macros
-     - Mocked memory bits
+     - Buffers added (on ports)
      - Worst setup slack
+     - Worst path
      - Register to register
-   * - gk_admit
-     - ``make synth UNIT=gk_admit BUILD=default``
-     - 6195193
-     - 68,849
-     - 4,586
-     - 13,568
-     - 2,179
-     - 128 fakeregfile_128x64
-     - 0
-     - +149.8 ps
-     - +920.2 ps
-   * - gk_bufmgr
-     - ``make synth UNIT=gk_bufmgr BUILD=default``
-     - 6195193
-     - 14,101
-     - 2,711
-     - 9,736
-     - 1,193
-     - 216 fakeram7_2048x39, 64 fakeregfile_128x64
-     - 0
-     - +117.0 ps
-     - +885.8 ps
-   * - gk_qmgr
-     - ``make synth UNIT=gk_qmgr BUILD=default SYN_ABC_AREA=1``
-     - 6195193
-     - 122,322
-     - 15,941
-     - 27,983
-     - 106
-     - 512 fakeregfile_128x64
-     - 0
-     - +76.9 ps
-     - +1,146.7 ps
-   * - gk_egress
-     - ``make synth UNIT=gk_egress BUILD=default``
-     - 6195193
-     - 27,275
-     - 4,202
-     - 4,379
-     - 1,115
-     - 4 fakeregfile_32x46, 16 fakeregfile_64x64
-     - 0
-     - +148.1 ps
-     - +1,571.9 ps
-   * - gk_csr
-     - ``make synth UNIT=gk_csr BUILD=default``
-     - 251f11e
-     - 195,800
-     - 48,219
-     - 25,930
-     - 155
-     - 8 fakeram7_256x32, 8 fakeregfile_128x64, 2 fakeregfile_64x64
-     - 0
-     - +368.7 ps
-     - +1,348.0 ps
-   * - gk_reorder with gk_rtimer
-     - ``make synth UNIT=gk_reorder BUILD=default SYN_ABC_AREA=1 SYN_HIERARCHICAL=1``
-     - ebf24cd
-     - 206,889
-     - 20,254
-     - 29,524
-     - 77
-     - 208 fakeregfile_128x64
-     - 0
-     - +186.6 ps
-     - +658.4 ps
+     - Run time, peak memory
    * - gk_ingress
-     - ``make synth UNIT=gk_ingress BUILD=default SYN_ABC_AREA=1``
-     - e149690
+     - 24e50ec
      - 43,603
      - 8,559
-     - 6,056
-     - 673
-     - 24 fakeregfile_32x46
-     - 0
-     - +314.3 ps
+     - 6,056 (673)
+     - +314.3 ps (13 levels)
+     - ``splice_wr_q`` to ``splice_valid_o``
      - +924.0 ps
-   * - gk_sched with gk_shaper
-     - ``make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1``
-     - 6e88411, timed on f4ea369
-     - 2,218,571
-     - 101,549
-     - 290,524
-     - 16,593
-     - 15 fakeregfile_128x64
-     - 0
-     - −573.4 ps (750 ps on every port)
-     - +110.5 ps
-
-Cells include the RAM macros. The worst path of each run, its run time and its peak memory are
-given below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Worst path
-     - Logic levels
-     - Run time
-     - Peak memory
+     - 2.6 min, 0.53 GB
    * - gk_admit
-     - ``commit_i`` to ``adm_req_ready_o`` (late)
-     - 4
-     - 217 s
-     - 0.77 GB
+     - 24e50ec
+     - 68,871
+     - 4,586
+     - 13,386 (2,180)
+     - +151.8 ps (4 levels)
+     - ``commit_i`` to ``adm_req_ready_o``
+     - +930.9 ps
+     - 6.9 min, 0.77 GB
    * - gk_bufmgr
-     - The prefetch FIFO count (``fifo_count_q``) through the free-cell sum to ``free_cells_o``
-     - 15
-     - 50 s
-     - 0.44 GB
+     - 24e50ec
+     - 14,084
+     - 2,711
+     - 9,734 (1,194)
+     - +69.8 ps (16 levels)
+     - ``fifo_count_q`` to ``free_cells_o``
+     - +885.8 ps
+     - 2.6 min, 0.44 GB
+   * - gk_reorder
+     - db06f63
+     - 162,455
+     - 14,953
+     - 25,648 (98)
+     - +187.9 ps (16 levels)
+     - ``splice_rd_q`` to ``splice_o``
+     - +485.0 ps
+     - 5.9 min, 1.20 GB
+   * - gk_rtimer
+     - 24e50ec
+     - 16,983
+     - 2,712
+     - 2,098 (26)
+     - +398.1 ps (10 levels)
+     - ``now_tick_o`` register to ``now_tick_o``
+     - +1,608.4 ps
+     - 2.5 min, 0.41 GB
    * - gk_qmgr
-     - A read row register of the packet information RAM to ``deq_rsp_o`` (late)
-     - 26
-     - 326 s
-     - 1.49 GB
+     - 24e50ec
+     - 121,858
+     - 15,941
+     - 27,658 (106)
+     - +113.4 ps (25 levels)
+     - A read row register of the packet information RAM to ``deq_rsp_o``
+     - +1,068.6 ps
+     - 11.6 min, 1.49 GB
+   * - gk_sched
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - No figure (known issue)
+   * - gk_shaper
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - Not run in this release (known issue)
    * - gk_egress
-     - ``wr_slot_i`` (early) to ``buf_rd_valid_o`` (half)
-     - 9
-     - 41 s
-     - 0.47 GB
+     - 24e50ec
+     - 27,480
+     - 4,207
+     - 4,422 (1,116)
+     - +188.3 ps (9 levels)
+     - ``wr_slot_i`` to ``buf_rd_valid_o``
+     - +1,519.5 ps
+     - 1.6 min, 0.47 GB
    * - gk_csr
+     - 24e50ec
+     - 195,800
+     - 48,219
+     - 25,930 (155)
+     - +368.7 ps (17 levels)
      - ``pstrb_i`` to ``pslverr_o``
-     - 17
-     - not recorded
-     - not recorded
-   * - gk_reorder with gk_rtimer
-     - The splice FIFO read register (``splice_rd_q``) to ``splice_o``
-     - 16
-     - 310 s
-     - 1.44 GB
-   * - gk_ingress
-     - The ``splice_wr_q`` register to ``splice_valid_o``
-     - 13
-     - 69 s
-     - 0.53 GB
-   * - gk_sched with gk_shaper
-     - ``commit_i`` to a head FIFO slot register (``u_head/next_part_q``)
-     - 62
-     - 12 min synthesis, 32 min timing
-     - 1.51 GB synthesis, 12.73 GB timing
+     - +1,348.0 ps
+     - 8.7 min, 1.70 GB
 
-The shadow and the active configuration sets of gk_csr take 22,592 flip-flops each at the default
-build, 45,184 of its 48,218, because the one-cycle commit and the parallel reads of the units need
-both. gk_egress is mostly its 512-bit data path.
-The release queue of gk_reorder is 16 of the unit's 208 macros (184 hold the context rows and 8 the
-timer wheel links).
+The shadow and the active configuration sets of gk_csr take most of its flip-flops, because the
+one-cycle commit and the parallel reads of the units need both. gk_egress is mostly its 512-bit
+data path. Most macros of gk_reorder hold the context rows.
+
+gk_sched has no default-build figure on its present RTL. Its last netlist, on commit bd95803 before
+the switch scale, was 1,688,758 cells with 92,982 flip-flops (``make synth UNIT=gk_sched
+BUILD=default SYN_HIERARCHICAL=1``, 10 minutes of Yosys), and its timing step was stopped after 32
+minutes at about 12.7 GB, before a report. The only timed netlist, gk_sched with gk_shaper on commit
+6e88411, missed 400 MHz by 573.4 ps from ``commit_i``, which is now registered inside the unit. The
+switch scale of F now sits in one unit per group of eight slices instead of in every leaf, which a
+coarse Yosys count (run by hand, generic gates) puts at about 240,000 gates fewer at the default
+build, with the flip-flops unchanged at about 96,700 bits against the plan's budget of 85,000. A
+default-build run needs about 13 GB for its timing step, which this machine cannot give beside a
+layout, and was not made in this release. gk_shaper was not synthesized at the default build either.
+At the small build it is 47,802 cells with +455.6 ps (``make synth UNIT=gk_shaper BUILD=small
+SYN_ABC_AREA=1``), and a coarse Yosys count puts it at about 185,000 generic gates at the default
+build. The gk_reorder row was run with gk_reorder in the RTL of this tree, which no longer copies the
+context row into its decision stage. The RTL of every other row is that of this tree.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -761,94 +694,39 @@ the start cycle of a recompute begun by a commit in a switch cycle. Its runs had
 Layout
 ------
 
-``make pnr UNIT=<unit>`` runs the stock OpenROAD flow on ASAP7 at 400 MHz from one configuration
-(syn/config.mk) and one constraints file (syn/constraints.sdc), to a routed design timed at the slow
-(WC) and fast (BC) corners. ``syn/pnr_summary.py`` then prints cells, macros, area, routed and
-unrouted nets, router DRC violations, the setup and hold slack at each corner and the insertion
-delay of the clock tree, and fails on a missing report or figure. Every run is at the small build (8
-slices, 1,024 flows, 64 contexts, 1,024 cells). RAM arrays over 4,096 bits are tiled from the PDK's
-fakeram (one-port) and fakeregfile (1R1W) macros by gk_ram_1rw and gk_ram_1r1w, and smaller arrays
-stay as flip-flops. Every bench simulates the same tiling with the models in dv/macros, and ``make
+``make pnr`` lays out every unit in turn at the small build (8 slices, 1,024 flows, 64 contexts,
+1,024 cells) with the stock OpenROAD flow on ASAP7 at 400 MHz, from one configuration
+(syn/config.mk) and one constraints file (syn/constraints.sdc), to a routed design timed at the
+slow (WC) and fast (BC) corners. ``make pnr UNIT=<unit>`` lays out one unit. After each unit
+``syn/pnr_summary.py`` prints cells, macros, area, routed and unrouted nets, router DRC violations,
+the setup and hold slack at each corner and the insertion delay of the clock tree, and fails on a
+missing report or figure. A unit passes when every net is routed, the router leaves no DRC
+violation, and setup and hold slack are positive at WC and BC. Every unit runs to its end, and
+``make pnr`` fails if any unit fails. RAM arrays over 4,096 bits are tiled from the PDK's fakeram
+(one-port) and fakeregfile (1R1W) macros by gk_ram_1rw and gk_ram_1r1w, and smaller arrays stay as
+flip-flops. Every bench simulates the same tiling with the models in dv/macros, and ``make
 unit-ram`` checks each tiling against a plain array.
 
-gk_tm at the small build synthesizes to 524,942 cells, among them 71,996 flip-flops and 142 macros,
-on 180,270 µm² (``make pnr`` on commit 3960dfa). That is 13 times the 40,000 cells past which the
-requirements allow a layout unit by unit, and far more than the flow places and routes in the memory
-of this machine, so that run was stopped at the floorplan and the layout is made unit by unit with
-``make pnr UNIT=<unit>``. Most flip-flops of the flat netlist sit in gk_reorder (22,908) and in
-gk_sched with gk_shaper (21,008).
+gk_tm at the small build synthesizes to about 525,000 cells (524,942 on commit 3960dfa), 13 times
+the 40,000 cells past which the requirements allow a layout unit by unit, so it is laid out unit by
+unit. About 60,000 cells take 18 GB to route, and the machine has 24 GB, so a unit far above that
+size cannot be routed here. gk_reorder is laid out without gk_rtimer, which is its own unit, and
+the nets between them take the handshake budget on ``timer_due_pop_o``.
 
 Unit ports are timed from core_clock at one of the unit's own flip-flops (``-reference_pin`` in
 syn/constraints.sdc), because at the top level the neighbouring unit is clocked through the same
 tree, so the port launch follows the tree at each corner. Each port keeps separate minimum and
 maximum delays, the maximum from the budget class of its net and the minimum 50 ps on inputs and 0
 on outputs (see Gakyid-TM design notes, section Port constraints). Setup and hold both take 50 ps
-of clock uncertainty, which covers variation between clock branches, and the file sets no timing
-exception. The platform's list of barred cells is kept, so hold repair
-inserts BUFx2 and not the fractional hold buffers HB1xp67 to HB4xp67, apart from gk_qmgr,
-gk_rtimer and gk_ingress, which may use them (``PNR_HOLD_BUFFER_UNITS`` in syn/syn.mk).
+of clock uncertainty, and the file sets no timing exception. Hold repair may use the PDK's hold
+buffers HB1xp67 to HB4xp67 in every unit but gk_admit (``PNR_HOLD_BUFFER_UNITS`` in syn/syn.mk),
+and aims 20 ps past zero. gk_bufmgr is floorplanned at 70% utilization, gk_qmgr at 50% and the
+other units at 40%.
 
-A layout passes ``make pnr`` when every net is routed, the router leaves no DRC violation, and setup
-and hold slack are positive at WC and BC. gk_admit passes on the present constraints, with 50 ps of
-hold uncertainty and the port budgets (commit 6761157). Its detailed routing cleared its violations
-in five passes (4,280, 523, 316, 19 and 0). Its worst setup path at WC runs from ``commit_i`` to
-``adm_req_ready_o``, the late class, and its worst hold path at BC from ``eg_rel_i`` to a release
-register. Hold repair inserted 2,218 buffers, against 348 with the earlier 10 ps, because every path
-inside the unit now keeps 40 ps more hold margin.
-
-gk_rtimer passes on the present constraints and on its present RTL, the queue of due lists with
-the run mark taken one cycle late (``make pnr UNIT=gk_rtimer SYN_CORES=4`` on commit 49c32e4), with
-the hold buffers allowed. Hold repair inserted 1,316 buffers after clock tree synthesis and none
-after global routing, and the routed netlist holds 1,316 HB4xp67 and 28 HB3xp67. Detailed routing
-cleared its violations in six passes (1,563, 119, 53, 3, 3 and 0) in 8 minutes at a peak of 4.2 GB.
-Its worst setup path at WC runs from the ``due_ctx_o`` register to its output port, and its worst
-hold path at BC is the write pointer of the due-list queue to itself. An earlier layout, on the RTL
-before the fixes of review findings X1 and X2 (commits 8583ef5 and 3114bed), stopped at the flow's
-limit of 2,578 BUFx2 in its first attempt and passed in its second with the hold buffers allowed.
-
-gk_ingress passes on the present constraints at its third attempt (``make pnr UNIT=gk_ingress
-SYN_CORES=4`` on commit 00c2c0c), with the hold buffers allowed. The first attempt (commit 6195193)
-stopped in clock tree synthesis. Before repair 7,951 endpoints missed hold, the worst by 120.3 ps at
-the write data pins of the row staging register files (fakeregfile_32x46), which took their inputs
-straight from rising-edge flip-flops, and repair reached the flow's limit of 8,314 buffers with
-−87.8 ps left at those pins. gk_ram_1r1w now launches the macro addresses and write data on the
-falling edge where the user asks for it (``FALLING_EDGE_DATA``), and the row staging does. The
-second attempt (commit 431beec) met hold after clock tree synthesis with 7,719 buffers, but after
-global routing the path from ``adm_req_ready_i`` through the ready decision to ``open_o`` missed
-setup at WC by 7.1 ps, and the run was stopped in detailed routing. ``open_o`` now leaves a
-flip-flop and gk_rtimer counts the cycle before it (see Gakyid-TM design notes, section Hole
-timer). In the third attempt hold repair inserted 7,731 buffers after clock tree synthesis and 39
-after global routing, and the routed netlist holds 7,768 HB4xp67, 1,891 HB3xp67 and 12 HB1xp67.
-Detailed routing cleared its violations in seven passes (10,261, 1,173, 662, 15, 1, 1 and 0) in 43
-minutes at a peak of 15.5 GB. Its worst setup path at WC runs from ``splice_rd_q`` to the output
-``splice_o``, and its worst hold path at BC from ``index_q`` to the write enable of a row staging
-register file.
-
-gk_qmgr needed two attempts at 50 ps of hold uncertainty. Its 32 register files (fakeregfile_128x64)
-take their write address, data and enable straight from rising-edge flip-flops, and the macro
-library gives 50 ps of hold time at every corner. After clock tree synthesis the macro clocks arrive
-at 201 to 404 ps at BC against about 207 to 270 ps at the flip-flops, because the tree clusters the
-64 macro clock pins in groups of up to four across up to 67 µm. Before repair the worst hold slack
-was −104.8 ps, at the register file write pins, and 2,771 endpoints failed. Hold repair with BUFx2
-stopped at the flow's limit of 4,047 buffers with −51.4 ps and a total of −1,001 ps left, and the
-run ended in clock tree synthesis (``make pnr UNIT=gk_qmgr`` on commit 8583ef5). The earlier run with
-10 ps of uncertainty passed with 751 hold buffers (commit 5b2c4cd). The macro clock latencies
-above were read from the same clock tree built again by hand on the placed design, with the flow's
-options, and the flow's own run stopped before its reports.
-
-On that clock tree, before repair, 790 register file pins miss hold at BC, by 28,146 ps in all and
-up to 103 ps each, and 183 other endpoints miss it too. Hold repair aims 20 ps past zero
-(``HOLD_SLACK_MARGIN``), and a BUFx2 adds only 13 to 19 ps at BC, so the buffers run out first. The
-hold buffer HB4xp67 adds about 34 to 41 ps. The second attempt therefore takes HB1xp67 to HB4xp67
-off the barred list for this unit (``PNR_HOLD_BUFFER_UNITS`` in syn/syn.mk) and keeps the 4 µm
-vertical halo, which leaves rows beside the macro clock pins. The cause lies in the RTL, which
-launches every register file input from a rising-edge flip-flop. Launching them on the falling edge,
-as the packet buffer of gk_bufmgr does (see Gakyid-TM design notes, section Hold at the macros),
-would leave those pins about half a cycle of hold margin, and that change is not in this tree. The
-second attempt (``make pnr UNIT=gk_qmgr`` on commit 0d3c65a) went on from the placement of the
-first, and hold repair after clock tree synthesis reached +20.1 ps with 2,326 hold buffers. It was
-stopped in global routing when its shell ended, and a third run of the same command on commit
-ea7c0e8 went on from the clock tree results on disk and passes.
+Each row of the table below names the commit whose sources the run took. The RTL of gk_admit,
+gk_qmgr, gk_ingress, gk_rtimer and gk_egress has not changed since their runs, apart from an option
+of gk_ram_1r1w (``FALLING_EDGE_ENABLES``) that none of them sets, so they were not run again. The
+gk_shaper row is from its present RTL, and the RTL of gk_csr has not changed since its run.
 
 .. list-table::
    :header-rows: 1
@@ -890,8 +768,8 @@ ea7c0e8 went on from the clock tree results on disk and passes.
      - +95.0 ps
      - +592.5 ps
      - +12.0 ps
-     - Passes, at the second attempt, with the hold buffers allowed. 2,326 hold buffers after clock tree synthesis, and the routed netlist names HB1xp67 to HB4xp67 2,248 times. Detailed routing took 36 minutes, peak 7.9 GB
-     - ``make pnr UNIT=gk_qmgr`` on commit 8583ef5, then on commit 0d3c65a going on from the same placement, then on commit ea7c0e8 going on from the clock tree results
+     - Passes. 2,326 hold buffers after clock tree synthesis, and the routed netlist names HB1xp67 to HB4xp67 2,248 times. Detailed routing took 36 minutes, peak 7.9 GB
+     - ``make pnr UNIT=gk_qmgr`` on commit ea7c0e8, going on from the clock tree results of commit 0d3c65a
    * - gk_ingress
      - 48,044
      - 24 fakeregfile_32x46
@@ -903,60 +781,8 @@ ea7c0e8 went on from the clock tree results on disk and passes.
      - +78.2 ps
      - +487.2 ps
      - +10.9 ps
-     - Passes, at the third attempt, with the hold buffers allowed. 7,731 hold buffers after clock tree synthesis and 39 after global routing. Detailed routing took 43 minutes, peak 15.5 GB
+     - Passes. 7,731 hold buffers after clock tree synthesis and 39 after global routing. Detailed routing took 43 minutes, peak 15.5 GB
      - ``make pnr UNIT=gk_ingress SYN_CORES=4`` on commit 00c2c0c
-   * - gk_bufmgr
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - Failed in clock tree synthesis at 40% utilization with the 4 µm halo: 6,737 hold buffers at the macro pins, 471 of which detailed placement could not place. The floorplans tried before are given below
-     - ``make pnr UNIT=gk_bufmgr SYN_CORES=2`` on commit b573027
-   * - gk_egress
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - Not laid out in this release
-     - none
-   * - gk_csr
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - Not finished. Global routing passed with a worst setup slack of +272.9 ps after 357 hold buffers. In the first run detailed routing ended its first pass with 9,508 violations and was at 90% of its second pass with 221 when it was stopped. The second run repeated global routing with the same figures, spent about an hour in the pin access step of detailed routing, and was killed by the kernel for want of memory at the start of the first routing pass
-     - ``make pnr UNIT=gk_csr PNR_STEP=grt`` and then ``make pnr UNIT=gk_csr SYN_CORES=3`` on commit b7c81af, and ``make pnr UNIT=gk_csr SYN_CORES=4`` on commit 0c93a4e
-   * - gk_reorder
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - Not laid out. With gk_rtimer it synthesizes to 135,782 cells at the small build, and gk_reorder holds 14,596 of their 15,495 flip-flop bits, so it stays far above the about 60,000 cells that the flow routes in this machine's memory
-     - ``make pnr-synth UNIT=gk_reorder`` on commit 0c93a4e
    * - gk_rtimer
      - 10,080
      - none
@@ -968,9 +794,62 @@ ea7c0e8 went on from the clock tree results on disk and passes.
      - +62.3 ps
      - +597.3 ps
      - +15.8 ps
-     - Passes, with the hold buffers allowed. 1,316 hold buffers after clock tree synthesis and none after global routing. Detailed routing took 8 minutes, peak 4.2 GB
+     - Passes. 1,316 hold buffers after clock tree synthesis and none after global routing. Detailed routing took 8 minutes, peak 4.2 GB
      - ``make pnr UNIT=gk_rtimer SYN_CORES=4`` on commit 49c32e4
-   * - gk_sched with gk_shaper
+   * - gk_egress
+     - 59,237
+     - 16 fakeregfile_64x64
+     - 11,480 on a 25,628 die
+     - 60,970
+     - 0
+     - 0
+     - +35.5 ps
+     - +83.2 ps
+     - +310.2 ps
+     - +11.2 ps
+     - Passes. 9,930 hold buffers after clock tree synthesis and 34 after global routing, most at the register file inputs, which come from rising-edge flip-flops. Detailed routing took 84 minutes, peak 18.8 GB
+     - ``make pnr UNIT=gk_egress SYN_CORES=4`` on commit b709fb6 with the hold buffers allowed
+   * - gk_shaper
+     - 49,983
+     - none
+     - 5,064 on a 12,556 die
+     - 51,394
+     - 0
+     - 0
+     - +183.4 ps
+     - +94.5 ps
+     - +462.8 ps
+     - +15.4 ps
+     - Passes. 310 hold buffers after clock tree synthesis and none after global routing. Detailed routing took 41 minutes, peak 13.3 GB
+     - ``make pnr UNIT=gk_shaper SYN_CORES=4`` on commit 80f110b
+   * - gk_bufmgr
+     - none
+     - 27 fakeram7_2048x39, 8 fakeregfile_128x64
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - Not finished (known issue). At 70% utilization global routing passed with +0.05 ps of setup slack at WC after 1,778 hold buffers, and detailed routing was still in its first pass after about two hours, at 9.5 GB, when the release had to stop
+     - ``make pnr UNIT=gk_bufmgr SYN_CORES=2`` on commit 24e50ec with the 70% floorplan
+   * - gk_csr
+     - 55,889
+     - 1 fakeram7_256x32, 1 fakeregfile_128x64
+     - 7,889 on a 15,940 die
+     - 55,707
+     - 0
+     - 0
+     - +165.1 ps
+     - +58.7 ps
+     - +606.0 ps
+     - −4.5 ps
+     - Fails on hold at BC (known issue). 9,416 hold buffers after clock tree synthesis and 63 after global routing. Detailed routing took 67 minutes, peak 15.6 GB
+     - ``make pnr UNIT=gk_csr SYN_CORES=4`` on commit b709fb6 with the hold buffers allowed
+   * - gk_reorder
+     - 100,321 after synthesis
      - none
      - none
      - none
@@ -980,40 +859,47 @@ ea7c0e8 went on from the clock tree results on disk and passes.
      - none
      - none
      - none
+     - Not laid out, because it is far above the size that routes here (known issue)
+     - ``make pnr-synth UNIT=gk_reorder`` on commit 91e8378
+   * - gk_sched
+     - 345,785 after synthesis
      - none
-     - Not laid out in this release
      - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - Not laid out, because it is far above the size that routes here (known issue)
+     - ``make pnr-synth UNIT=gk_sched`` on commit b709fb6
 
-gk_reorder with gk_rtimer synthesizes at the small build to 135,782 cells, among them 14,740
-flip-flops and 36 macros (16 fakeregfile_32x46 and 20 fakeregfile_64x64), on 22,558 µm²
-(``make pnr-synth UNIT=gk_reorder`` on commit 0c93a4e, 4.4 minutes of Yosys at a peak of 2.0 GB).
-That is more than twice the about 60,000 cells that take 18 GB to route here, so the two units are
-laid out apart. Taking gk_rtimer out does not bring gk_reorder below the limit. A coarse Yosys count
-of the same sources (``proc`` and ``stat`` on the kept hierarchy, run by hand, not a make target)
-puts 14,596 of the 15,495 flip-flop bits in gk_reorder with its release queue and 876 in gk_rtimer.
-Most flip-flops of gk_reorder are pipeline copies of one 64-slot context row and its scan sums,
-which every stage reads in parallel, so they cannot move to a macro. The context rows, the release
-queue and the timer wheel links are macros already. Most cells are the per-slot window arithmetic
-of the decision stage, where the coarse count has 768 16-bit less-than comparisons and 327 16-bit
-adders for the five advance options over 64 slots. The window is 64 slots at every build, so this
-logic does not shrink at the small build. gk_reorder has no layout on this machine until that
-logic is made smaller in its RTL, for example by deciding the window in two halves over the two
-cycles of each slot.
+gk_csr misses hold at BC by 4.5 ps, from the count of the drop FIFO to the read enable of the drop counter's
+register file (fakeregfile_128x64), whose clock arrives at 186 ps against 159 ps at the launching
+flip-flop. Hold repair had left that pin 20 ps past zero after global routing. A second run that
+aimed hold repair 40 ps past zero stopped in clock tree synthesis at the flow's buffer limit (9,637
+hold buffers), because about 7,900 endpoints of gk_csr need hold repair, most of them copies from
+the shadow to the active configuration registers with no logic between. Launching the counter
+register file inputs, enables included, on the falling edge would remove the cause at those pins,
+but at the default build the paths from ``psel_i`` to those launch registers then missed half a
+cycle by 98.7 ps (``make synth UNIT=gk_csr BUILD=default``), so that change is not in this tree.
 
-gk_bufmgr has no floorplan that passes. Its 32 fakeram7_256x256 and 8 fakeregfile_128x64 macros
-take most of its area. At 75% utilization with the 2 µm halo the power grid could not fill the
-narrow channels left between packed macros (PDN-0179, commit cb9b7d0). At 75% with the 4 µm halo
-the macro placer found no tiling (MPL-0003, commit 54b1c02). At 60% (commit b7c81af) and at 40% (commit
-b573027) clock tree synthesis ran, and hold repair put 942 and 6,737 buffers at the macro pins,
-where detailed placement could not place 4,406 and 471 instances. The hold need at the macro pins
-comes from the fake macro libraries, which give 50 ps of hold at every corner.
+gk_bufmgr was floorplanned at 40%, 60% and 70% utilization on its present RTL. At 40% global routing
+left −28.2 ps of setup on the reset recovery path to ``init_done_o``, whose clock tree spans the
+489 µm die, and at 60% −3.3 ps on the falling-edge address of the packet buffer to its farthest
+macro. At 70% global routing met timing, and its detailed routing did not finish within this
+release.
 
-The packet buffer read of gk_bufmgr now takes two cycles. The read row is decoded into one select
-register per tile row, each row's data is gated by its own select, and the ORed rows are registered
-again (READ_LATENCY of gk_ram_1rw). The row select register still drives 1,024 bits through a buffer
-tree of about 1.2 ns, which leaves +141 ps before routing. One select register per tile, which would
-drive only its own 256 bits, has not been made, because Yosys merges identical registers unless a
-hierarchy boundary keeps them apart.
+gk_reorder and gk_sched are far above the about 60,000 cells that route here. gk_reorder no longer
+copies the context row and its sums into the decision stage and forms its advance masks from
+window ranges, which took it from 129,285 to 100,321 cells at the small build. Most of the rest are
+its flip-flop FIFOs (input, drop and splice, about 5,600 bits) and the handle copies of the decision
+stage and the release queue. gk_sched was 345,785 cells at the small build before its switch scale
+of F moved from the 64 leaves to one shared unit per group, and has not been synthesized for the
+layout since. Its leaves (about 13,000 generic gates each after that change, mostly 40-bit compares
+and adds) and head FIFO fronts (505 flip-flops each) are the bulk, and the plan's budget of 60,000
+cells needs a change of the rules or of the storage scheme.
 
 Gate-level checks
 -----------------
@@ -1525,113 +1411,25 @@ these figures.
 Timing not closed for every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The only default-build figure of gk_sched with gk_shaper is −573.4 ps, on the RTL of commit 6e88411
-(described below), and the present RTL, where gk_sched and gk_shaper are separate units, has none.
-The revision that moves V to the effective weights of the excess set was first checked in parts. Its
-new link-cost unit (gk_sched_link) and effective-weight unit (gk_sched_weight) were synthesized
-alone at the default build with registered inputs, with the same flow and constraints, and meet 400
-MHz before placement with +458 ps and +564 ps (run by hand on a wrapper, not a make target). The
-leaf alone (gk_sched_leaf), on the RTL with the hold of S at a weight switch, meets 400 MHz at the
-default build with +819.0 ps, where the run before gave +771.9 ps. It was also run by hand, not by a
-make target.
-
-At the mid build (16 slices) the unit met 400 MHz on commit 7bb2f10, whose RTL predates the revised
-Selection rules, the fixed cost places and the registered commit pulse, and no later mid-build
-figure is recorded. ``make synth UNIT=gk_sched BUILD=mid`` on that commit gave 545,200 cells, 60,087
-flops, 41,290 buffers added and a worst setup slack of +134.0 ps, between registers, from the
-sweep's cost switch to a head FIFO slot (63 levels), with 0 failing endpoints. The same run on
-commit 4f206ba gave −40.1 ps (+78.8 ps between registers), where all six failing endpoints were cap
-bucket tokens reached from the rate field of the configuration port through the 35-bit refill adder
-(42 levels). The refill now adds a registered copy of the rate. Before this release's scheduler
-changes the mid figure was −55.2 ps. The default build has eight argmin groups where the mid build
-has two, and the cost switch drives four times the load, so the mid figure does not carry over.
-
-At the default build, flat runs with ABC's speed script were stopped after 45 to 80 minutes in ABC,
-and two flat runs with the area script (``SYN_ABC_AREA=1``) were stopped there too. A hierarchical
-run (``make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1``) keeps about 470 modules, because
-the slang front end elaborates every instance as its own module (64 head FIFOs, leaves and class
-pickers, 256 buckets, 18 argmin trees), and ABC maps them one by one. The first such run was stopped
-after 69 minutes in Yosys's clean-up after technology mapping (peak 6.0 GB). The second spent 29 of
-its 31 minutes in state machine extraction, because the last-grant register looked like a state
-machine of 64 request inputs. That register is now one-hot. The third, on commit c21f370, was
-stopped after ABC had mapped 64 modules in about 20 minutes. The fourth, on commit f0e474a, reached
-ABC after about 35 minutes, mapped the argmin trees and class pickers at about 20 s each, and then
-took about one minute per head FIFO, so ABC alone needs more than two hours. It was stopped after
-106 minutes, with 136 of the about 470 modules mapped, because it could not end within this release,
-so it is a failed run and no figure.
-
-With the head FIFOs in RAM, two flat default runs of this release (``make synth UNIT=gk_sched
-BUILD=default``) gave no figure either. The first was killed for memory at 7.4 GB after 33 minutes
-in Yosys's optimization after flip-flop mapping, before ABC, beside two layouts and several benches,
-and the second was stopped after 12 minutes at 7.1 GB, because it could not have ended within the
-release. Two more flat runs with the area script on commit 257d8f1 were killed by the kernel for
-want of memory on the shared machine, after 44 and 27 minutes, both in ABC (Yosys 7.4 GB, ABC up to
-1.4 GB, the machine at 23.2 GB in all). They got past the step where the earlier run died, and Yosys
-holds about 6.4 GB through ABC, so a run needs about 8 GB free for its whole length. A fifth flat
-run, on commit 3e291fd with the flip-flop cut (``make synth UNIT=gk_sched BUILD=default
-SYN_ABC_AREA=1``), reached ABC after about 27 minutes and spent 70 minutes in it, until ABC itself
-had grown to 15.7 GB beside Yosys at 8.4 GB and was killed by the kernel, 1 hour 41 minutes after
-the start. A flat run of this unit therefore needs more memory than this machine has.
-
-A hierarchical run now gives the figure. The front end elaborates every instance as its own module,
-so syn/gk_sched_groups.tcl merges the modules of one family (fronts, leaves, class pickers, argmin
-trees and the shaper's buckets) whose text is the same once source positions and private name
-numbers are set aside. That leaves one module for the 64 fronts, leaves and class pickers, two for
-the 18 argmin trees and two for the 256 buckets, and ``SYN_HIERARCHICAL=1`` applies it to this unit
-alone. ``make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1`` on commit 6e88411 built the
-netlist (Yosys 12 minutes, 1.51 GB), and ``make synth-timing`` with the same settings on commit
-f4ea369 timed it (32 minutes, 12.73 GB). The netlist has 2,218,571 cells on 266,432 µm², 101,549
-flip-flops and 15 RAM macros. 290,524 buffers were added before timing, 16,593 of them on input
-ports, and no net is left over a slew or capacitance limit. Between registers the worst setup slack
-is +110.5 ps, from the sweep's cost switch to a head FIFO slot. The unit still misses 400 MHz: the
-worst setup slack is −573.4 ps over 62 levels, and 439 endpoints fail (total −80,841 ps). All ten
-worst paths start at ``commit_i``, which arrived at 750 ps under the port budgets of that run and
-then fans out through about 700 ps of buffer tree to the head and request registers. gk_sched now
-registers the commit pulse inside the unit before it reaches any slice state, which moves the
-switch a cycle later within the COMMIT limit (134 cycles against 137), and it has not been timed
-on that RTL. This is past the second attempt at this figure, and it stays listed with −573.4 ps.
-
-The commit pulse is now registered in ``gk_sched_sweep`` before it reaches any control state, and
-the switch stays in the cycle that the interface specification gives (see the design notes,
-section Commit switch). The front costs sit in fixed places (see Scheduler head FIFO front).
-``make synth UNIT=gk_sched`` now synthesizes gk_sched alone, with the shaper ports as unit ports,
-and gk_shaper is its own unit for ``make synth`` and ``make pnr``, so the budget of gk_sched with
-gk_shaper is the sum of the two rows. On this RTL a run of ``make synth UNIT=gk_sched BUILD=default
-SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`` ran on a machine at a load of about 50 and was still in ABC,
-on the top module, when it was stopped after 73 minutes, so there is no cell, flip-flop or slack
-figure for either unit yet, and gk_shaper was not run. A flat small-build run with ABC's speed script was stopped after 42 minutes in ABC,
-and a hierarchical one after 8 minutes in ABC, to leave the machine to the default run. gk_shaper
-still takes ``commit_i`` straight to the hold of its refill. Registering it there would move a refill
-that is due in the commit cycle ahead of the hold that the interface specification gives, because
-the active settings change in that cycle.
+``make synth`` fails on this tree, because gk_sched and gk_shaper have no default-build figure. The
+other eight units meet 400 MHz at the default build (see Synthesis). gk_sched was last synthesized
+at the default build on commit bd95803 (1,688,758 cells, 92,982 flip-flops), and its timing step was
+stopped at about 12.7 GB before a report. The only timed gk_sched netlist, with gk_shaper on commit
+6e88411 and the earlier 750 ps port budgets, missed by 573.4 ps from ``commit_i``, which gk_sched now
+registers. The plan's budget for both units together is 750,000 cells and 85,000 flip-flops, and
+gk_sched alone is still far above it (about 96,700 flip-flop bits in a coarse Yosys count). gk_shaper
+takes ``commit_i`` straight to the hold of its refill, because a refill due in the commit cycle
+itself must already wait (see Gakyid-TM design notes), and it was not synthesized at the default
+build in this release.
 
 Layouts not finished for every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On the present constraints, with 50 ps of hold uncertainty and the port budgets, four units pass
-``make pnr`` at the small build on their present RTL (see Layout): gk_admit, gk_rtimer and
-gk_ingress, the last two with the hold buffers allowed, and gk_qmgr at its second attempt with the
-hold buffers allowed, after its first reached the flow's buffer limit with −51.4 ps left at BC.
-Launching the register file inputs of gk_qmgr on the falling edge, as the ingress row staging now
-does, would remove the cause; that change is not in this tree.
-
-gk_bufmgr failed in four floorplans, the last two in clock tree synthesis, where detailed placement
-could not place the hold buffers at its macro pins. Every one of those runs was made on RTL before
-commit c3361a8, which launches the packet buffer's macro inputs on the falling edge, and with the
-packet buffer tiled from 32 fakeram7_256x256. The present RTL tiles it from fakeram7_2048x39, and
-gk_bufmgr has not been laid out on it.
-
-gk_csr passed global routing with +272.9 ps in two runs. Detailed routing of the first was stopped
-at 90% of its second pass with 221 violations. That of the second, on commit 0c93a4e, spent about
-an hour in its pin access step while the shared machine ran at a load of 27 to 52 on 8 cores, and
-at the start of its first routing pass the kernel killed it for want of memory, with the router at
-3.8 GB and the rest taken by other work. gk_egress, 48,833 cells at the small build, was not laid
-out. gk_reorder is far above the size that the flow routes in this machine's memory even without
-gk_rtimer (see Layout). gk_sched with gk_shaper, far beyond what the flow places and routes in this
-machine's memory, misses 400 MHz before placement (see Timing not closed for every unit). Its
-part of the flat gates copy of the gk_tm small netlist of commit 32b4048 holds about 1.32 million
-primitive gates (see Gate-level checks), which are not library cells. gk_csr is past its second
-attempt, and every unit in this section stays listed.
+``make pnr`` fails on this tree. gk_admit, gk_qmgr, gk_ingress, gk_rtimer, gk_egress and gk_shaper
+pass on their present RTL. gk_csr routes with no violation but misses hold at BC by 4.5 ps, and
+gk_bufmgr has no finished detailed routing (see Layout for both). gk_reorder, 100,321 cells at the
+small build, and gk_sched, 345,785 cells before its last change, are far above the about 60,000
+cells that route in this machine's memory and were not laid out. Each stays listed.
 
 Flat gate-level copy not proved equivalent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

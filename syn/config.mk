@@ -47,13 +47,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # CORE_UTILIZATION counts the macros. Most of the area of gk_qmgr and gk_bufmgr is macros, so at
 # 40 their rows would stay nearly empty, and the detailed router's memory grows with the row area
 # (gk_qmgr reached 10 GB in its first pass). gk_qmgr at 50 gives its standard cells 30% of the
-# rows, as gk_admit has at 40. gk_bufmgr stays at 40. Its earlier RTL drove the packet buffer's
-# 256 x 256 macros from rising-edge logic, and at 60% and at 40% the hold buffers that clock tree
-# synthesis put at the macro pins (942 and 6,737) could not all be legally placed, while at 75%
-# the power grid or the macros no longer fitted. The buffer now takes 27 fakeram7_2048x39 in one
-# tile row, driven from falling-edge flip-flops with about 1.2 ns of hold margin at those pins, and
-# 40% leaves its few thousand standard cells rows beside the macros.
+# rows, as gk_admit has at 40. gk_bufmgr, whose 27 fakeram7_2048x39 take almost all of its area, is
+# placed at 70, because on a larger die its clock tree and the falling-edge macro addresses span
+# too far for the cycle (at 40 the reset recovery to init_done_o missed by 28.2 ps and at 60 a
+# macro address by 3.3 ps after global routing).
 GK_UTILIZATION_gk_qmgr = 50
+GK_UTILIZATION_gk_bufmgr = 70
 export CORE_UTILIZATION = $(or $(GK_UTILIZATION_$(GK_UNIT)),40)
 export PLACE_DENSITY = 0.55
 

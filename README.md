@@ -147,8 +147,8 @@ and run that gave it, is in [Results](doc/results.rst), section Top-level tests.
 | Least bytes of a 23.5 B/cycle committed slice in a 65,536-cycle window with commits every 640, 100 and 40 cycles | 1,530,880 | 1,554,368, 1,539,776 and 1,539,712, with no short window in the 78-byte overload phases | `make tb-uc5_commit_spacing` |
 | Longest wait from a COMMIT access to the switch to its set, with commits every 640 to 40 cycles and under 78-byte overload | 2 × NUM_SLICES + 9 = 137 cycles | 134 cycles (70 and 134 under 78-byte overload) | `make tb-uc5_commit_spacing` |
 | Decisions against the smaller committed key, two committed slices across commits | all | all (5,434 decisions checked) | `make tb-cost_order` |
-| Clock of each unit at the WC corner, before placement, with port budgets that add up to the cycle at every unit boundary | 400 MHz | met at the default build by gk_admit, gk_bufmgr, gk_qmgr, gk_egress, gk_csr, gk_ingress and gk_reorder with gk_rtimer (+76.9 to +368.7 ps, no net over a slew or capacitance limit). gk_sched has only its figure on the earlier 750 ps budgets, with gk_shaper as one unit, which missed by 573.4 ps from `commit_i` before the pulse was registered, and gk_shaper alone has no figure (known issue). At the small build, gk_ingress (+302.0 ps) and gk_rtimer (+492.1 ps) meet on their present RTL | `make synth UNIT=<unit> BUILD=default`, `make synth UNIT=<unit> BUILD=small SYN_ABC_AREA=1` |
-| Unit layouts finished at the small build, with 50 ps of hold uncertainty and the unit port budgets | every unit | gk_admit (+41.4 ps of setup at WC, +12.5 ps of hold at BC), gk_qmgr (+111.1 ps, +12.0 ps), gk_ingress (+156.2 ps, +10.9 ps) and gk_rtimer (+357.2 ps, +15.8 ps) of ten (known issue) | `make pnr UNIT=<unit>` |
+| Clock of each unit at the WC corner at the default build, before placement, with port budgets that add up to the cycle at every unit boundary | 400 MHz | met by gk_ingress, gk_admit, gk_bufmgr, gk_reorder, gk_rtimer, gk_qmgr, gk_egress and gk_csr (+69.8 to +398.1 ps, no net over a slew or capacitance limit). gk_sched and gk_shaper have no default-build figure (known issue) | `make synth` |
+| Unit layouts finished at the small build, with 50 ps of hold uncertainty and the unit port budgets | every unit | gk_admit (+41.4 ps of setup at WC, +12.5 ps of hold at BC), gk_qmgr (+111.1 ps, +12.0 ps), gk_ingress (+156.2 ps, +10.9 ps), gk_rtimer (+357.2 ps, +15.8 ps), gk_egress (+35.5 ps, +11.2 ps) and gk_shaper (+183.4 ps, +15.4 ps) of ten (known issue) | `make pnr` |
 | Line coverage per unit at the small build | 90% | 99.1% overall, lowest unit gk_sched at 97.8% | `make coverage` |
 | Branch coverage per unit, same runs | 90% | 99.2% overall, lowest units gk_sched and gk_reorder at 98.5% | `make coverage` |
 | Cover points hit, same runs | all | 36 of 36 | `make coverage` |
@@ -171,8 +171,8 @@ Rows that name a section of Results are given in full there.
 |---|---|---|
 | Guarantee tests outside the conditions of the committed guarantee | The interface specification now gives the committed guarantee under two conditions derived in the design notes (Committed bound). `tb-guarantee_full_2` and `tb-guarantee_full_8` exceed condition 1 by 26,983 bytes per window, and `tb-guarantee_fit_2`, `tb-guarantee_fit_8` and `tb-guarantee_fit_low` exceed condition 2 by 18,381, 11,388 and 22,936 bytes at the limit of 32 decided cells (and `tb-guarantee_fit_8` condition 1 by 8 bytes per window). `tb-guarantee_fit_2` passes at seeds 1 to 6 and fails at seeds 7 and 8, and `tb-guarantee_fit_8` passes at seeds 1 to 4 and 6 and fails at seeds 5, 7 and 8, one or two windows short at each, so the list names those seeds. `tb-guarantee_y4` (review case Y4) shows the miss outside the conditions, 48 of 3,873 windows short, the fast slice at 1,990,098 bytes against 1,993,434. Each is listed in `dv/tests/known_issues.txt` with its excess. | `make tb-guarantee_full_2`, `make tb-guarantee_fit_2`, `make tb-guarantee_y4` |
 | Revised committed rules not yet in the RTL, and open findings of their review | The specification and the reference model now take D itself as the committed key and hold D at now, not at now + one maximum committed cost, before a win adds its cost. The RTL still compares D + committed cost and holds D at now + LEAD, so the guarantee edge tests (`tb-guarantee_edge_2`, `_8`, `_64`, `_deep`) check the design on rules that the derivation does not cover. The review of the revised rules (Z1 to Z9 in doc/design_review.rst) found three serious faults that stay open: the start lag has no MAC credit term (Z1), a commit keeps a lead in D earned at the old rate (Z2), and the conditions were written for 30 decided cells where the design decides up to 32 (Z3). The conditions are now worked at 32 cells, where `guarantee_edge_2` and `guarantee_edge_deep` lie outside condition 2 by 201 and 140 bytes and still pass, and the model tests of the edges still run at 30. The condition is narrower than the one the plan proposed, because that form admits a single committed slice of 9,216-byte packets beside a flood that misses the figure in the model. | `make unit-model`, `make tb-guarantee_edge_2` |
-| Timing not closed for every unit | gk_sched with gk_shaper missed 400 MHz at the default build by 573.4 ps, on 439 endpoints all reached from `commit_i` through its fan-out to 2.2 million cells (commit f4ea369). gk_sched now registers `commit_i` and keeps its front costs in fixed places, and `make synth UNIT=gk_sched` synthesizes it without the shaper, which is its own unit (`make synth UNIT=gk_shaper`). Neither has a default-build figure on the new RTL. A run of `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1` was stopped in ABC after 73 minutes, and `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1` on commit bd95803 built 1,688,758 cells with 92,982 flip-flops and was stopped in its timing step before a report, and gk_shaper was not run. gk_shaper still takes `commit_i` straight to its refill hold. See Results, section Timing not closed for every unit. | `make synth UNIT=gk_sched BUILD=default SYN_HIERARCHICAL=1 SYN_ABC_AREA=1`, `make synth UNIT=gk_shaper BUILD=default` |
-| Layouts not finished for every unit | Hold is timed with 50 ps of clock uncertainty, which covers variation between clock branches, and every unit port has a budget that adds up to the cycle with the port it faces (syn/constraints.sdc). On these constraints gk_admit, gk_qmgr, gk_ingress and gk_rtimer pass `make pnr` at the small build on their present RTL, with every net routed, no router DRC violation and no negative slack at WC and BC. gk_qmgr, gk_ingress and gk_rtimer need ASAP7's hold buffers HB1xp67 to HB4xp67 (`PNR_HOLD_BUFFER_UNITS` in syn/syn.mk). gk_qmgr passes at its second attempt, because its register files take their inputs straight from rising-edge flip-flops. gk_ingress passes at its third: its row staging register files now take addresses and data from the falling edge, and its stream open mark leaves a flip-flop. gk_csr passed global routing in two runs and finished detailed routing in neither; the second was killed for want of memory on the shared machine in its first detailed-routing iteration. gk_bufmgr now launches every packet-buffer macro input on the falling edge from 27 fakeram7_2048x39 macros (review case Y5), and its layout has not been rerun on this RTL. gk_reorder is 135,782 cells at the small build with gk_rtimer (commit 0c93a4e) and stays far above what the flow routes in this machine's memory alone, so it has no layout until its window logic is made smaller. gk_egress, gk_shaper and gk_sched have no layout. See Results, sections Layout and Layouts not finished for every unit. | `make pnr UNIT=<unit>` |
+| Timing not closed for every unit | `make synth` fails. gk_sched and gk_shaper have no default-build figure on their present RTL. gk_sched was 1,688,758 cells with 92,982 flip-flops on commit bd95803, its timing step needs about 13 GB, and the only timed netlist (with gk_shaper, commit 6e88411) missed by 573.4 ps from `commit_i`, which is now registered. The plan's budget of 750,000 cells and 85,000 flip-flops for both is not met. See Results, section Timing not closed for every unit. | `make synth UNIT=gk_sched`, `make synth UNIT=gk_shaper` |
+| Layouts not finished for every unit | `make pnr` fails. gk_csr routes with no violation and misses hold at BC by 4.5 ps at a counter register file read enable, after 9,416 hold buffers; a second run aiming hold repair 40 ps past zero stopped at the flow's buffer limit. gk_bufmgr met timing after global routing at 70% utilization (+0.05 ps) and its detailed routing did not finish in this release. gk_reorder (100,321 cells at the small build) and gk_sched (345,785 cells before its last change) are far above the about 60,000 cells that route in this machine's memory and were not laid out. See Results, sections Layout and Layouts not finished for every unit. | `make pnr UNIT=gk_csr`, `make pnr UNIT=gk_bufmgr` |
 | Flat gate-level copy not proved equivalent | The synthesized gk_tm small netlist of commit 32b4048 passes the `jumbo` and `regress` top-level tests with every unit at gate level, and the Icarus reset check on the netlist and on its flat copy. Verilator runs a flat copy written module by module, which is not proved equivalent to the netlist as one design. See Results, section Flat gate-level copy not proved equivalent. | `make gate-flat`, `make gate-test` |
 | Open findings of the scheduler revision | The excess set follows the backlog of the fluid reference (review findings W2 and W5): a slice stays pending while a packet of it that the scheduler knows of has not started on `m_axis`, pending slices and slices whose S is above V count in W_x, and a pending slice keeps its S (no further than one own maximum cost below V). A decision that only rule 3 could make is held for a pending slice without a head only at 31 decided cells, the count that a credit return needs, so the hold no longer leaves idle beats (AA4, `tb-pending_share_idle`). At a weight switch S − V is scaled by the ratio of the inverse weights, so a slice keeps its claim in bytes, and the weighted-share tests pass at seed 1 at every build. At other seeds, `tb-gps_mix8` small seed 2 (19,691 bytes) and `tb-weight_random16` mid seeds 3, 5 and 6 (up to 25,755) are over the bound, and seeds 2 and 6 of these passed with the hold from 8 cells. `tb-weight_join` seed 3 (147,761 bytes, the second joiner served far below its share), `tb-uc3_share` seed 3 (30,704) and `tb-gps_light63` seed 4 (21,419) fail at the default build with the earlier rules too. The two V updates still in flight at a switch move V by costs of the old set after S was scaled (AB1), which in a unit case leaves a slice a claim of about 253 kB. No test in the tree has that input. The lag sum derived in the interface specification (Decided work) is above 18,432 bytes and has no term for a switch (AB3), so the bound is measured, not proved. AA1, AA3, AA6 and AA7 stay open. See Results, section Excess set and the fluid backlog. | `make tb-gps_mix8 BUILD=small TB_SEED=2`, `make tb-weight_random16 BUILD=mid TB_SEED=6`, `make tb-weight_join TB_SEED=3` |
 | Scheduler unit cases at the default build | modular_wrap now passes at the small and mid builds (18,425 bytes against 18,432), and commit_fit_2 was moved to the edge of condition 2 and passes at the small and mid builds (491,617 and 491,589 bytes against 486,102). Neither list change has been run at the default build, where the unit bench did not finish on the loaded machine. See Results, section Scheduler unit cases at the default build. | `make unit-sched BUILD=default` |

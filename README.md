@@ -174,7 +174,7 @@ Rows that name a section of Results are given in full there.
 | Timing not closed for every unit | `make synth` fails. gk_sched and gk_shaper have no default-build figure on their present RTL. gk_sched was 1,688,758 cells with 92,982 flip-flops on commit bd95803, its timing step needs about 13 GB, and the only timed netlist (with gk_shaper, commit 6e88411) missed by 573.4 ps from `commit_i`, which is now registered. The plan's budget of 750,000 cells and 85,000 flip-flops for both is not met. See Results, section Timing not closed for every unit. | `make synth UNIT=gk_sched`, `make synth UNIT=gk_shaper` |
 | Layouts not finished for every unit | `make pnr` fails. gk_csr routes with no violation and misses hold at BC by 4.5 ps at a counter register file read enable, after 9,416 hold buffers; a second run aiming hold repair 40 ps past zero stopped at the flow's buffer limit. gk_bufmgr met timing after global routing at 70% utilization (+0.05 ps) and its detailed routing did not finish in this release. gk_reorder (100,321 cells at the small build) and gk_sched (345,785 cells before its last change) are far above the about 60,000 cells that route in this machine's memory and were not laid out. See Results, sections Layout and Layouts not finished for every unit. | `make pnr UNIT=gk_csr`, `make pnr UNIT=gk_bufmgr` |
 | Flat gate-level copy not proved equivalent | The synthesized gk_tm small netlist of commit 32b4048 passes the `jumbo` and `regress` top-level tests with every unit at gate level, and the Icarus reset check on the netlist and on its flat copy. Verilator runs a flat copy written module by module, which is not proved equivalent to the netlist as one design. See Results, section Flat gate-level copy not proved equivalent. | `make gate-flat`, `make gate-test` |
-| Open findings of the scheduler revision | The excess set follows the backlog of the fluid reference (review findings W2 and W5): a slice stays pending while a packet of it that the scheduler knows of has not started on `m_axis`, pending slices and slices whose S is above V count in W_x, and a pending slice keeps its S (no further than one own maximum cost below V). A decision that only rule 3 could make is held for a pending slice without a head only at 31 decided cells, the count that a credit return needs, so the hold no longer leaves idle beats (AA4, `tb-pending_share_idle`). At a weight switch S − V is scaled by the ratio of the inverse weights, so a slice keeps its claim in bytes, and the weighted-share tests pass at seed 1 at every build. At other seeds, `tb-gps_mix8` small seed 2 (19,691 bytes) and `tb-weight_random16` mid seeds 3, 5 and 6 (up to 25,755) are over the bound, and seeds 2 and 6 of these passed with the hold from 8 cells. `tb-weight_join` seed 3 (147,761 bytes, the second joiner served far below its share), `tb-uc3_share` seed 3 (30,704) and `tb-gps_light63` seed 4 (21,419) fail at the default build with the earlier rules too. The two V updates still in flight at a switch move V by costs of the old set after S was scaled (AB1), which in a unit case leaves a slice a claim of about 253 kB. No test in the tree has that input. The lag sum derived in the interface specification (Decided work) is above 18,432 bytes and has no term for a switch (AB3), so the bound is measured, not proved. AA1, AA3, AA6 and AA7 stay open. See Results, section Excess set and the fluid backlog. | `make tb-gps_mix8 BUILD=small TB_SEED=2`, `make tb-weight_random16 BUILD=mid TB_SEED=6`, `make tb-weight_join TB_SEED=3` |
+| Open findings of the scheduler revision | The excess set follows the backlog of the fluid reference (review findings W2 and W5): a slice stays pending while a packet of it that the scheduler knows of has not started on `m_axis`, pending slices and slices whose S is above V count in W_x, and a pending slice keeps its S (no further than one own maximum cost below V). A decision that only rule 3 could make is held for a pending slice without a head only at 31 decided cells, the count that a credit return needs, so the hold no longer leaves idle beats (AA4, `tb-pending_share_idle`). At a weight switch S − V is scaled by the ratio of the inverse weights, so a slice keeps its claim in bytes, and the weighted-share tests pass at seed 1 at every build. At other seeds, `tb-gps_mix8` small seed 2 (19,691 bytes) and `tb-weight_random16` mid seeds 3, 5 and 6 (up to 25,755) are over the bound, and seeds 2 and 6 of these passed with the hold from 8 cells. `tb-weight_join` seed 3 (147,761 bytes, the second joiner served far below its share), `tb-uc3_share` seed 3 (30,704) and `tb-gps_light63` seed 4 (21,419) fail at the default build with the earlier rules too. The two V updates still in flight at a switch move V by costs of the old set after S was scaled (AB1), which in a unit case leaves a slice a claim of about 253 kB. No test in the tree has that input. After a commit that lifts every shaper and swaps weights between 1 and 4,095, `tb-shaper_commit_all` falls up to 42,698 bytes behind fluid GPS at the small and mid builds, and `tb-shaper_peak_commit` 18,553 bytes behind (and 35,909 ahead) at the mid build. These are not traced. The lag sum derived in the interface specification (Decided work) is above 18,432 bytes and has no term for a switch (AB3), so the bound is measured, not proved. AA1, AA3, AA6 and AA7 stay open. See Results, section Excess set and the fluid backlog. | `make tb-gps_mix8 BUILD=small TB_SEED=2`, `make tb-weight_random16 BUILD=mid TB_SEED=6`, `make tb-weight_join TB_SEED=3` |
 | Scheduler unit cases at the default build | modular_wrap now passes at the small and mid builds (18,425 bytes against 18,432), and commit_fit_2 was moved to the edge of condition 2 and passes at the small and mid builds (491,617 and 491,589 bytes against 486,102). Neither list change has been run at the default build, where the unit bench did not finish on the loaded machine. See Results, section Scheduler unit cases at the default build. | `make unit-sched BUILD=default` |
 | Scheduler flip-flops above the target | 102,976 flip-flops at the default build against a target of about 85,000 (101,549 flip-flop cells after synthesis, before the fixed cost places). The fixed places keep as many flip-flops as the slots did (13,163 flip-flop bits against 13,080 at the small build). See Results, section Scheduler flip-flops above the target. | none, counted by hand with Yosys |
 | Formal proofs are bounded | Only the release queue is proved for every depth. Cell conservation holds to 23 steps, release order to 18, classification to 8 and the cell count to 17, and `make -j2 formal` took 1,215 s, above the 15-minute aim. See Results, section Formal proofs are bounded. | `make formal`, `make formal-long` |

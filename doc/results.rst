@@ -833,7 +833,7 @@ gk_shaper row is from its present RTL, and the RTL of gk_csr has not changed sin
      - none
      - none
      - none
-     - Not finished (known issue). At 70% utilization global routing passed with +0.05 ps of setup slack at WC after 1,778 hold buffers, and detailed routing was still in its first pass after about two hours, at 9.5 GB, when the release had to stop
+     - Not finished (known issue). At 70% utilization global routing passed with +0.05 ps of setup slack at WC after 1,778 hold buffers, and detailed routing was stopped halfway through its second pass, with 1,291 violations left, after about two hours at 9.5 GB, because it could not end within this release
      - ``make pnr UNIT=gk_bufmgr SYN_CORES=2`` on commit 24e50ec with the 70% floorplan
    * - gk_csr
      - 55,889

@@ -724,9 +724,8 @@ and aims 20 ps past zero. gk_bufmgr is floorplanned at 70% utilization, gk_qmgr 
 other units at 40%.
 
 Each row of the table below names the commit whose sources the run took. The RTL of gk_admit,
-gk_qmgr, gk_ingress, gk_rtimer and gk_egress has not changed since their runs, apart from an option
-of gk_ram_1r1w (``FALLING_EDGE_ENABLES``) that none of them sets, so they were not run again. The
-gk_shaper row is from its present RTL, and the RTL of gk_csr has not changed since its run.
+gk_qmgr, gk_ingress, gk_rtimer and gk_egress has not changed since their runs, so they were not run
+again. The gk_shaper row is from its present RTL, and the RTL of gk_csr has not changed since its run.
 
 .. list-table::
    :header-rows: 1

@@ -723,9 +723,10 @@ buffers HB1xp67 to HB4xp67 in every unit but gk_admit (``PNR_HOLD_BUFFER_UNITS``
 and aims 20 ps past zero. gk_bufmgr is floorplanned at 70% utilization, gk_qmgr at 50% and the
 other units at 40%.
 
-Each row of the table below names the commit whose sources the run took. The RTL of gk_admit,
-gk_qmgr, gk_ingress, gk_rtimer and gk_egress has not changed since their runs, so they were not run
-again. The gk_shaper row is from its present RTL, and the RTL of gk_csr has not changed since its run.
+Each row of the table below names the commit whose sources the run took. The RTL of
+gk_ingress, gk_rtimer and gk_egress has not changed since their runs, and that of gk_admit and
+gk_qmgr only by the falling-edge data option of gk_ram_1r1w (``FALLING_EDGE_DATA``), which neither
+sets, so none of them was run again. The gk_shaper row is from its present RTL, and the RTL of gk_csr has not changed since its run.
 
 .. list-table::
    :header-rows: 1

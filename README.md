@@ -102,11 +102,11 @@ Select a build with `BUILD=small`, `BUILD=mid` or `BUILD=default` (the default).
 
 ### CI run time
 
-The last `.ci/run`, on a clean clone of commit 8e93458 with an empty HOME, passed in 1,902 s
-(32 minutes) on the 8-core machine with nothing else running: lint and elab at the three builds,
-the 5 proofs, every unit testbench, 105 top-level runs with 101 passed and 4 listed known failures,
-29 mutants killed, 1 waived and 3 rows gone, and coverage of 99.1% of lines and 99.3% of branches
-with 36 of 36 cover points. The commits after it change README.md only.
+The last `.ci/run`, on a clean clone of commit 872713e with an empty HOME, passed in 2,231 s
+(37 minutes) on the 8-core machine: lint and elab at the three builds, the 5 proofs, every unit
+testbench, 121 top-level runs with 114 passed and 7 listed known failures, 29 mutants killed, 1
+waived and 3 rows gone, and coverage of 99.2% of lines and 99.3% of branches with 36 of 36 cover
+points. The commits after it change doc/results.rst and README.md only.
 A run writes about 6 GB under build/, and `.ci/run` stops at the start when less than 10 GB are
 free. The schedule and build times of earlier runs are in [Results](doc/results.rst), section CI
 run time.
